@@ -1,0 +1,1445 @@
+Hawkshead-TDEC interface specification
+======================================
+
+Hawkshead-TDEC decodes turbo-coded return-link bursts and encodes forward-link
+blocks. Software places jobs in eight descriptor rings in memory and learns of
+their end from completion records that the block writes to one completion queue
+per ring. A decode job is matched to a burst on the symbol stream by a job tag.
+The burst is demapped, rate-recovered, combined into a soft buffer, decoded by
+up to NUM_MAP lockstep max-log-MAP engines, and the decoded block is written to
+memory. An encode job reads its payload from memory and sends symbol labels on
+the label stream.
+
+This document defines everything that is seen at the ports and registers. The
+arithmetic of every stage is given exactly, so that a bit-exact model can be
+written from it alone.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - NUM_MAP
+     - 8
+     - 1 to 16
+     - MAP engines
+   * - KMAX
+     - 8192
+     - 1024 to 8192, a multiple of 1024
+     - largest block size K
+   * - LLR_W
+     - 6
+     - 5 to 8
+     - channel LLR width in bits
+
+The following values derive from the parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - EXT_W
+     - LLR_W + 1
+     - extrinsic width
+   * - MET_W
+     - LLR_W + 4
+     - state metric width
+   * - L_MAX
+     - KMAX / 2^⌊log2 NUM_MAP⌋
+     - largest segment length
+   * - LLR_MAX
+     - 2^(LLR_W−1) − 1
+     - largest channel LLR magnitude (31 at LLR_W = 6)
+   * - EXT_MAX
+     - 2^(EXT_W−1) − 1
+     - largest extrinsic magnitude (63 at LLR_W = 6)
+   * - R_MAX
+     - 8·⌈(KMAX + 6) / 256⌉
+     - largest sub-block interleaver row count (264 at KMAX = 8192)
+   * - NCB_MAX
+     - 96·R_MAX
+     - largest circular buffer (25,344 at KMAX = 8192)
+
+Fixed sizes: 8 rings, 64 job slots, 4 soft buffer slots, 64 combining process
+IDs, 16-bit tags.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (480 MHz target), and one synchronous
+active-low reset, ``rst_n``. Every port is synchronous to ``clk``. There is no
+other clock or reset domain.
+
+While ``rst_n`` is low the block drives ``pready``, ``s_axis_tready``,
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_tvalid`` and
+``irq`` low, and ``m_axi_rready`` and ``m_axi_bready`` low. Reset clears every
+register to its reset value, every ring and completion queue pointer, every job
+and every counter. AXI transactions outstanding at reset are abandoned, so the
+AXI interconnect and slaves must be reset together with the block. A burst in
+progress on the symbol stream at reset is forgotten, and the first beat after
+reset is taken as the first beat of a burst. Memory contents inside the block
+are not cleared, and no word is read before it has been written since reset.
+
+The first cycle after ``rst_n`` rises is a normal cycle. An APB access or a
+symbol beat presented in that cycle completes normally.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and interrupts
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - clock
+   * - rst_n
+     - in
+     - 1
+     - synchronous reset, active low
+   * - irq
+     - out
+     - 8
+     - one level interrupt per ring
+
+.. list-table:: APB4 register port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - paddr
+     - in
+     - 12
+     - byte address
+   * - psel
+     - in
+     - 1
+     - select
+   * - penable
+     - in
+     - 1
+     - access phase
+   * - pwrite
+     - in
+     - 1
+     - write when high
+   * - pwdata
+     - in
+     - 32
+     - write data
+   * - pstrb
+     - in
+     - 4
+     - byte strobes
+   * - pprot
+     - in
+     - 3
+     - protection, ignored
+   * - pready
+     - out
+     - 1
+     - ready
+   * - prdata
+     - out
+     - 32
+     - read data
+   * - pslverr
+     - out
+     - 1
+     - error response
+
+.. list-table:: Symbol input stream (AXI4-Stream slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - s_axis_tvalid
+     - in
+     - 1
+     - valid
+   * - s_axis_tready
+     - out
+     - 1
+     - ready
+   * - s_axis_tdata
+     - in
+     - 48
+     - header or symbol
+   * - s_axis_tuser
+     - in
+     - 1
+     - header flag
+   * - s_axis_tlast
+     - in
+     - 1
+     - last symbol of a burst
+
+.. list-table:: Label output stream (AXI4-Stream master)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - m_axis_tvalid
+     - out
+     - 1
+     - valid
+   * - m_axis_tready
+     - in
+     - 1
+     - ready
+   * - m_axis_tdata
+     - out
+     - 8
+     - label in bits 3:0, bits 7:4 zero
+   * - m_axis_tuser
+     - out
+     - 1
+     - block closed by an abort
+   * - m_axis_tlast
+     - out
+     - 1
+     - last beat of a block
+
+.. list-table:: AXI4 master, 128-bit data, 48-bit address
+   :header-rows: 1
+
+   * - Channel
+     - Ports
+   * - write address
+     - m_axi_awid[5:0], m_axi_awaddr[47:0], m_axi_awlen[7:0], m_axi_awsize[2:0],
+       m_axi_awburst[1:0], m_axi_awlock, m_axi_awcache[3:0], m_axi_awprot[2:0],
+       m_axi_awqos[3:0], m_axi_awvalid, m_axi_awready
+   * - write data
+     - m_axi_wdata[127:0], m_axi_wstrb[15:0], m_axi_wlast, m_axi_wvalid,
+       m_axi_wready
+   * - write response
+     - m_axi_bid[5:0], m_axi_bresp[1:0], m_axi_bvalid, m_axi_bready
+   * - read address
+     - m_axi_arid[5:0], m_axi_araddr[47:0], m_axi_arlen[7:0], m_axi_arsize[2:0],
+       m_axi_arburst[1:0], m_axi_arlock, m_axi_arcache[3:0], m_axi_arprot[2:0],
+       m_axi_arqos[3:0], m_axi_arvalid, m_axi_arready
+   * - read data
+     - m_axi_rid[5:0], m_axi_rdata[127:0], m_axi_rresp[1:0], m_axi_rlast,
+       m_axi_rvalid, m_axi_rready
+
+APB register port
+-----------------
+
+Every register is 32 bits wide at a 4-byte aligned offset. An access completes
+after zero or more wait states. A read or write of an offset that is not in the
+register map, a write with ``pstrb`` other than 4'hF, and a write that the
+register refuses (given with the register) complete with ``pslverr`` high and
+change nothing. Reads of reserved bits return zero and writes to them are
+ignored.
+
+Access types: RO read only, RW read and write, W1C write one to clear, WC any
+write clears the whole register, W1S write one to start (reads zero), WO write
+only (reads zero).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x484B5444
+     - block identifier
+   * - 0x004
+     - CONFIG
+     - 4:0 NUM_MAP, 11:8 LLR_W, 19:16 KMAX/1024
+     - RO
+     - build
+     - build parameters
+   * - 0x008
+     - STATUS
+     - 0 RD_IDS_EXHAUSTED, 1 WR_IDS_EXHAUSTED, 2 IDLE
+     - RO
+     - 0x4
+     - bus and activity status
+   * - 0x00C
+     - DROPPED
+     - 31:0
+     - WC
+     - 0
+     - bursts dropped because their tag matched no posted job, saturating
+   * - 0x010
+     - DMA_TIMEOUT
+     - 15:0
+     - RW
+     - 800
+     - AXI transaction time limit in cycles, values below 16 read as 16
+   * - 0x014
+     - POST_TIMEOUT
+     - 15:0
+     - RW
+     - 1024
+     - limit on the time a decode job stays posted, in units of 1,024 cycles,
+       0 for no limit
+   * - 0x018
+     - ECC_INJECT
+     - 1:0 MEM, 2 DOUBLE, 8 ARM
+     - RW
+     - 0
+     - error injection, see ECC
+   * - 0x020
+     - ECC_SB_CORR
+     - 31:0
+     - WC
+     - 0
+     - corrected soft buffer words
+   * - 0x024
+     - ECC_SB_UNCORR
+     - 31:0
+     - WC
+     - 0
+     - uncorrectable soft buffer words
+   * - 0x028
+     - ECC_EXT_CORR
+     - 31:0
+     - WC
+     - 0
+     - corrected extrinsic words
+   * - 0x02C
+     - ECC_EXT_UNCORR
+     - 31:0
+     - WC
+     - 0
+     - uncorrectable extrinsic words
+   * - 0x030
+     - IRQ_PENDING
+     - 7:0
+     - RO
+     - 0
+     - level of each ring's interrupt line
+
+STATUS.IDLE is high when no job slot is in use and no AXI transaction is
+outstanding. RD_IDS_EXHAUSTED and WR_IDS_EXHAUSTED are high while every read or
+write ID is reserved by a transaction that has not answered (see AXI master).
+All counters saturate at 2^32 − 1.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring r (0 to 7) has its registers at 0x100 + 0x40·r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - RING_BASE_LO
+     - 31:7 (6:0 read zero)
+     - RW
+     - 0
+     - descriptor ring base, bits 31:7
+   * - 0x04
+     - RING_BASE_HI
+     - 15:0
+     - RW
+     - 0
+     - descriptor ring base, bits 47:32
+   * - 0x08
+     - RING_SIZE
+     - 15:0
+     - RW
+     - 0
+     - descriptor ring entries
+   * - 0x0C
+     - RING_HEAD
+     - 15:0
+     - RO
+     - 0
+     - next descriptor the block reads
+   * - 0x10
+     - RING_TAIL
+     - 15:0
+     - RW
+     - 0
+     - next descriptor software writes
+   * - 0x14
+     - CQ_BASE_LO
+     - 31:4 (3:0 read zero)
+     - RW
+     - 0
+     - completion queue base, bits 31:4
+   * - 0x18
+     - CQ_BASE_HI
+     - 15:0
+     - RW
+     - 0
+     - completion queue base, bits 47:32
+   * - 0x1C
+     - CQ_SIZE
+     - 15:0
+     - RW
+     - 0
+     - completion queue entries
+   * - 0x20
+     - CQ_HEAD
+     - 15:0
+     - RW
+     - 0
+     - next record software reads
+   * - 0x24
+     - CQ_TAIL
+     - 15:0
+     - RO
+     - 0
+     - next record the block writes
+   * - 0x28
+     - RING_CTRL
+     - 0 ENABLE (RW), 1 ABORT (W1S), 10:8 CAP (RW)
+     - see bits
+     - CAP = 4
+     - fetch enable, abort, posting cap
+   * - 0x2C
+     - RING_STATUS
+     - 0 ABORT_DONE (W1C), 1 CPL_ERR (W1C), 2 CQ_FULL (RO), 3 ACTIVE (RO),
+       14:8 JOBS (RO)
+     - see bits
+     - 0
+     - ring status
+   * - 0x30
+     - IRQ_STATUS
+     - 0 CPL, 1 ERR, 2 ABORT_DONE
+     - W1C
+     - 0
+     - interrupt causes
+   * - 0x34
+     - IRQ_ENABLE
+     - 0 CPL, 1 ERR, 2 ABORT_DONE
+     - RW
+     - 0
+     - interrupt enables
+
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, CQ_BASE_LO, CQ_BASE_HI and CQ_SIZE are
+writable only while RING_CTRL.ENABLE is 0 and RING_STATUS.ACTIVE is 0. A write at
+any other time is refused. A write of RING_SIZE sets RING_HEAD and RING_TAIL to
+0. A write of CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the completion phase to
+1. A write of RING_TAIL or CQ_HEAD with a value not below the matching size is
+refused. A write of RING_CTRL with CAP outside 1 to 4 is refused.
+
+RING_STATUS.JOBS counts the ring's jobs that hold a job slot. ACTIVE is high
+while JOBS is not zero or a descriptor read of the ring is outstanding. CQ_FULL
+is high while the completion queue is full.
+
+The ring's ``irq`` line is high while any bit of IRQ_STATUS & IRQ_ENABLE is one.
+IRQ_STATUS.CPL is set when a completion record of the ring is written,
+IRQ_STATUS.ERR when RING_STATUS.CPL_ERR is set, and IRQ_STATUS.ABORT_DONE when
+RING_STATUS.ABORT_DONE is set. A set event in the same cycle as a W1C write of
+the same bit leaves the bit set.
+
+Statistics registers
+~~~~~~~~~~~~~~~~~~~~
+
+Ring r has its statistics at 0x400 + 0x20·r. Every counter is 32 bits, read
+only and saturating, and counts completion records written for the ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - STAT_JOBS_OK
+     - records with status OK
+   * - 0x04
+     - STAT_JOBS_ERR
+     - records with any other status
+   * - 0x08
+     - STAT_CRC_FAIL
+     - OK decode records with a CRC configured and CRC_OK = 0
+   * - 0x0C
+     - STAT_NONCONV
+     - OK decode records with NONCONV = 1
+   * - 0x10
+     - STAT_HALF_ITERS
+     - sum of HALF_ITERS over OK decode records
+   * - 0x14
+     - STAT_BITS
+     - sum of K − F over OK decode records
+   * - 0x18
+     - STAT_CLEAR
+     - WO, any write sets all six counters of the ring to 0
+
+Symbol input stream
+-------------------
+
+A beat transfers when ``s_axis_tvalid`` and ``s_axis_tready`` are both high. A
+burst is a sequence of beats ending with the beat that has ``s_axis_tlast``
+high. The first beat of a burst must have ``s_axis_tuser`` high and is the
+header. ``s_axis_tuser`` is ignored on every other beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - header
+     - 15:0
+     - job tag
+   * - header
+     - 39:16
+     - NV, noise variance, unsigned
+   * - symbol
+     - 11:0
+     - I, two's complement
+   * - symbol
+     - 27:16
+     - Q, two's complement
+
+Other bits are ignored. NV gives the noise variance per dimension as
+σ² = NV/16 in squared input units. NV = 0 is taken as 1.
+
+The header's tag is looked up among the posted decode jobs. When it matches
+none, the burst is dropped: every beat up to the one with ``s_axis_tlast`` is
+accepted and discarded, and DROPPED is incremented by one. A burst whose first
+beat has ``s_axis_tuser`` low is dropped and counted the same way. When the tag
+matches a posted job, the job is bound to the burst and leaves the posted state
+(the tag no longer matches). The block may then hold ``s_axis_tready`` low for
+any number of cycles before and during the burst.
+
+A bound burst must carry exactly E/Qm symbol beats after its header, where E
+and Qm are the job's. A header with ``s_axis_tlast`` high carries no symbols. A
+burst that ends early, or whose beat E/Qm does not have ``s_axis_tlast`` high,
+ends its job with status BURST_LEN, and the rest of the burst is accepted and
+discarded. When a job is killed while its burst is arriving, the rest of the
+burst is accepted and discarded. Beats discarded in these cases are not
+counted in DROPPED.
+
+Label output stream
+-------------------
+
+Each beat carries one 4-bit label in ``m_axis_tdata[3:0]``. An encode job sends
+E/Qm beats, one per symbol in order, and ``m_axis_tlast`` is high on the last.
+``m_axis_tuser`` is low on these beats.
+
+When an encode job is killed after at least one of its beats has been
+presented, the beat being presented (if any) stays presented until it is
+accepted, as AXI4-Stream requires, and the block then sends one closing beat
+with ``m_axis_tdata`` = 0, ``m_axis_tlast`` = 1 and ``m_axis_tuser`` = 1. A
+killed job that has presented no beat sends nothing. The job is released at
+once, so the closing beat does not delay the completion. Blocks are sent in the
+order in which the encode jobs were fetched.
+
+AXI master
+----------
+
+Every transaction is an INCR burst of 16-byte beats (``axsize`` = 4) of 1 to 16
+beats that does not cross a 4 KB boundary. ``axlock`` = 0, ``axcache`` = 4'b0011,
+``axprot`` = 3'b000, ``axqos`` = 0. Addresses are 16-byte aligned.
+
+At most 16 read and 8 write transactions are live at a time, and each takes an
+ID that no other outstanding transaction holds, from 64 read IDs and 32 write IDs
+(write IDs are 0 to 31). Responses may therefore return in any order, and read
+data of different IDs may interleave. ``m_axi_rready`` and ``m_axi_bready`` are
+high whenever the block is out of reset. Write data of a transaction is sent
+only after its address has been issued or in the same cycle, and
+``m_axi_awvalid`` is raised only when the whole burst's data is held in the
+block, so the W channel never waits on the block.
+
+One live read is kept for descriptor fetch and one live write for completion
+records, and completion writes go first when several writes are ready. One job
+has at most 8 reads and 4 writes live at a time.
+
+Each transaction has a time limit of DMA_TIMEOUT cycles from its address
+handshake to its last response (the RLAST beat or the B response). A
+transaction that exceeds it fails, stops counting against the live limits at
+once, and keeps its ID reserved until its late response arrives, which is then
+accepted and discarded. A response of SLVERR or DECERR fails the transaction.
+A failed transaction fails the job that owns it (see Status codes), and the rest
+of that job's requests are still carried out or drained. When every read or
+every write ID is reserved, STATUS shows it and requests of that direction wait.
+
+Spill writes of the soft buffer belong to a combining process, not a job. They
+are not dropped by a job kill and are not counted as writes of a job, and their
+failure marks only that process lost.
+
+Job rings and completion queues
+-------------------------------
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+Ring r holds RING_SIZE descriptors of 128 bytes at RING_BASE. Entry i is at
+RING_BASE + 128·i. Software writes descriptors at RING_TAIL and then advances
+RING_TAIL. The ring is empty when RING_HEAD = RING_TAIL, and software must keep
+one entry unused, so at most RING_SIZE − 1 descriptors are pending. A ring with
+RING_SIZE below 2 never fetches.
+
+The block fetches from rings with RING_CTRL.ENABLE set, RING_HEAD ≠ RING_TAIL,
+no RING_STATUS.CPL_ERR, and a completion queue that is not full, round-robin
+among those rings, one 128-byte read per descriptor. RING_HEAD advances by one,
+modulo RING_SIZE, when the read is issued. Every descriptor that RING_HEAD
+passes ends in exactly one completion record, whose RING_SLOT field is the
+descriptor's index i.
+
+Posting cap
+~~~~~~~~~~~
+
+A ring's reserved count is the number of its jobs that are posted, are being
+fetched, or have ended and wait to write their completion. A ring fetches only
+while its reserved count is below RING_CTRL.CAP. An encode job counts as posted
+until the encoder takes it. Decode jobs that are bound to a burst, loading,
+decoding or writing output do not count, so a ring keeps CAP descriptors posted
+ahead of its bursts however many of its jobs are in the decoder. Because the
+caps sum to at most 32 of the 64 job slots, and the units hold at most 16 jobs
+between them, a job slot is always free when a ring may fetch.
+
+Validation and posting
+~~~~~~~~~~~~~~~~~~~~~~
+
+A fetched descriptor is checked as given under Descriptors. The first failing
+check in table order ends the job at once with status INVALID and the check's
+code in DETAIL. Then a decode job whose tag equals the tag of a posted decode
+job of any ring ends with DUP_TAG, and a decode job whose process ID is held by
+any other unfinished decode job ends with PROC_BUSY. A descriptor read that
+fails ends the job with FETCH_ERR. Otherwise a decode job is posted and an encode
+job is queued for the encoder, in fetch order.
+
+A decode job that stays posted for POST_TIMEOUT·1024 cycles without a matching
+burst header ends with status NO_BURST. It is removed from the tag lookup at
+the moment it expires, which is between POST_TIMEOUT·1024 and
+POST_TIMEOUT·1024 + 2048 cycles after posting. A header whose lookup happens in
+the same cycle as the expiry binds the job, and the job does not expire.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+Ring r writes 16-byte completion records into CQ_SIZE entries at CQ_BASE, entry
+i at CQ_BASE + 16·i. The block writes at CQ_TAIL and advances it, modulo
+CQ_SIZE, after the record's write response. Software reads records at CQ_HEAD
+and advances CQ_HEAD. The queue is full when (CQ_TAIL + 1) mod CQ_SIZE =
+CQ_HEAD. A completion of a full queue waits until software advances CQ_HEAD.
+Meanwhile the ring does not fetch, and the completions of other rings are
+written. The PHASE bit of each record is 1 during the first pass through the
+queue after CQ_SIZE is written and flips each time CQ_TAIL wraps to 0.
+
+A job's completion record is written only after every write of the job has its
+response. Records of one ring are written in the order in which its jobs end,
+which need not be fetch order, so software must match records by RING_SLOT.
+
+A completion write that fails sets RING_STATUS.CPL_ERR, and the record is lost.
+CQ_TAIL does not advance. The ring stops fetching until software clears
+CPL_ERR, and its other jobs run on and write their completions.
+
+Abort
+~~~~~
+
+Writing 1 to RING_CTRL.ABORT clears RING_CTRL.ENABLE, stops the ring's fetch and
+kills every job of the ring whose status has not been recorded, including
+descriptors being fetched. Each killed job ends with status ABORTED. A job whose
+status was recorded before the abort (it had ended, successfully or not, and
+waits to write its completion) keeps that status. When the last completion
+record of the ring's jobs has been written (or has failed), RING_STATUS.ABORT_DONE
+is set. The abort completes within 2,000 cycles while the completion queue has
+space. The ring stays disabled until software sets RING_CTRL.ENABLE again, and
+RING_HEAD stays where it was, so descriptors not yet fetched are fetched then.
+Other rings are not affected.
+
+A killed job releases every resource within 200 cycles: its unissued DMA
+requests are dropped, its burst is drained, and the decoder abandons it. Its
+issued writes end by response or time limit before its completion is written.
+
+Descriptors
+-----------
+
+A descriptor is 128 bytes, read as 32 little-endian 32-bit words w0 to w31.
+Bits not named below are reserved, are ignored, and should be written as zero.
+
+Decode descriptor
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - w0
+     - 7:0
+     - TYPE
+     - 1 decode
+   * - w0
+     - 8
+     - TERM
+     - both constituent codes terminated
+   * - w0
+     - 9
+     - STOP_CRC
+     - stop when the CRC passes
+   * - w0
+     - 10
+     - STOP_STAB
+     - stop when hard decisions are stable
+   * - w0
+     - 11
+     - NEW_DATA
+     - the burst carries a new codeword (else a retransmission)
+   * - w0
+     - 31:16
+     - TAG
+     - job tag
+   * - w1
+     - 13:0
+     - K
+     - block size in bits
+   * - w1
+     - 20:16
+     - P
+     - engines used
+   * - w2
+     - 13:0
+     - L
+     - segment length
+   * - w2
+     - 22:16
+     - W
+     - window length
+   * - w2
+     - 26:24
+     - NU
+     - constituent memory ν
+   * - w3
+     - 4:0
+     - FB
+     - feedback polynomial
+   * - w3
+     - 12:8
+     - FF
+     - feedforward polynomial
+   * - w3
+     - 17:16
+     - CRC
+     - 0 none, 1 16 bits, 2 24 bits, 3 32 bits
+   * - w3
+     - 29:24
+     - MAX_HALF
+     - half-iteration limit
+   * - w4
+     - 31:0
+     - CRC_POLY
+     - CRC polynomial, low C bits used
+   * - w5
+     - 12:0
+     - F1
+     - QPP coefficient f1
+   * - w5
+     - 28:16
+     - F2
+     - QPP coefficient f2
+   * - w6
+     - 13:0
+     - F
+     - filler bits
+   * - w6
+     - 20:16
+     - SCALE
+     - extrinsic scale n, applied as n/16
+   * - w6
+     - 25:24
+     - FRAC
+     - fractional bits q of the channel LLRs
+   * - w7
+     - 17:0
+     - E
+     - transmitted bits
+   * - w8
+     - 15:0
+     - K0
+     - circular buffer start
+   * - w9
+     - 1:0
+     - MOD
+     - 0 QPSK, 1 8PSK, 2 16APSK
+   * - w9
+     - 15:8
+     - RR
+     - 16APSK inner radius relative to the outer, in 1/256
+   * - w9
+     - 27:16
+     - AMP
+     - constellation radius in input units
+   * - w10
+     - 31:0
+     - LABELS[7:0]
+     - label of point p in bits 4p+3:4p
+   * - w11
+     - 31:0
+     - LABELS[15:8]
+     - label of point 8 + p in bits 4p+3:4p
+   * - w12
+     - 5:0
+     - PROC
+     - combining process ID
+   * - w14, w15
+     - 47:0
+     - DATA_ADDR
+     - decoded block address (w14 bits 31:0, w15 bits 15:0 give bits 47:32)
+   * - w16, w17
+     - 47:0
+     - SPILL_ADDR
+     - spill image address of the process, same layout
+   * - w18 to w23
+     - 
+     - PERM
+     - column permutation, entry c in word 18 + ⌊c/6⌋ bits 5(c mod 6)+4 : 5(c mod 6)
+
+Encode descriptor
+~~~~~~~~~~~~~~~~~
+
+An encode descriptor has TYPE = 2 and uses TERM, TAG (echoed in the completion
+only, never looked up), K, NU, FB, FF, F1, F2, F, E, K0, MOD, LABELS and PERM at
+the places above. DATA_ADDR gives the payload, (K − F)/8 bytes in the bit order
+of the decoded block. The other fields are ignored.
+
+Validation
+~~~~~~~~~~
+
+Qm is 2, 3 or 4 for QPSK, 8PSK and 16APSK, M = 2^Qm is the number of points, and
+C is 0, 16, 24 or 32 by the CRC field. T = ⌈4ν/3⌉ when TERM is set and 0
+otherwise. D = K + T, R = 8·⌈D/256⌉ and Ncb = 96·R. Checks marked "decode"
+apply to decode jobs only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Check
+   * - 1
+     - TYPE
+     - TYPE is 1 or 2
+   * - 2
+     - K
+     - 64 ≤ K ≤ KMAX and K is a multiple of 8
+   * - 3
+     - P
+     - decode: 1 ≤ P ≤ NUM_MAP
+   * - 4
+     - L
+     - decode: P·L = K, L is a multiple of 8 and L ≤ L_MAX
+   * - 5
+     - WIN
+     - decode: 32 ≤ W ≤ 64 and W is a multiple of 8
+   * - 6
+     - NU
+     - NU is 2, 3 or 4
+   * - 7
+     - POLY
+     - FB and FF are below 2^(ν+1), and FB has bit ν and bit 0 set
+   * - 8
+     - ITER
+     - decode: 1 ≤ MAX_HALF ≤ 63
+   * - 9
+     - CRC
+     - decode: STOP_CRC is 0 when CRC is 0
+   * - 10
+     - QPP
+     - F1 is odd and below K, F2 is even and below K
+   * - 11
+     - FILLER
+     - F is a multiple of 8 and F + C + 8 ≤ K
+   * - 12
+     - SCALE
+     - decode: SCALE ≤ 16 and FRAC ≤ 3
+   * - 13
+     - E
+     - E is a multiple of Qm and Qm ≤ E
+   * - 14
+     - K0
+     - K0 < Ncb
+   * - 15
+     - MOD
+     - MOD ≤ 2
+   * - 16
+     - PERM
+     - the 32 PERM entries are a permutation of 0 to 31
+   * - 17
+     - ADDR
+     - DATA_ADDR and (decode) SPILL_ADDR are 16-byte aligned
+   * - 18
+     - LABEL
+     - LABELS of points 0 to M − 1 are a permutation of 0 to M − 1
+
+Checks are made in table order, except that check 15 is made before check 13,
+because checks 13 and 18 need Qm. QPP coefficients are not checked for being a permutation.
+Software must give f1 coprime to K and f2 divisible by every prime factor of K.
+A decode job with other coefficients either ends with ILV_ERR, when two engines
+name one bank in a cycle, or decodes a wrong block, without effect on other
+jobs.
+
+Completion record
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - STATUS
+     - status code
+   * - 0
+     - 15:8
+     - DETAIL
+     - validation code for INVALID, else 0
+   * - 0
+     - 16
+     - CRC_OK
+     - decode: the output block passes its CRC (0 when CRC is 0)
+   * - 0
+     - 17
+     - NONCONV
+     - decode: stopped at the limit without convergence
+   * - 0
+     - 18
+     - ENCODE
+     - the job is an encode job (0 when the descriptor could not be read)
+   * - 1
+     - 15:0
+     - TAG
+     - descriptor tag (0 when the descriptor could not be read)
+   * - 1
+     - 31:16
+     - RING_SLOT
+     - descriptor index in the ring
+   * - 2
+     - 7:0
+     - HALF_ITERS
+     - half-iterations of the output block
+   * - 2
+     - 31:16
+     - ECC_CORR
+     - corrected single-bit errors seen by the job, saturating
+   * - 3
+     - 31
+     - PHASE
+     - queue pass phase
+
+Unnamed bits are zero. CRC_OK, NONCONV and HALF_ITERS are zero unless STATUS is
+OK and the job is a decode job.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - OK
+     - decode: block written; encode: every label sent
+   * - 1
+     - INVALID
+     - a validation check failed, the job was not executed
+   * - 2
+     - FETCH_ERR
+     - the descriptor read failed or timed out
+   * - 3
+     - DUP_TAG
+     - the tag is already posted
+   * - 4
+     - BURST_LEN
+     - the burst length differs from E/Qm symbols
+   * - 5
+     - AXI_ERR
+     - a refill, payload or output transfer of the job failed or timed out
+   * - 6
+     - ECC_ERR
+     - a double-bit error in the soft buffer or extrinsic memory
+   * - 7
+     - BUF_LOST
+     - the retransmission's process image was lost by a failed spill
+   * - 8
+     - ILV_ERR
+     - two engines named one bank in a cycle
+   * - 9
+     - ABORTED
+     - the ring was aborted
+   * - 10
+     - NO_BURST
+     - no burst arrived within the posting time limit
+   * - 11
+     - PROC_BUSY
+     - the process ID belongs to an unfinished job
+
+The first error recorded for a job is the one reported.
+
+Code definition
+---------------
+
+Constituent code
+~~~~~~~~~~~~~~~~
+
+Both constituent encoders are the same rate-1/2 recursive systematic code of
+memory ν with feedback polynomial FB and feedforward polynomial FF, each of ν + 1
+bits. Bit ν − i of a polynomial is its coefficient of a_{k−i}, so the string
+written most significant bit first is (g_0 g_1 … g_ν). At step k with input u_k
+the register input is a_k and the outputs are x_k (systematic) and z_k (parity)::
+
+  a_k = u_k ⊕ (⊕ over i = 1..ν of FB[ν−i]·a_{k−i})
+  z_k = ⊕ over i = 0..ν of FF[ν−i]·a_{k−i}
+  x_k = u_k
+
+The state before step k is s = Σ_{i=1..ν} a_{k−i}·2^(ν−i), so a_{k−1} is its most
+significant bit. With m = 2^ν − 1, a_k = u_k ⊕ parity(FB & s & m), z_k =
+(FF[ν] & a_k) ⊕ parity(FF & s & m), and the next state is
+(a_k << (ν−1)) | (s >> 1).
+
+The tutorial's Example 1 (A Tutorial on Turbo Decoding, section 2.1.1) is
+ν = 2, FB = 0b111 and FF = 0b101, and the rule above reproduces its Table 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - u
+     - state (a_{k−1} a_{k−2})
+     - a_k
+     - next state
+     - (x, z)
+   * - 0
+     - 00
+     - 0
+     - 00
+     - (0, 0)
+   * - 1
+     - 00
+     - 1
+     - 10
+     - (1, 1)
+   * - 0
+     - 01
+     - 1
+     - 10
+     - (0, 0)
+   * - 1
+     - 01
+     - 0
+     - 00
+     - (1, 1)
+   * - 0
+     - 10
+     - 1
+     - 11
+     - (0, 1)
+   * - 1
+     - 10
+     - 0
+     - 01
+     - (1, 0)
+   * - 0
+     - 11
+     - 0
+     - 01
+     - (0, 1)
+   * - 1
+     - 11
+     - 1
+     - 11
+     - (1, 0)
+
+Block, filler and CRC
+~~~~~~~~~~~~~~~~~~~~~
+
+The block u_0 … u_{K−1} has F filler bits u_0 … u_{F−1} = 0, then K − F − C
+payload bits, then C CRC bits. The CRC is computed over the payload bits
+u_F … u_{K−C−1}, most significant first, with the polynomial x^C + CRC_POLY
+(CRC_POLY's bit j is the coefficient of x^j), initial value 0, no reflection
+and no final inversion. Its remainder r (bit C−1 the coefficient of x^(C−1)) is
+placed as u_{K−C+j} = r[C−1−j]. A block passes its CRC when the same division
+over u_F … u_{K−1} leaves remainder 0. With C = 0 there is no CRC.
+
+Turbo code and interleaver
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Encoder 1 codes u_0 … u_{K−1} and gives x_k and z_k. Encoder 2 codes
+u_{π(0)} … u_{π(K−1)} and gives x'_k and z'_k, with::
+
+  π(k) = (F1·k + F2·k²) mod K
+
+Both encoders start in state 0.
+
+When TERM is set each encoder, after step K − 1 in state s, runs ν tail steps
+i = 0 … ν−1 with the input u = parity(FB & s & m), which makes a = 0, and
+emits x_{K+i} = u and z_{K+i} = parity(FF & s & m), ending in state 0. The 4ν
+tail bits are taken in the order::
+
+  t = (x_K, z_K, x_{K+1}, z_{K+1}, …, x_{K+ν−1}, z_{K+ν−1},
+       x'_K, z'_K, …, x'_{K+ν−1}, z'_{K+ν−1})
+
+Three streams of length D = K + T are formed::
+
+  d0[k] = x_k,  d1[k] = z_k,  d2[k] = z'_k        for 0 ≤ k < K
+  d_s[K + j] = t_{3j+s}                           when 3j + s < 4ν
+
+Every other position of a stream is null: d0[k] and d1[k] for k < F, and the
+tail positions of d1 and d2 with 3j + s ≥ 4ν (one for ν = 2, in d2, and one each
+in d1 and d2 for ν = 4).
+
+Sub-block interleaver and circular buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each stream is written row by row into a matrix of 32 columns and R rows,
+y_s[32r + c] = d_s[32r + c], where positions 32r + c ≥ D are dummies and are
+null. The columns are read in the order PERM[0], PERM[1], … PERM[31]::
+
+  v_s[R·c' + r] = y_s[32r + PERM[c']]      0 ≤ c' < 32, 0 ≤ r < R
+
+The circular buffer is w = v_0 | v_1 | v_2, Ncb = 96R positions, with w[j] null
+where its stream position is null. Because the parity of encoder 2 fills the
+last third, a transmission that stops before it carries no parity of encoder 2.
+
+Transmission
+~~~~~~~~~~~~
+
+The E transmitted bits are read from w starting at position K0, skipping null
+positions and wrapping from Ncb − 1 to 0, so bits repeat when E exceeds the
+non-null count::
+
+  j = K0
+  for e in 0 … E−1:
+      while w[j mod Ncb] is null: j = j + 1
+      b_e = w[j mod Ncb];  pos_e = j mod Ncb;  j = j + 1
+
+Symbol i carries bits b_{Qm·i} … b_{Qm·i+Qm−1}. Its label is
+λ_i = Σ_{q=0..Qm−1} b_{Qm·i+q}·2^(Qm−1−q), so the first bit is the most
+significant label bit.
+
+Modulation
+----------
+
+Constellations
+~~~~~~~~~~~~~~
+
+Points are numbered p = 0 … M−1. Point p has the unit vector (c_p, s_p) from the
+table below in units of 2^−14 and the radius ρ_p. Its coordinates, in input
+units, are X_p = rnd14(ρ_p·c_p) and Y_p = rnd14(ρ_p·s_p), where rnd14(v) =
+sign(v)·⌊(|v| + 2^13) / 2^14⌋. The radius is AMP for QPSK, 8PSK and the 16APSK
+outer ring (p ≥ 4), and ⌊(AMP·RR + 128)/256⌋ for the 16APSK inner ring (p < 4).
+The label sent for point p is LABELS[p].
+
+.. list-table::
+   :header-rows: 1
+
+   * - MOD
+     - Points
+     - Angle of point p
+   * - QPSK
+     - 4
+     - 45° + 90°·p
+   * - 8PSK
+     - 8
+     - 45°·p
+   * - 16APSK
+     - 4 + 12
+     - 45° + 90°·p for p < 4, 15° + 30°·(p − 4) for p ≥ 4
+
+The unit vectors use the constants C0 = 16384, C15 = 15826, C45 = 11585 and
+C75 = 4240: an angle of 0°, 15°, 45°, 75°, 90° … is (±C0, 0), (±C15, ±C75),
+(±C45, ±C45), (±C75, ±C15), (0, ±C0) with the signs of the quadrant.
+
+A transmitter maps label λ to the point p with LABELS[p] = λ. The encoder sends
+only labels, so the geometry matters to the demapper alone.
+
+Demapper
+~~~~~~~~
+
+For symbol (I, Q) the demapper forms for every point the metric::
+
+  m_p = X_p² + Y_p² − 2·(I·X_p + Q·Y_p)
+
+which is the squared distance less I² + Q². For label bit q (q = 0 is the
+most significant), the max-log difference is::
+
+  Δ_q = min over p with bit q of LABELS[p] = 1 of m_p
+      − min over p with bit q of LABELS[p] = 0 of m_p
+
+so positive values favour 0. The LLR in units of 2^−FRAC is
+Δ_q·8·2^FRAC/NV, computed without division from the header's NV as follows.
+Let h be the index of the highest set bit of NV (after NV = 0 is taken as 1),
+N = NV·2^(23−h), μ = ⌊2^39/N⌋ (17 bits) and σ = h + 13 − FRAC. Then::
+
+  LLR_q = sat( sign(Δ_q·μ)·⌊(|Δ_q·μ| + 2^(σ−1)) / 2^σ⌋ )
+
+where sat() limits symmetrically to ±LLR_MAX. The LLR for transmitted bit
+b_{Qm·i+q} is LLR_q of symbol i.
+
+Rate recovery and combining
+---------------------------
+
+Soft buffer
+~~~~~~~~~~~
+
+Every decode job names a combining process (PROC). A process has one soft
+image of Ncb LLRs, one per circular buffer position. A decode job with NEW_DATA
+set starts from an image of zeros. A retransmission (NEW_DATA clear) starts
+from the image left by the process's last job, or from zeros when the process
+has no image (it was never used, its last job passed its CRC, or its image was
+invalidated by a double-bit error). A retransmission whose process image was
+lost by a failed spill ends with BUF_LOST when its burst binds.
+
+The received LLR of bit e is added to position pos_e of the image, in order of
+e, with saturation to ±LLR_MAX after each addition. The result never wraps.
+
+A retransmission must use the K, F, NU, TERM, CRC and PERM of the process's
+first job. With other values the result is undefined, but only that job and
+its process are affected.
+
+A process keeps its image after its job ends, unless the job passed its CRC,
+which releases the image, or the image had a double-bit error, which
+invalidates it. An image is kept on chip or spilled to the process's
+SPILL_ADDR (from its latest job) as the block needs room. The spill image
+format belongs to the block. Software provides 2·NCB_MAX bytes of memory at
+SPILL_ADDR (50,688 bytes at KMAX = 8192) for every process that may be spilled.
+
+Load into the decoder
+~~~~~~~~~~~~~~~~~~~~~
+
+After the burst, the decoder receives for each stream s and position n < D the
+LLR of y_s[n] from the image (inverse of the sub-block interleaver):
+
+* a null position reads as 0, except that d0[k] for k < F reads as +LLR_MAX;
+* positions n < K are the channel LLRs of the trellis steps;
+* tail positions n ≥ K give the tail LLRs: Lt[m] for t_m.
+
+Decoder arithmetic
+------------------
+
+The decoder is defined on integers. Ls_k (systematic), Lp1_k (parity 1) and
+Lp2_k (parity 2) are the loaded LLRs of d0[k], d1[k] and d2[k] for 0 ≤ k < K.
+
+Half-iterations
+~~~~~~~~~~~~~~~
+
+Half-iterations are numbered h = 1, 2, …. Odd h runs decoder 1 and even h runs
+decoder 2. Extrinsic values are stored at natural positions in two arrays,
+A and B. Decoder 1 reads its a priori values from A and writes B. Decoder 2
+reads B and writes A. In half-iteration 1 every a priori value is 0.
+
+For step k of a half-iteration the inputs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder
+     - Ls
+     - La
+     - Lp
+     - outputs written at
+   * - 1
+     - Ls_k
+     - A[k]
+     - Lp1_k
+     - k
+   * - 2
+     - Ls_{π(k)}
+     - B[π(k)]
+     - Lp2_k
+     - π(k)
+
+Tail steps i = 0 … ν−1 (when TERM is set) use Ls = Lt[2i], Lp = Lt[2i+1] for
+decoder 1, Ls = Lt[2ν+2i], Lp = Lt[2ν+2i+1] for decoder 2, and La = 0.
+
+Branch metrics
+~~~~~~~~~~~~~~
+
+For each step, A_k = clip(Ls + La) to ±(2^LLR_W − 1). The transition from state
+s with input u has the systematic bit u and the parity bit z(s, u) of the
+constituent code, and the branch metric::
+
+  γ_k(s, u) = [u = 0]·A_k + [z(s, u) = 0]·Lp
+
+Segments, windows and recursions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The K steps are split into P segments of L steps, and segment j covers steps
+jL … jL + L − 1 with local steps x = 0 … L−1. Each segment is split into
+n_w = ⌈L/W⌉ windows, window w covering local steps wW to min((w+1)W, L) − 1.
+
+Metrics are vectors over the 2^ν states. A state is either reachable with an
+integer value or unreachable. Forward recursion over local steps::
+
+  α_{x+1}(s') = max over the two (s, u) with next(s, u) = s', s reachable,
+                of α_x(s) + γ(s, u)
+
+and backward recursion::
+
+  β_x(s) = max over u in {0, 1} with next(s, u) reachable
+           of γ(s, u) + β_{x+1}(next(s, u))
+
+A state is unreachable when it has no reachable candidate. Metric vectors are
+defined up to a common offset. The hardware keeps them modulo 2^MET_W and every
+output depends only on differences within one vector, so the model may use
+unbounded integers.
+
+Start and seed vectors, for half-iteration h of decoder d, engine j:
+
+* α_0 of segment 0 is state 0 reachable with value 0 and every other state
+  unreachable. α_0 of segment j > 0 is the vector α_L that segment j − 1
+  reached in the previous half-iteration of decoder d, or all zeros (every state
+  reachable) in the first half-iteration of decoder d (h = 1 or 2).
+* The forward recursion runs through the whole segment without restart.
+* The backward recursion of window w starts at its end e = min((w+1)W, L) from
+  the seed β_e:
+
+  - for w < n_w − 1, the vector β_{(w+1)W} that the backward recursion of window
+    w + 1 of the same segment reached in the previous half-iteration of decoder
+    d;
+  - for the last window of segment j < P − 1, the vector β_0 that segment j + 1
+    reached in the previous half-iteration of decoder d;
+  - for the last window of segment P − 1, the vector β_K from the tail steps of
+    the current half-iteration when TERM is set, computed backward from
+    state 0 reachable with value 0 and every other state unreachable; when TERM
+    is clear, all zeros.
+
+  In the first half-iteration of decoder d every seed from a previous
+  half-iteration is all zeros.
+
+LLR, extrinsic and hard decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each local step x, with α_x, γ and β_{x+1}::
+
+  M_u = max over s with α_x(s) reachable and β_{x+1}(next(s, u)) reachable
+        of α_x(s) + [z(s, u) = 0]·Lp + β_{x+1}(next(s, u))
+  Le_raw = M_0 − M_1
+  LLR    = A + Le_raw
+
+The extrinsic value written is::
+
+  t  = Le_raw·SCALE
+  Le = sat( sign(t)·⌊(|t| + 8) / 16⌋ )      to ±EXT_MAX
+
+and the hard decision is 1 when LLR < 0, else 0. Both are written at the
+position given in the table under Half-iterations, Le into B (decoder 1) or A
+(decoder 2), and the hard decision into the half-iteration's hard-decision
+vector HD_h.
+
+Stop rules
+~~~~~~~~~~
+
+After half-iteration h, with HD_h its K hard decisions:
+
+* crc(h) holds when C > 0 and HD_h passes its CRC;
+* stable(h) holds when h ≥ 2 and HD_h = HD_{h−1} at all K positions.
+
+Decoding stops after the first h at which STOP_CRC and crc(h) hold, or STOP_STAB
+and stable(h) hold, or h = MAX_HALF. The output block is HD_h, HALF_ITERS = h,
+CRC_OK = crc(h), and NONCONV = 1 when neither crc(h) nor stable(h) holds and h =
+MAX_HALF.
+
+A process image whose job's output passes its CRC (CRC_OK = 1) is released.
+
+Decoded block
+-------------
+
+The output is bits u_F … u_{K−1} of HD_h, (K − F)/8 bytes written from DATA_ADDR.
+Bit b of byte i (b = 7 the most significant) is u_{F+8i+7−b}, and byte i is at
+address DATA_ADDR + i, so it travels in byte lane i mod 16 of the AXI beat. A
+final partial beat has WSTRB set for its valid bytes only.
+
+Encoder
+-------
+
+An encode job reads (K − F)/8 payload bytes from DATA_ADDR, which give
+u_F … u_{K−1} in the bit order of the decoded block, prepends F zero filler
+bits, forms the three streams with TERM as defined above, reads E bits from K0,
+and sends the E/Qm labels λ_i on the label stream. The block attaches no CRC: a
+CRC is part of the payload software supplies. A payload read that fails ends
+the job with AXI_ERR. A block that has presented labels is then closed as
+given under Label output stream.
+
+ECC
+---
+
+Soft buffer words and extrinsic words carry a SECDED code. A read that finds a
+single-bit error uses the corrected value and counts one corrected word in
+ECC_SB_CORR or ECC_EXT_CORR and in the ECC_CORR field of the job that made the
+read. A read that finds a double-bit error counts one uncorrectable word in
+ECC_SB_UNCORR or ECC_EXT_UNCORR and ends the job with ECC_ERR. A double-bit
+error in the soft buffer also invalidates the process image.
+
+ECC_INJECT corrupts one stored word for test. Writing ARM = 1 with MEM = 0
+(soft buffer), 1 (extrinsic A) or 2 (extrinsic B) and DOUBLE = 0 or 1 makes the
+next word written to that memory after the write be stored with data bit 0
+inverted, or data bits 0 and 1 inverted when DOUBLE is 1. ARM returns to 0 when
+the word has been written. A corrupted word stays corrupted until it is written
+again.
+
+Ordering and collisions
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two posted jobs with one tag
+     - the later ends with DUP_TAG, the earlier is unaffected
+   * - a tag posted again after its job was bound
+     - accepted, the new job waits for the next burst with that tag
+   * - two unfinished jobs with one process ID
+     - the later ends with PROC_BUSY
+   * - burst header and posting time limit in one cycle
+     - the burst binds the job
+   * - abort and a job that has already ended
+     - the ended job keeps its status
+   * - abort while a burst of the ring is arriving
+     - the job ends ABORTED and the rest of the burst is discarded
+   * - completion queue full
+     - the ring's records wait in order of job end, the ring stops fetching,
+       other rings go on
+   * - completions of several rings ready at once
+     - written round-robin among rings
+   * - two rings with descriptors ready
+     - fetched round-robin
+   * - an APB write and a hardware update of one W1C bit in one cycle
+     - the bit is set
+   * - an APB write of DROPPED, a counter or STAT_CLEAR in the cycle a count
+       occurs
+     - the counter reads 0 afterwards, and that count is lost
+   * - spill of a process and a retransmission of the same process
+     - the refill starts after the last spill write response
+   * - reset during traffic
+     - every job is forgotten without a completion, see Clock and reset

@@ -1,0 +1,60 @@
+interface hk_engine_if #(
+    parameter int LLR_W = 6,
+    parameter int EXT_W = LLR_W + 1,
+    parameter int MET_W = LLR_W + 4
+);
+  import hk_pkg::*;
+
+  // half-iteration settings, stable from hi_start to hi_done
+  logic [2:0]                        cfg_nu;
+  logic [4:0]                        cfg_fb;
+  logic [4:0]                        cfg_ff;
+  logic [K_W-1:0]                    cfg_seg_len;
+  logic [WIN_W-1:0]                  cfg_win;
+  logic                              cfg_dec;
+  logic                              cfg_uniform;
+  logic                              cfg_first;
+  logic                              cfg_last;
+  logic                              cfg_term;
+  logic [SCALE_W-1:0]                cfg_ext_scale;
+  logic [MAX_NU-1:0][LLR_W-1:0]      cfg_tail_ls;
+  logic [MAX_NU-1:0][LLR_W-1:0]      cfg_tail_lp;
+
+  // control
+  logic                              hi_start;
+  logic                              en;
+  logic                              flush;
+  logic                              xchg;
+
+  // step inputs in segment order
+  logic                              step_valid;
+  logic signed [LLR_W-1:0]           step_ls;
+  logic signed [EXT_W-1:0]           step_la;
+  logic signed [LLR_W-1:0]           step_lp;
+
+  // outputs in window-reversed order
+  logic                              out_valid;
+  logic [K_W-1:0]                    out_step;
+  logic signed [EXT_W-1:0]           out_le;
+  logic                              out_hd;
+  logic                              hi_done;
+
+  // segment boundary metrics
+  logic [MAX_STATES-1:0][MET_W-1:0]  alpha_out;
+  logic [MAX_STATES-1:0][MET_W-1:0]  beta_out;
+  logic [MAX_STATES-1:0][MET_W-1:0]  alpha_in;
+  logic [MAX_STATES-1:0][MET_W-1:0]  beta_in;
+
+  modport iter(output cfg_nu, output cfg_fb, output cfg_ff, output cfg_seg_len, output cfg_win,
+               output cfg_dec, output cfg_uniform, output cfg_first, output cfg_last, output cfg_term,
+               output cfg_ext_scale, output cfg_tail_ls, output cfg_tail_lp, output hi_start, output en,
+               output flush, output xchg, output step_valid, output step_ls, output step_la, output step_lp,
+               input out_valid, input out_step, input out_le, input out_hd, input hi_done, input alpha_out,
+               input beta_out, output alpha_in, output beta_in);
+  modport map(input cfg_nu, input cfg_fb, input cfg_ff, input cfg_seg_len, input cfg_win, input cfg_dec,
+              input cfg_uniform, input cfg_first, input cfg_last, input cfg_term, input cfg_ext_scale,
+              input cfg_tail_ls, input cfg_tail_lp, input hi_start, input en, input flush, input xchg,
+              input step_valid, input step_ls, input step_la, input step_lp, output out_valid,
+              output out_step, output out_le, output out_hd, output hi_done, output alpha_out,
+              output beta_out, input alpha_in, input beta_in);
+endinterface

@@ -1,0 +1,1 @@
+rtl/pkg/hk_pkg.sv
