@@ -1,0 +1,90 @@
+# Run make from the repository root, because file lists name files relative to it.
+#
+# Every unit has dv/unit/<unit>/unit.mk, included below. A unit.mk
+#   - appends its test names to TESTS and gives each test T a target run-T that
+#     builds under $(BUILD_DIR)/T/ and exits nonzero when the test fails
+#     (vl_test below makes one for a Verilator testbench);
+#   - appends its lint configurations to LINT_CFGS and sets, for each config C,
+#     LINT_TOP_C (top module), LINT_FILES_C (file lists, read with -f) and
+#     LINT_PARAMS_C (-G overrides). make elab elaborates the same configs.
+# The build adds the macro models and the common checkers itself, so unit file
+# lists name neither.
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+# lint, test and elab each report every failure, so one failing goal does not hide the next
+MAKEFLAGS += --keep-going
+
+BUILD_DIR ?= build
+JOBS ?= 2
+# tests or configs run side by side; a test may share a build with another only when this is 1
+RUN_JOBS ?= 1
+SEED ?= 1
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+MACRO_FILES := rtl/macros/macros.f
+MACRO_MODELS = $(filter rtl/macros/fake%,$(shell cat $(MACRO_FILES)))
+SVA_COMMON := dv/sva/sva_common.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+TESTS :=
+LINT_CFGS :=
+
+VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique
+VL_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)
+define vl_test
+.PHONY: run-$(1)
+run-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)
+	$(VERILATOR) $(VL_TEST_FLAGS) $(5) --top-module $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
+	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4)
+	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(6)
+endef
+
+include $(sort $(wildcard dv/unit/*/unit.mk))
+
+# coverage, formal, mutants, synth, pnr and model each bring a flow.mk in their own folder
+include $(sort $(wildcard */flow.mk dv/*/flow.mk))
+
+.PHONY: all lint test elab clean
+all: lint test elab
+
+lint:
+	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh lint $(BUILD_DIR)/lint $(LINT_CFGS)
+
+test:
+	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh run $(BUILD_DIR) $(TESTS)
+
+elab:
+	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh elab $(BUILD_DIR)/elab $(LINT_CFGS)
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+lint_files = $(addprefix -f ,$(LINT_FILES_$(1)))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(LINT_TOP_$*) $(LINT_PARAMS_$*) \
+	  $(call lint_files,$*) -f $(MACRO_FILES)
+	$(SLANG) -q -Werror --top $(LINT_TOP_$*) $(LINT_PARAMS_$*) $(call lint_files,$*) -f $(MACRO_FILES)
+
+# macros stay black boxes, and proc must leave no latch
+elab_script = read_verilog -sv -lib $(MACRO_MODELS); \
+  read_slang --top $(LINT_TOP_$(1)) $(LINT_PARAMS_$(1)) $(call lint_files,$(1)); \
+  hierarchy -check -top $(LINT_TOP_$(1)); \
+  proc; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  check -assert; \
+  write_json $(BUILD_DIR)/elab/$(1)/design.json
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*/yosys.log -p '$(call elab_script,$*)'
+	$(PYTHON) scripts/elab_undriven.py $(BUILD_DIR)/elab/$*/design.json

@@ -1,0 +1,4 @@
+dv/sva/hk_ram_sp_chk.sv
+dv/sva/hk_ram_1r1w_chk.sv
+dv/sva/hk_fifo_chk.sv
+dv/sva/hk_skid_chk.sv

@@ -1,0 +1,123 @@
+module hk_ram_1r1w_tb_shape #(
+    parameter int DEPTH  = 16,
+    parameter int WIDTH  = 8,
+    parameter int CYCLES = 4000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors,
+    output int   checks
+);
+
+  localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
+
+  logic              re;
+  logic [ADDR_W-1:0] raddr;
+  logic [ WIDTH-1:0] rdata;
+  logic              we;
+  logic [ADDR_W-1:0] waddr;
+  logic [ WIDTH-1:0] wdata;
+
+  hk_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk(clk),
+      .re(re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we(we),
+      .waddr(waddr),
+      .wdata(wdata)
+  );
+
+  // behavioural array
+  logic [WIDTH-1:0] model      [DEPTH];
+  bit               written    [DEPTH];
+  bit               known;
+  logic [WIDTH-1:0] expected;
+  int               cycle;
+  int               hot_base;
+  int               collisions;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      word[bit_index] = 1'($urandom);
+    end
+    return word;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr();
+    if ($urandom_range(99) < 50) begin
+      return ADDR_W'((hot_base + $urandom_range(3)) % DEPTH);
+    end
+    return ADDR_W'($urandom_range(DEPTH - 1));
+  endfunction
+
+  // traffic: a write sweep, then random reads and writes, often on the same word
+  always @(negedge clk) begin
+    if (cycle < DEPTH) begin
+      re <= 1'b0;
+      we <= 1'b1;
+      waddr <= ADDR_W'(cycle);
+    end else begin
+      re <= $urandom_range(99) < 70;
+      we <= $urandom_range(99) < 60;
+      raddr <= random_addr();
+      waddr <= random_addr();
+      if ($urandom_range(99) < 2) begin
+        hot_base <= $urandom_range(DEPTH - 1);
+      end
+    end
+    wdata <= random_word();
+  end
+
+  always @(posedge clk) begin
+    if (cycle > 0 && known) begin
+      checks++;
+      if (rdata !== expected) begin
+        errors++;
+        if (errors < 10) begin
+          $display("FAIL ram_1r1w %0dx%0d cycle %0d: rdata %h, expected %h", DEPTH, WIDTH, cycle,
+                   rdata, expected);
+        end
+      end
+    end
+    if (re && we && raddr == waddr) begin
+      collisions++;
+    end
+    if (re) begin
+      known = written[raddr];
+      expected = model[raddr];
+    end
+    if (we) begin
+      model[waddr]   = wdata;
+      written[waddr] = 1'b1;
+    end
+    cycle++;
+    if (cycle == CYCLES) begin
+      if (collisions == 0) begin
+        errors++;
+        $display("FAIL ram_1r1w %0dx%0d: no read during write to the same word", DEPTH, WIDTH);
+      end
+      done = 1'b1;
+    end
+  end
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    collisions = 0;
+    known = 1'b0;
+    hot_base = 0;
+    re = 1'b0;
+    we = 1'b0;
+    for (int index = 0; index < DEPTH; index++) begin
+      written[index] = 1'b0;
+    end
+  end
+
+endmodule
