@@ -1,0 +1,300 @@
+module hk_map_chk
+  import hk_pkg::*;
+  import hk_map_pkg::*;
+#(
+    parameter  int LLR_W   = 6,
+    parameter  int L_MAX   = 1024,
+    localparam int MET_W   = LLR_W + 4,
+    localparam int GAMMA_W = LLR_W + 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // port
+    input logic             hi_start,
+    input logic             en,
+    input logic             flush,
+    input logic             xchg,
+    input logic             step_valid,
+    input logic             out_valid,
+    input logic [  K_W-1:0] out_step,
+    input logic             hi_done,
+    input logic [  K_W-1:0] cfg_seg_len,
+    input logic [      2:0] cfg_nu,
+    input logic [      4:0] cfg_fb,
+    input logic [      4:0] cfg_ff,
+    input logic [WIN_W-1:0] cfg_win,
+    input logic [      4:0] cfg_flags,
+
+    // schedule
+    input logic running,
+    input logic fwd_valid,
+    input logic bwd_valid,
+    input logic seed_read,
+    input logic store_write,
+    input logic alpha_read,
+    input logic alpha_write,
+    input logic [BUF_ADDR_W-1:0] alpha_read_addr,
+    input logic [BUF_ADDR_W-1:0] alpha_write_addr,
+    input logic input_read,
+    input logic input_write,
+    input logic [BUF_ADDR_W-1:0] input_read_addr,
+    input logic [BUF_ADDR_W-1:0] input_write_addr,
+
+    // recursions, forward in index 0
+    input logic [1:0]                                         acs_step,
+    input logic [1:0]                                         acs_load,
+    input logic [2:0]                                         acs_nu,
+    input logic [1:0][MAX_STATES-1:0][MET_W-1:0]              acs_start,
+    input logic [1:0][MAX_STATES-1:0]                         acs_start_reach,
+    input logic [1:0][MAX_STATES-1:0][      1:0][GAMMA_W-1:0] acs_gamma,
+    input logic [1:0][MAX_STATES-1:0][MET_W-1:0]              acs_metric,
+    input logic [1:0][MAX_STATES-1:0]                         acs_reach
+);
+
+  localparam longint HALF_RANGE = longint'(1) << (MET_W - 1);
+  localparam longint MODULUS = longint'(1) << MET_W;
+
+  // half-iteration bookkeeping
+  logic             active_q;
+  logic [  K_W-1:0] seg_len_q;
+  logic [L_MAX-1:0] seen_q;
+  int               count_q;
+  logic             repeat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      count_q  <= 0;
+      repeat_q <= 1'b0;
+    end else if (flush) begin
+      active_q <= 1'b0;
+    end else if (hi_start) begin
+      active_q <= 1'b1;
+      seg_len_q <= cfg_seg_len;
+      seen_q <= '0;
+      count_q <= 0;
+      repeat_q <= 1'b0;
+    end else begin
+      if (out_valid && 32'(out_step) < L_MAX) begin
+        if (seen_q[out_step]) repeat_q <= 1'b1;
+        seen_q[out_step] <= 1'b1;
+        count_q <= count_q + 1;
+      end
+      if (hi_done) active_q <= 1'b0;
+    end
+  end
+
+  a_out_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> active_q && !hi_start);
+
+  a_out_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_step < seg_len_q);
+
+  a_out_step_once :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !seen_q[out_step]);
+
+  a_no_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n) !repeat_q);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_done |-> active_q && en);
+
+  a_done_after_all_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hi_done |-> !out_valid && count_q == 32'(seg_len_q));
+
+  a_out_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> en);
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |=> !running && !fwd_valid && !bwd_valid && !out_valid && !hi_done);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |-> !out_valid && !hi_done);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> !active_q && !flush && !xchg);
+
+  a_xchg_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) xchg |-> !active_q && !running);
+
+  a_step_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      en && !hi_start && !flush |-> step_valid == (active_q && fwd_valid));
+
+  a_settings_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) active_q && !hi_start |-> $stable(
+      {cfg_seg_len, cfg_nu, cfg_fb, cfg_ff, cfg_win, cfg_flags}
+  ));
+
+  a_store_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seed_read && store_write));
+
+  // the window schedule never reads a buffer word in the cycle it is written
+  a_alpha_buffer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alpha_read && alpha_write |-> alpha_read_addr != alpha_write_addr);
+
+  a_input_buffer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      input_read && input_write |-> input_read_addr != input_write_addr);
+
+  // shadow recursions on unbounded metrics, checking the modulo invariant
+  for (genvar dir = 0; dir < 2; dir++) begin : g_acs
+    longint shadow_q       [MAX_STATES];
+    logic   shadow_reach_q [MAX_STATES];
+    logic   shadow_valid_q;
+    logic   gap_ok_q;
+    logic   spread_ok_q;
+    int     nu_q;
+
+    // blocking locals compute the step, so this is a plain always block
+    always @(posedge clk) begin
+      if (!rst_n || flush) begin
+        shadow_valid_q <= 1'b0;
+        gap_ok_q <= 1'b1;
+        spread_ok_q <= 1'b1;
+      end else if (acs_step[dir] && (acs_load[dir] || shadow_valid_q)) begin
+        longint used      [MAX_STATES];
+        logic   used_reach[MAX_STATES];
+        longint next      [MAX_STATES];
+        logic   next_reach[MAX_STATES];
+        longint high;
+        longint low;
+        logic   any;
+        logic   gap_ok;
+        int     nu;
+
+        nu = int'(acs_nu);
+        for (int s = 0; s < MAX_STATES; s++) begin
+          if (acs_load[dir]) begin
+            logic [MET_W-1:0] relative;
+            relative = acs_start[dir][s] - acs_start[dir][0];
+            used[s] = longint'($signed(relative));
+            used_reach[s] = acs_start_reach[dir][s];
+          end else begin
+            used[s] = shadow_q[s];
+            used_reach[s] = shadow_reach_q[s];
+          end
+        end
+
+        gap_ok = 1'b1;
+        any = 1'b0;
+        high = 0;
+        low = 0;
+        for (int s = 0; s < MAX_STATES; s++) begin
+          next[s] = 0;
+          next_reach[s] = 1'b0;
+          if (s < (1 << nu)) begin
+            longint candidate[2];
+            logic candidate_reach[2];
+            for (int b = 0; b < 2; b++) begin
+              int neighbour;
+              neighbour = (dir == 1) ? successor(s, b, nu) : predecessor(s, b, nu);
+              candidate[b] = used[neighbour] + longint'($signed(acs_gamma[dir][s][b]));
+              candidate_reach[b] = used_reach[neighbour];
+            end
+            if (candidate_reach[0] && candidate_reach[1]) begin
+              longint gap;
+              gap = candidate[0] - candidate[1];
+              if (gap >= HALF_RANGE || -gap >= HALF_RANGE) gap_ok = 1'b0;
+              next[s] = (candidate[0] >= candidate[1]) ? candidate[0] : candidate[1];
+            end else begin
+              next[s] = candidate_reach[0] ? candidate[0] : candidate[1];
+            end
+            next_reach[s] = candidate_reach[0] || candidate_reach[1];
+            if (next_reach[s]) begin
+              if (!any || next[s] > high) high = next[s];
+              if (!any || next[s] < low) low = next[s];
+              any = 1'b1;
+            end
+          end
+        end
+
+        shadow_q <= next;
+        shadow_reach_q <= next_reach;
+        shadow_valid_q <= 1'b1;
+        nu_q <= nu;
+        gap_ok_q <= gap_ok;
+        spread_ok_q <= (high - low) < HALF_RANGE;
+      end
+    end
+
+    // the register matches the shadow modulo 2^MET_W, relative to state 0
+    logic match;
+
+    always_comb begin
+      match = shadow_reach_q[0];
+      for (int s = 0; s < MAX_STATES; s++) begin
+        if (s < (1 << nu_q)) begin
+          if (acs_reach[dir][s] != shadow_reach_q[s]) match = 1'b0;
+          if (shadow_reach_q[s]) begin
+            logic [MET_W-1:0] relative;
+            longint hardware;
+            longint shadow;
+            relative = acs_metric[dir][s] - acs_metric[dir][0];
+            hardware = longint'(relative);
+            shadow   = (shadow_q[s] - shadow_q[0]) % MODULUS;
+            if (shadow < 0) shadow += MODULUS;
+            if (hardware != shadow) match = 1'b0;
+          end
+        end
+      end
+    end
+
+    a_candidate_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_valid_q |-> gap_ok_q);
+
+    a_metric_spread :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_valid_q |-> spread_ok_q);
+
+    a_metric_modulo :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_valid_q |-> match);
+  end
+
+endmodule
+
+bind hk_map hk_map_chk #(
+    .LLR_W(LLR_W),
+    .L_MAX(L_MAX)
+) u_hk_map_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hi_start(eng.hi_start),
+    .en(eng.en),
+    .flush(eng.flush),
+    .xchg(eng.xchg),
+    .step_valid(eng.step_valid),
+    .out_valid(eng.out_valid),
+    .out_step(eng.out_step),
+    .hi_done(eng.hi_done),
+    .cfg_seg_len(eng.cfg_seg_len),
+    .cfg_nu(eng.cfg_nu),
+    .cfg_fb(eng.cfg_fb),
+    .cfg_ff(eng.cfg_ff),
+    .cfg_win(eng.cfg_win),
+    .cfg_flags({eng.cfg_dec, eng.cfg_uniform, eng.cfg_first, eng.cfg_last, eng.cfg_term}),
+    .running(u_ctrl.state_q != 0),
+    .fwd_valid(u_ctrl.fwd_valid),
+    .bwd_valid(u_ctrl.bwd_valid),
+    .seed_read(u_seed.seed_read),
+    .store_write(u_seed.store_write),
+    .alpha_read(u_alpha_buffer.re),
+    .alpha_write(u_alpha_buffer.we),
+    .alpha_read_addr(u_alpha_buffer.raddr),
+    .alpha_write_addr(u_alpha_buffer.waddr),
+    .input_read(u_input_buffer.re),
+    .input_write(u_input_buffer.we),
+    .input_read_addr(u_input_buffer.raddr),
+    .input_write_addr(u_input_buffer.waddr),
+    .acs_step({u_bwd_acs.step, u_fwd_acs.step}),
+    .acs_load({u_bwd_acs.load, u_fwd_acs.load}),
+    .acs_nu(u_ctrl.nu_q),
+    .acs_start({u_bwd_acs.start_metric, u_fwd_acs.start_metric}),
+    .acs_start_reach({u_bwd_acs.start_reach, u_fwd_acs.start_reach}),
+    .acs_gamma({u_bwd_acs.gamma, u_fwd_acs.gamma}),
+    .acs_metric({u_bwd_acs.metric_q, u_fwd_acs.metric_q}),
+    .acs_reach({u_bwd_acs.reach_q, u_fwd_acs.reach_q})
+);

@@ -1,0 +1,1 @@
+dv/unit/map/hk_map_lint.sv

@@ -1,0 +1,24 @@
+MAP_TB := dv/unit/map
+MAP_FILES := rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f rtl/map/map.f dv/model/model.f
+MAP_SOURCES := dv/sva/hk_map_chk.sv $(MAP_TB)/hk_map_tb.sv
+MAP_RUN := +test=example,random,saturated,flush +count=60
+
+# one build per LLR width runs every engine test
+TESTS += map_llr5 map_llr6 map_llr8
+
+$(eval $(call vl_test,map_llr5,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GLLR_W=5 -GL_MAX=8192,$(MAP_RUN) +seed=5))
+$(eval $(call vl_test,map_llr6,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GLLR_W=6,$(MAP_RUN) +seed=6))
+$(eval $(call vl_test,map_llr8,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GLLR_W=8,$(MAP_RUN) +seed=8))
+
+# engine at LLR_W 5, 6 and 8, and at the largest segment
+MAP_LINT := llr5 llr6 llr8 lmax
+
+LINT_CFGS += $(addprefix map_,$(MAP_LINT))
+$(foreach config,$(MAP_LINT),$(eval LINT_TOP_map_$(config) := hk_map_lint))
+$(foreach config,$(MAP_LINT),$(eval LINT_FILES_map_$(config) := \
+  rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f rtl/map/map.f $(MAP_TB)/lint.f))
+
+LINT_PARAMS_map_llr5 := -GLLR_W=5
+LINT_PARAMS_map_llr6 := -GLLR_W=6
+LINT_PARAMS_map_llr8 := -GLLR_W=8
+LINT_PARAMS_map_lmax := -GLLR_W=6 -GL_MAX=8192

@@ -1,0 +1,426 @@
+module hk_map
+  import hk_pkg::*;
+  import hk_map_pkg::*;
+#(
+    parameter  int LLR_W = 6,
+    parameter  int L_MAX = 1024,
+    localparam int EXT_W = LLR_W + 1,
+    localparam int MET_W = LLR_W + 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+          hk_engine_if.map eng
+);
+
+  localparam int GAMMA_W = LLR_W + 2;
+  localparam int INPUT_BUFFER_W = EXT_W + LLR_W;
+  localparam int VECTOR_W = MAX_STATES * MET_W;
+  localparam logic signed [EXT_W:0] APRIORI_MAX = (EXT_W + 1)'((1 << LLR_W) - 1);
+
+  typedef logic [MAX_STATES-1:0][MET_W-1:0] metric_vector_t;
+
+  // settings and tokens
+  logic                                     last_out;
+  logic         [           2:0]            nu_q;
+  logic                                     dec_q;
+  logic                                     uniform_q;
+  logic                                     first_q;
+  logic                                     last_q;
+  logic                                     term_q;
+  logic         [   SCALE_W-1:0]            scale_q;
+  logic         [    MAX_NU-1:0][LLR_W-1:0] tail_ls_q;
+  logic         [    MAX_NU-1:0][LLR_W-1:0] tail_lp_q;
+  logic         [MAX_STATES-1:0]            state_mask_q;
+  branch_code_t [MAX_STATES-1:0][      1:0] branch_code_q;
+  branch_code_t [MAX_STATES-1:0][      1:0] fwd_code_q;
+  logic         [  WINDOW_W-1:0]            last_window_q;
+  logic                                     fwd_valid;
+  fwd_token_t                               fwd_token;
+  logic                                     bwd_valid;
+  bwd_token_t                               bwd_token;
+
+  hk_map_ctrl #(
+      .LLR_W(LLR_W)
+  ) u_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hi_start     (eng.hi_start),
+      .en           (eng.en),
+      .flush        (eng.flush),
+      .last_out     (last_out),
+      .hi_done      (eng.hi_done),
+      .cfg_nu       (eng.cfg_nu),
+      .cfg_fb       (eng.cfg_fb),
+      .cfg_ff       (eng.cfg_ff),
+      .cfg_seg_len  (eng.cfg_seg_len),
+      .cfg_win      (eng.cfg_win),
+      .cfg_dec      (eng.cfg_dec),
+      .cfg_uniform  (eng.cfg_uniform),
+      .cfg_first    (eng.cfg_first),
+      .cfg_last     (eng.cfg_last),
+      .cfg_term     (eng.cfg_term),
+      .cfg_ext_scale(eng.cfg_ext_scale),
+      .cfg_tail_ls  (eng.cfg_tail_ls),
+      .cfg_tail_lp  (eng.cfg_tail_lp),
+      .nu_q         (nu_q),
+      .dec_q        (dec_q),
+      .uniform_q    (uniform_q),
+      .first_q      (first_q),
+      .last_q       (last_q),
+      .term_q       (term_q),
+      .scale_q      (scale_q),
+      .tail_ls_q    (tail_ls_q),
+      .tail_lp_q    (tail_lp_q),
+      .state_mask_q (state_mask_q),
+      .branch_code_q(branch_code_q),
+      .fwd_code_q   (fwd_code_q),
+      .last_window_q(last_window_q),
+      .fwd_valid    (fwd_valid),
+      .fwd_token    (fwd_token),
+      .bwd_valid    (bwd_valid),
+      .bwd_token    (bwd_token)
+  );
+
+  // forward stage 1, step inputs
+  logic                    f1_valid_q;
+  fwd_token_t              f1_token_q;
+  logic signed [LLR_W-1:0] f1_ls_q;
+  logic signed [EXT_W-1:0] f1_la_q;
+  logic signed [LLR_W-1:0] f1_lp_q;
+
+  // forward stage 2, clipped Ls + La
+  logic                    f2_valid_q;
+  fwd_token_t              f2_token_q;
+  logic signed [EXT_W-1:0] f2_apriori_q;
+  logic signed [LLR_W-1:0] f2_lp_q;
+  logic signed [  EXT_W:0] f1_sum;
+
+  // forward stages 3 and 4, recursion and alpha_out capture
+  logic                    f3_valid_q;
+  fwd_token_t              f3_token_q;
+  logic                    f4_valid_q;
+  logic                    f4_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || eng.flush) begin
+      f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+      f3_valid_q <= 1'b0;
+      f4_valid_q <= 1'b0;
+    end else if (eng.en) begin
+      f1_valid_q <= fwd_valid;
+      f2_valid_q <= f1_valid_q;
+      f3_valid_q <= f2_valid_q;
+      f4_valid_q <= f3_valid_q;
+    end
+  end
+
+  assign f1_sum = (EXT_W + 1)'(f1_ls_q) + (EXT_W + 1)'(f1_la_q);
+
+  always_ff @(posedge clk) begin
+    if (eng.en) begin
+      f1_token_q <= fwd_token;
+      f1_ls_q <= eng.step_ls;
+      f1_la_q <= eng.step_la;
+      f1_lp_q <= eng.step_lp;
+
+      f2_token_q <= f1_token_q;
+      f2_lp_q <= f1_lp_q;
+      if (f1_sum > APRIORI_MAX) begin
+        f2_apriori_q <= EXT_W'(APRIORI_MAX);
+      end else if (f1_sum < -APRIORI_MAX) begin
+        f2_apriori_q <= EXT_W'(-APRIORI_MAX);
+      end else begin
+        f2_apriori_q <= EXT_W'(f1_sum);
+      end
+
+      f3_token_q <= f2_token_q;
+      f4_last_q  <= f3_token_q.last;
+    end
+  end
+
+  // forward branch metrics and recursion
+  logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] fwd_gamma_q;
+  metric_vector_t                                    fwd_metric_q;
+  logic           [MAX_STATES-1:0]                   fwd_reach_q;
+  metric_vector_t                                    fwd_metric_used;
+  logic           [MAX_STATES-1:0]                   fwd_reach_used;
+  metric_vector_t                                    fwd_start_q;
+  logic           [MAX_STATES-1:0]                   fwd_start_reach_q;
+
+  hk_map_bmu #(
+      .LLR_W  (LLR_W),
+      .EXT_W  (EXT_W),
+      .GAMMA_W(GAMMA_W)
+  ) u_fwd_bmu (
+      .clk        (clk),
+      .advance    (eng.en),
+      .apriori_sum(f2_apriori_q),
+      .parity     (f2_lp_q),
+      .code       (fwd_code_q),
+      .gamma_q    (fwd_gamma_q)
+  );
+
+  hk_map_acs #(
+      .BACKWARD(1'b0),
+      .MET_W   (MET_W),
+      .GAMMA_W (GAMMA_W)
+  ) u_fwd_acs (
+      .clk         (clk),
+      .step        (eng.en && f3_valid_q),
+      .load        (f3_token_q.first),
+      .nu          (nu_q),
+      .start_metric(fwd_start_q),
+      .start_reach (fwd_start_reach_q),
+      .gamma       (fwd_gamma_q),
+      .metric_q    (fwd_metric_q),
+      .reach_q     (fwd_reach_q),
+      .metric_used (fwd_metric_used),
+      .reach_used  (fwd_reach_used)
+  );
+
+  // reachability of alpha is rebuilt from the step index where the LLR unit needs it
+  logic unused_fwd_reach;
+  assign unused_fwd_reach = ^{fwd_reach_q, fwd_reach_used};
+
+  // step input window buffer, Ls + La and Lp for the backward unit
+  logic                      input_buffer_read;
+  logic [    BUF_ADDR_W-1:0] input_buffer_addr;
+  logic [INPUT_BUFFER_W-1:0] input_buffer_rdata;
+
+  hk_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(INPUT_BUFFER_W)
+  ) u_input_buffer (
+      .clk  (clk),
+      .re   (input_buffer_read),
+      .raddr(input_buffer_addr),
+      .rdata(input_buffer_rdata),
+      .we   (eng.en && f2_valid_q),
+      .waddr({f2_token_q.bank, f2_token_q.offset}),
+      .wdata({f2_apriori_q, f2_lp_q})
+  );
+
+  // alpha window buffer
+  logic                  alpha_read;
+  logic [BUF_ADDR_W-1:0] alpha_read_addr;
+  logic [  VECTOR_W-1:0] alpha_rdata;
+
+  hk_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(VECTOR_W)
+  ) u_alpha_buffer (
+      .clk  (clk),
+      .re   (alpha_read),
+      .raddr(alpha_read_addr),
+      .rdata(alpha_rdata),
+      .we   (eng.en && f3_valid_q),
+      .waddr({f3_token_q.bank, f3_token_q.offset}),
+      .wdata(fwd_metric_used)
+  );
+
+  // backward stage 0, input buffer and seed store reads
+  assign input_buffer_read = eng.en && bwd_valid && !bwd_token.tail;
+  assign input_buffer_addr = {bwd_token.bank, bwd_token.offset};
+
+  // backward stage 1, branch metrics and alpha read
+  logic                         b1_valid_q;
+  bwd_token_t                   b1_token_q;
+  logic signed [     EXT_W-1:0] b1_apriori;
+  logic signed [     LLR_W-1:0] b1_lp;
+  logic        [MAX_STATES-1:0] b1_alpha_reach;
+  logic        [    MAX_NU-1:0] b1_known_mask;
+
+  always_comb begin
+    if (b1_token_q.tail) begin
+      b1_apriori = EXT_W'($signed(tail_ls_q[b1_token_q.tail_index]));
+      b1_lp = tail_lp_q[b1_token_q.tail_index];
+    end else begin
+      b1_apriori = input_buffer_rdata[INPUT_BUFFER_W-1:LLR_W];
+      b1_lp = input_buffer_rdata[LLR_W-1:0];
+    end
+  end
+
+  assign alpha_read = eng.en && b1_valid_q && !b1_token_q.tail;
+  assign alpha_read_addr = {b1_token_q.bank, b1_token_q.offset};
+
+  // engine 0 starts in state 0, so in its first nu steps only states whose low nu - x bits
+  // are zero are reachable
+  always_comb begin
+    b1_known_mask = '0;
+    if (first_q && b1_token_q.step < K_W'(nu_q)) begin
+      b1_known_mask = MAX_NU'((1 << (nu_q - 3'(b1_token_q.step))) - 1);
+    end
+  end
+
+  for (genvar s = 0; s < MAX_STATES; s++) begin : g_alpha_reach
+    assign b1_alpha_reach[s] = state_mask_q[s] && (MAX_NU'(s) & b1_known_mask) == '0;
+  end
+
+  logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] bwd_gamma_q;
+
+  hk_map_bmu #(
+      .LLR_W  (LLR_W),
+      .EXT_W  (EXT_W),
+      .GAMMA_W(GAMMA_W)
+  ) u_bwd_bmu (
+      .clk        (clk),
+      .advance    (eng.en),
+      .apriori_sum(b1_apriori),
+      .parity     (b1_lp),
+      .code       (branch_code_q),
+      .gamma_q    (bwd_gamma_q)
+  );
+
+  // backward stage 2, recursion and LLR capture
+  logic                         b2_valid_q;
+  logic        [       K_W-1:0] b2_step_q;
+  logic        [  WINDOW_W-1:0] b2_window_q;
+  logic                         b2_first_q;
+  logic                         b2_last_q;
+  logic                         b2_tail_q;
+  logic                         b2_final_q;
+  logic signed [     EXT_W-1:0] b2_apriori_q;
+  logic signed [     LLR_W-1:0] b2_lp_q;
+  logic        [MAX_STATES-1:0] b2_alpha_reach_q;
+
+  // backward stage 3, window start capture
+  logic                         b3_valid_q;
+  logic                         b3_last_q;
+  logic                         b3_tail_q;
+  logic        [  WINDOW_W-1:0] b3_window_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || eng.flush) begin
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+      b3_valid_q <= 1'b0;
+    end else if (eng.en) begin
+      b1_valid_q <= bwd_valid;
+      b2_valid_q <= b1_valid_q;
+      b3_valid_q <= b2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eng.en) begin
+      b1_token_q <= bwd_token;
+      b2_step_q <= b1_token_q.step;
+      b2_window_q <= b1_token_q.window;
+      b2_first_q <= b1_token_q.first;
+      b2_last_q <= b1_token_q.last;
+      b2_tail_q <= b1_token_q.tail;
+      b2_final_q <= b1_token_q.final_step;
+      b2_apriori_q <= b1_apriori;
+      b2_lp_q <= b1_lp;
+      b2_alpha_reach_q <= b1_alpha_reach;
+      b3_last_q <= b2_last_q;
+      b3_tail_q <= b2_tail_q;
+      b3_window_q <= b2_window_q;
+    end
+  end
+
+  metric_vector_t                  seed_q;
+  logic           [MAX_STATES-1:0] seed_reach_q;
+  metric_vector_t                  bwd_metric_q;
+  logic           [MAX_STATES-1:0] bwd_reach_q;
+  metric_vector_t                  bwd_metric_used;
+  logic           [MAX_STATES-1:0] bwd_reach_used;
+
+  hk_map_acs #(
+      .BACKWARD(1'b1),
+      .MET_W   (MET_W),
+      .GAMMA_W (GAMMA_W)
+  ) u_bwd_acs (
+      .clk         (clk),
+      .step        (eng.en && b2_valid_q),
+      .load        (b2_first_q),
+      .nu          (nu_q),
+      .start_metric(seed_q),
+      .start_reach (seed_reach_q),
+      .gamma       (bwd_gamma_q),
+      .metric_q    (bwd_metric_q),
+      .reach_q     (bwd_reach_q),
+      .metric_used (bwd_metric_used),
+      .reach_used  (bwd_reach_used)
+  );
+
+  // beta is fully reachable outside the tail, which produces no output
+  logic unused_bwd_reach;
+  assign unused_bwd_reach = ^{bwd_reach_q, bwd_reach_used};
+
+  // seeds, boundary metrics and the next-iteration store
+  hk_map_seed #(
+      .MET_W(MET_W),
+      .L_MAX(L_MAX)
+  ) u_seed (
+      .clk               (clk),
+      .dec               (dec_q),
+      .uniform           (uniform_q),
+      .first             (first_q),
+      .last              (last_q),
+      .term              (term_q),
+      .xchg              (eng.xchg),
+      .xchg_dec          (eng.cfg_dec),
+      .xchg_slot         (last_window_q),
+      .alpha_in          (eng.alpha_in),
+      .beta_in           (eng.beta_in),
+      .fwd_start_q       (fwd_start_q),
+      .fwd_start_reach_q (fwd_start_reach_q),
+      .seed_read         (eng.en && bwd_valid && bwd_token.first && !bwd_token.tail),
+      .seed_read_slot    (bwd_token.window),
+      .seed_load         (eng.en && b1_valid_q && b1_token_q.first),
+      .seed_tail         (b1_token_q.tail),
+      .seed_last_window  (b1_token_q.last_window),
+      .seed_q            (seed_q),
+      .seed_reach_q      (seed_reach_q),
+      .bwd_capture       (eng.en && b3_valid_q && b3_last_q),
+      .bwd_capture_tail  (b3_tail_q),
+      .bwd_capture_window(b3_window_q),
+      .bwd_metric        (bwd_metric_q),
+      .fwd_capture       (eng.en && f4_valid_q && f4_last_q),
+      .fwd_metric        (fwd_metric_q),
+      .alpha_out_q       (eng.alpha_out),
+      .beta_out_q        (eng.beta_out)
+  );
+
+  // LLR, extrinsic and hard decision
+  logic out_valid_q;
+  logic out_final_q;
+
+  hk_map_llr #(
+      .LLR_W(LLR_W),
+      .EXT_W(EXT_W),
+      .MET_W(MET_W)
+  ) u_llr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .en            (eng.en),
+      .clear         (eng.flush),
+      .nu            (nu_q),
+      .code          (branch_code_q),
+      .scale         (scale_q),
+      .in_valid      (b2_valid_q && !b2_tail_q),
+      .in_step       (b2_step_q),
+      .in_final      (b2_final_q),
+      .in_alpha      (alpha_rdata),
+      .in_alpha_reach(b2_alpha_reach_q),
+      .in_beta       (bwd_metric_used),
+      .in_apriori_sum(b2_apriori_q),
+      .in_parity     (b2_lp_q),
+      .out_valid_q   (out_valid_q),
+      .out_step_q    (eng.out_step),
+      .out_final_q   (out_final_q),
+      .out_le_q      (eng.out_le),
+      .out_hd_q      (eng.out_hd)
+  );
+
+  // the schedule counts the steps, and the checker holds step_valid to it
+  logic unused_step_valid;
+  assign unused_step_valid = eng.step_valid;
+
+  // outputs move only in enabled cycles
+  assign eng.out_valid = eng.en && out_valid_q;
+  assign last_out = out_valid_q && out_final_q;
+
+endmodule

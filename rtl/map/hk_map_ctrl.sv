@@ -1,0 +1,315 @@
+module hk_map_ctrl
+  import hk_pkg::*;
+  import hk_map_pkg::*;
+#(
+    parameter int LLR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // half-iteration control
+    input  logic hi_start,
+    input  logic en,
+    input  logic flush,
+    input  logic last_out,
+    output logic hi_done,
+
+    // settings from the port
+    input logic [        2:0]            cfg_nu,
+    input logic [        4:0]            cfg_fb,
+    input logic [        4:0]            cfg_ff,
+    input logic [    K_W-1:0]            cfg_seg_len,
+    input logic [  WIN_W-1:0]            cfg_win,
+    input logic                          cfg_dec,
+    input logic                          cfg_uniform,
+    input logic                          cfg_first,
+    input logic                          cfg_last,
+    input logic                          cfg_term,
+    input logic [SCALE_W-1:0]            cfg_ext_scale,
+    input logic [ MAX_NU-1:0][LLR_W-1:0] cfg_tail_ls,
+    input logic [ MAX_NU-1:0][LLR_W-1:0] cfg_tail_lp,
+
+    // settings held for the half-iteration
+    output logic         [           2:0]            nu_q,
+    output logic                                     dec_q,
+    output logic                                     uniform_q,
+    output logic                                     first_q,
+    output logic                                     last_q,
+    output logic                                     term_q,
+    output logic         [   SCALE_W-1:0]            scale_q,
+    output logic         [    MAX_NU-1:0][LLR_W-1:0] tail_ls_q,
+    output logic         [    MAX_NU-1:0][LLR_W-1:0] tail_lp_q,
+    output logic         [MAX_STATES-1:0]            state_mask_q,
+    output branch_code_t [MAX_STATES-1:0][      1:0] branch_code_q,
+    output branch_code_t [MAX_STATES-1:0][      1:0] fwd_code_q,
+    output logic         [  WINDOW_W-1:0]            last_window_q,
+
+    // step tokens
+    output logic       fwd_valid,
+    output fwd_token_t fwd_token,
+    output logic       bwd_valid,
+    output bwd_token_t bwd_token
+);
+
+  typedef enum logic [1:0] {
+    MAP_IDLE,
+    MAP_RUN,
+    MAP_DONE
+  } map_state_e;
+
+  map_state_e             state_q;
+  logic       [  K_W-1:0] seg_len_q;
+  logic       [  K_W-1:0] seg_last_q;
+  logic       [WIN_W-1:0] win_q;
+  logic       [  K_W-1:0] bwd_arm_tick_q;
+  logic       [  K_W-1:0] tick_q;
+  logic       [WIN_W-1:0] win_eff;
+
+  // a segment shorter than W is one window, so the periods shrink to L
+  assign win_eff = (K_W'(cfg_win) > cfg_seg_len) ? WIN_W'(cfg_seg_len) : cfg_win;
+
+  // settings
+  always_ff @(posedge clk) begin
+    if (hi_start) begin
+      nu_q <= cfg_nu;
+      dec_q <= cfg_dec;
+      uniform_q <= cfg_uniform;
+      first_q <= cfg_first;
+      last_q <= cfg_last;
+      term_q <= cfg_term;
+      scale_q <= cfg_ext_scale;
+      tail_ls_q <= cfg_tail_ls;
+      tail_lp_q <= cfg_tail_lp;
+      seg_len_q <= cfg_seg_len;
+      seg_last_q <= cfg_seg_len - K_W'(1);
+      win_q <= win_eff;
+      bwd_arm_tick_q <= K_W'(win_eff) + K_W'(BWD_LAG - 1);
+    end
+  end
+
+  // trellis labels, registered once the settings have settled
+  logic [MAX_STATES-1:0][1:0] branch_u;
+  logic [MAX_STATES-1:0][1:0] branch_z;
+  logic [    MAX_NU-1:0]      fb_q;
+  logic                       unused_fb_top;
+  logic [           4:0]      ff_q;
+
+  always_ff @(posedge clk) begin
+    if (hi_start) begin
+      fb_q <= cfg_fb[MAX_NU-1:0];
+      ff_q <= cfg_ff;
+    end
+  end
+
+  // FB bit 4 can only be the coefficient of a_k itself, which the recursion does not use
+  assign unused_fb_top = cfg_fb[MAX_NU];
+
+  hk_map_trellis u_trellis (
+      .nu      (nu_q),
+      .fb      (fb_q),
+      .ff      (ff_q),
+      .branch_u(branch_u),
+      .branch_z(branch_z)
+  );
+
+  for (genvar s = 0; s < MAX_STATES; s++) begin : g_state
+    logic top_bit;
+
+    always_comb begin
+      unique case (nu_q)
+        3'd2:    top_bit = 1'(s >> 1);
+        3'd3:    top_bit = 1'(s >> 2);
+        default: top_bit = 1'(s >> 3);
+      endcase
+    end
+
+    for (genvar b = 0; b < 2; b++) begin : g_branch
+      localparam int PREDECESSOR_NU2 = predecessor(s, b, 2);
+      localparam int PREDECESSOR_NU3 = predecessor(s, b, 3);
+      localparam int PREDECESSOR_NU4 = predecessor(s, b, 4);
+
+      branch_code_t fwd_code;
+
+      always_comb begin
+        unique case (nu_q)
+          3'd2: fwd_code = {branch_u[PREDECESSOR_NU2][top_bit], branch_z[PREDECESSOR_NU2][top_bit]};
+          3'd3: fwd_code = {branch_u[PREDECESSOR_NU3][top_bit], branch_z[PREDECESSOR_NU3][top_bit]};
+          default:
+          fwd_code = {branch_u[PREDECESSOR_NU4][top_bit], branch_z[PREDECESSOR_NU4][top_bit]};
+        endcase
+      end
+
+      always_ff @(posedge clk) begin
+        branch_code_q[s][b] <= {branch_u[s][b], branch_z[s][b]};
+        fwd_code_q[s][b] <= fwd_code;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      state_mask_q[s] <= (s >> nu_q) == 0;
+    end
+  end
+
+  // half-iteration state
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_q <= MAP_IDLE;
+    end else if (hi_start) begin
+      state_q <= MAP_RUN;
+    end else if (en) begin
+      unique case (state_q)
+        MAP_RUN: begin
+          if (last_out) begin
+            state_q <= MAP_DONE;
+          end
+        end
+        MAP_DONE: state_q <= MAP_IDLE;
+        default:  state_q <= state_q;
+      endcase
+    end
+  end
+
+  assign hi_done = en && state_q == MAP_DONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hi_start) begin
+      tick_q <= '0;
+    end else if (en && state_q == MAP_RUN) begin
+      tick_q <= tick_q + K_W'(1);
+    end
+  end
+
+  // forward steps follow the inputs
+  logic                fwd_valid_q;
+  logic [     K_W-1:0] fwd_step_q;
+  logic [OFFSET_W-1:0] fwd_offset_q;
+  logic                fwd_bank_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fwd_valid_q  <= 1'b0;
+      fwd_step_q   <= '0;
+      fwd_offset_q <= '0;
+      fwd_bank_q   <= 1'b0;
+    end else if (hi_start) begin
+      fwd_valid_q  <= 1'b1;
+      fwd_step_q   <= '0;
+      fwd_offset_q <= '0;
+      fwd_bank_q   <= 1'b0;
+    end else if (en && fwd_valid_q) begin
+      if (fwd_step_q == seg_last_q) begin
+        fwd_valid_q <= 1'b0;
+      end
+      fwd_step_q <= fwd_step_q + K_W'(1);
+      if (WIN_W'(fwd_offset_q) == win_q - WIN_W'(1)) begin
+        fwd_offset_q <= '0;
+        fwd_bank_q   <= !fwd_bank_q;
+      end else begin
+        fwd_offset_q <= fwd_offset_q + OFFSET_W'(1);
+      end
+    end
+  end
+
+  assign fwd_valid = fwd_valid_q;
+  assign fwd_token = '{
+          bank: fwd_bank_q,
+          offset: fwd_offset_q,
+          first: fwd_step_q == '0,
+          last: fwd_step_q == seg_last_q
+      };
+
+  // tail steps of the last engine, backward from tick 0
+  logic       tail_valid_q;
+  logic [1:0] tail_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tail_valid_q <= 1'b0;
+      tail_index_q <= '0;
+    end else if (hi_start) begin
+      tail_valid_q <= cfg_last && cfg_term;
+      tail_index_q <= 2'(cfg_nu - 3'd1);
+    end else if (en && tail_valid_q) begin
+      if (tail_index_q == '0) begin
+        tail_valid_q <= 1'b0;
+      end else begin
+        tail_index_q <= tail_index_q - 2'd1;
+      end
+    end
+  end
+
+  // windows in reverse, back to back once window 0 is buffered
+  logic                win_valid_q;
+  logic [WINDOW_W-1:0] win_index_q;
+  logic [OFFSET_W-1:0] win_offset_q;
+  logic                win_first_q;
+  logic [     K_W-1:0] win_base_q;
+  logic [     K_W-1:0] win_rest_q;
+  logic [     K_W-1:0] next_len;
+
+  assign next_len = (win_rest_q > K_W'(win_q)) ? K_W'(win_q) : win_rest_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || hi_start) begin
+      win_valid_q  <= 1'b0;
+      win_index_q  <= '0;
+      win_offset_q <= '0;
+      win_first_q  <= 1'b0;
+      win_base_q   <= '0;
+      win_rest_q   <= '0;
+    end else if (en && state_q == MAP_RUN) begin
+      if (!win_valid_q) begin
+        if (tick_q == bwd_arm_tick_q) begin
+          win_valid_q  <= 1'b1;
+          win_index_q  <= '0;
+          win_offset_q <= OFFSET_W'(win_q - WIN_W'(1));
+          win_first_q  <= 1'b1;
+          win_base_q   <= '0;
+          win_rest_q   <= seg_len_q - K_W'(win_q);
+        end
+      end else if (win_offset_q != '0) begin
+        win_offset_q <= win_offset_q - OFFSET_W'(1);
+        win_first_q  <= 1'b0;
+      end else if (win_rest_q == '0) begin
+        win_valid_q <= 1'b0;
+      end else begin
+        win_index_q  <= win_index_q + WINDOW_W'(1);
+        win_offset_q <= OFFSET_W'(next_len - K_W'(1));
+        win_first_q  <= 1'b1;
+        win_base_q   <= win_base_q + K_W'(win_q);
+        win_rest_q   <= win_rest_q - next_len;
+      end
+    end
+  end
+
+  // slot of the last window, where the right neighbour's beta lands at the exchange
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_window_q <= '0;
+    end else if (en && win_valid_q && win_rest_q == '0) begin
+      last_window_q <= win_index_q;
+    end
+  end
+
+  always_comb begin
+    bwd_token = '0;
+    if (tail_valid_q) begin
+      bwd_token.tail = 1'b1;
+      bwd_token.tail_index = tail_index_q;
+      bwd_token.first = tail_index_q == 2'(nu_q - 3'd1);
+      bwd_token.last = tail_index_q == '0;
+    end else begin
+      bwd_token.step = win_base_q + K_W'(win_offset_q);
+      bwd_token.bank = win_index_q[0];
+      bwd_token.offset = win_offset_q;
+      bwd_token.window = win_index_q;
+      bwd_token.first = win_first_q;
+      bwd_token.last = win_offset_q == '0;
+      bwd_token.last_window = win_rest_q == '0;
+      bwd_token.final_step = win_offset_q == '0 && win_rest_q == '0;
+    end
+  end
+
+  assign bwd_valid = tail_valid_q || win_valid_q;
+
+endmodule

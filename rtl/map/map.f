@@ -1,0 +1,8 @@
+rtl/map/hk_map_pkg.sv
+rtl/map/hk_map_trellis.sv
+rtl/map/hk_map_bmu.sv
+rtl/map/hk_map_acs.sv
+rtl/map/hk_map_llr.sv
+rtl/map/hk_map_seed.sv
+rtl/map/hk_map_ctrl.sv
+rtl/map/hk_map.sv
