@@ -832,7 +832,8 @@ Validation
 ~~~~~~~~~~
 
 Qm is 2, 3 or 4 for QPSK, 8PSK and 16APSK, M = 2^Qm is the number of points, and
-C is 0, 16, 24 or 32 by the CRC field. T = ⌈4ν/3⌉ when TERM is set and 0
+C is 0, 16, 24 or 32 by the CRC field of a decode job and 0 for an encode
+job. T = ⌈4ν/3⌉ when TERM is set and 0
 otherwise. D = K + T, R = 8·⌈D/256⌉ and Ncb = 96·R. Checks marked "decode"
 apply to decode jobs only.
 
@@ -1228,7 +1229,11 @@ its process are affected.
 
 A process keeps its image after its job ends, unless the job passed its CRC,
 which releases the image, or the image had a double-bit error, which
-invalidates it. An image is kept on chip or spilled to the process's
+invalidates it. A job that ends with an error after its burst has bound and
+before its load pass has ended (BURST_LEN, ABORTED, AXI_ERR of a refill) also
+invalidates the image, because it may hold part of a burst. A job that never
+binds leaves the image untouched. The job that ends with BUF_LOST clears the
+lost mark, and the process then has no image. An image is kept on chip or spilled to the process's
 SPILL_ADDR (from its latest job) as the block needs room. The spill image
 format belongs to the block. Software provides 2·NCB_MAX bytes of memory at
 SPILL_ADDR (50,688 bytes at KMAX = 8192) for every process that may be spilled.
@@ -1292,6 +1297,13 @@ constituent code, and the branch metric::
 
 Segments, windows and recursions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In step x of a half-iteration, segment j (engine j) reads the position
+q = jL + x of decoder 1, or q = π(jL + x) of decoder 2, from bank ⌊q/L⌋.
+Decoder 2 ends the job with ILV_ERR in the first step in which two segments
+name one bank. For coefficients that satisfy the rule under Validation this
+never happens.
+
 
 The K steps are split into P segments of L steps, and segment j covers steps
 jL … jL + L − 1 with local steps x = 0 … L−1. Each segment is split into

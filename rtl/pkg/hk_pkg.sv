@@ -59,7 +59,7 @@ package hk_pkg;
   function automatic int floor_log2(input int value);
     int result;
     result = 0;
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < 31; i++) begin
       if (value >= (1 << i)) result = i;
     end
     return result;

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/hk_model_pkg.sv

@@ -1,0 +1,257 @@
+module hk_model_run_tb;
+  import hk_model_pkg::*;
+
+  // frame error rate and cross-check runs of the bit-exact model
+  function automatic void default_code(hk_job_cfg cfg);
+    int count;
+    cfg.job_type = JOB_DECODE;
+    cfg.k = 1024;
+    cfg.p = 8;
+    cfg.l = 128;
+    cfg.win = 32;
+    cfg.nu = 3;
+    cfg.fb = 'b1011;
+    cfg.ff = 'b1101;
+    cfg.term = 1;
+    cfg.f1 = 31;
+    cfg.f2 = 64;
+    cfg.filler = 0;
+    cfg.crc_sel = 2;
+    cfg.crc_poly = 'h864cfb;
+    cfg.stop_crc = 1;
+    cfg.stop_stab = 0;
+    cfg.max_half = 16;
+    cfg.scale = 11;
+    cfg.frac = 2;
+    cfg.modulation = 0;
+    cfg.amp = 512;
+    // gray labels around the circle
+    cfg.labels[0] = 0;
+    cfg.labels[1] = 1;
+    cfg.labels[2] = 3;
+    cfg.labels[3] = 2;
+    cfg.k0 = 0;
+    count = cfg.nonnull_count();
+    cfg.e = count;
+  endfunction
+
+  function automatic void plusarg_int(string name, ref int value);
+    int given;
+    if ($value$plusargs({name, "=%d"}, given)) value = given;
+  endfunction
+
+  function automatic void code_plusargs(hk_job_cfg cfg, ref int llr_w);
+    plusarg_int("k", cfg.k);
+    plusarg_int("p", cfg.p);
+    cfg.l = cfg.k / cfg.p;
+    plusarg_int("win", cfg.win);
+    plusarg_int("scale", cfg.scale);
+    plusarg_int("frac", cfg.frac);
+    plusarg_int("max_half", cfg.max_half);
+    plusarg_int("stop_crc", cfg.stop_crc);
+    plusarg_int("stop_stab", cfg.stop_stab);
+    plusarg_int("amp", cfg.amp);
+    plusarg_int("f1", cfg.f1);
+    plusarg_int("f2", cfg.f2);
+    plusarg_int("llr_w", llr_w);
+    cfg.e = cfg.nonnull_count();
+    plusarg_int("e", cfg.e);
+  endfunction
+
+  function automatic void decode_frame(hk_job_cfg cfg, int llr_w, int nv, int i_in[$], int q_in[$],
+                                       hk_turbo_model turbo);
+    hk_code_model code = new();
+    hk_demap_model demap = new(llr_w);
+    hk_softbuf_model softbuf = new(llr_w);
+    int pos[$];
+    int llr[$];
+    int ls[$];
+    int lp1[$];
+    int lp2[$];
+    int lt[$];
+    code.positions(cfg, pos);
+    demap.burst(cfg, nv, i_in, q_in, llr);
+    softbuf.clear(cfg.ncb());
+    softbuf.combine(pos, llr);
+    softbuf.load(cfg, ls, lp1, lp2, lt);
+    turbo.decode(cfg, ls, lp1, lp2, lt);
+  endfunction
+
+  task automatic run_fer();
+    hk_job_cfg cfg = new();
+    hk_code_model code = new();
+    hk_rng payload_rng;
+    hk_channel_model channel;
+    hk_turbo_model turbo;
+    int llr_w;
+    int frames;
+    int ebn0_mdb;
+    int seed;
+    int errors;
+    int half_sum;
+    real ebn0;
+    real esn0;
+    real variance;
+    int nv;
+
+    llr_w = 6;
+    frames = 200;
+    ebn0_mdb = 1000;
+    seed = 1;
+    default_code(cfg);
+    code_plusargs(cfg, llr_w);
+    plusarg_int("frames", frames);
+    plusarg_int("ebn0_mdb", ebn0_mdb);
+    plusarg_int("seed", seed);
+    if (cfg.check(8192, 8) != INV_NONE)
+      $fatal(1, "configuration fails check %0d", cfg.check(8192, 8));
+
+    payload_rng = new(longint'(seed) * 2 + 1);
+    channel = new(longint'(seed) * 2 + 2);
+    turbo = new(llr_w);
+    ebn0 = real'(ebn0_mdb) / 1000.0;
+    esn0 = hk_channel_model::esn0_from_ebn0(ebn0, cfg.k - cfg.filler, cfg.e, cfg.qm());
+    variance = hk_channel_model::sigma2(cfg, esn0);
+    nv = hk_channel_model::nv_from_sigma2(variance);
+    errors = 0;
+    half_sum = 0;
+
+    for (int frame = 0; frame < frames; frame++) begin
+      bit_q payload;
+      bit_q blk;
+      int d0[$];
+      int d1[$];
+      int d2[$];
+      int w[$];
+      int bits[$];
+      int pos[$];
+      int lbl[$];
+      int i_in[$];
+      int q_in[$];
+      bit wrong;
+      repeat (cfg.k - cfg.filler - cfg.crc_len()) payload.push_back(1'(payload_rng.next() >> 63));
+      code.encode(cfg, payload, d0, d1, d2);
+      blk = code.block(cfg);
+      code.circular(cfg, d0, d1, d2, w);
+      code.transmit(cfg, w, bits, pos);
+      code.labels(cfg, bits, lbl);
+      channel.burst(cfg, lbl, variance, i_in, q_in);
+      decode_frame(cfg, llr_w, nv, i_in, q_in, turbo);
+      wrong = 0;
+      for (int n = cfg.filler; n < cfg.k; n++) if (turbo.hd[n] != int'(blk[n])) wrong = 1;
+      if (wrong) errors++;
+      half_sum += turbo.half_iters;
+    end
+    $display("fer ebn0 %0.3f nv %0d frames %0d errors %0d half %0.2f", ebn0, nv, frames, errors,
+             real'(half_sum) / real'(frames));
+  endtask
+
+  function automatic int read_int(int fd);
+    int value;
+    if ($fscanf(fd, "%d", value) != 1) $fatal(1, "frame file ends early");
+    return value;
+  endfunction
+
+  // frames made by the float model: re-encode, decode and write the decisions
+  task automatic run_xcheck();
+    string in_name;
+    string out_name;
+    int fd;
+    int out_fd;
+    int llr_w;
+    int frames;
+    int label_errors;
+    hk_job_cfg cfg = new();
+    hk_code_model code = new();
+    hk_turbo_model turbo;
+    string word;
+
+    if (!$value$plusargs("in=%s", in_name) || !$value$plusargs("out=%s", out_name))
+      $fatal(1, "+in and +out are needed");
+    fd = $fopen(in_name, "r");
+    if (fd == 0) $fatal(1, "cannot read %s", in_name);
+    out_fd = $fopen(out_name, "w");
+    if (out_fd == 0) $fatal(1, "cannot write %s", out_name);
+
+    cfg.job_type = JOB_DECODE;
+    cfg.k = read_int(fd);
+    cfg.p = read_int(fd);
+    cfg.l = read_int(fd);
+    cfg.win = read_int(fd);
+    cfg.nu = read_int(fd);
+    cfg.fb = read_int(fd);
+    cfg.ff = read_int(fd);
+    cfg.term = read_int(fd);
+    cfg.f1 = read_int(fd);
+    cfg.f2 = read_int(fd);
+    cfg.filler = read_int(fd);
+    cfg.crc_sel = read_int(fd);
+    cfg.crc_poly = read_int(fd);
+    cfg.e = read_int(fd);
+    cfg.k0 = read_int(fd);
+    cfg.modulation = read_int(fd);
+    cfg.rr = read_int(fd);
+    cfg.amp = read_int(fd);
+    cfg.frac = read_int(fd);
+    cfg.scale = read_int(fd);
+    cfg.max_half = read_int(fd);
+    cfg.stop_crc = read_int(fd);
+    cfg.stop_stab = read_int(fd);
+    llr_w = read_int(fd);
+    foreach (cfg.labels[i]) cfg.labels[i] = read_int(fd);
+    foreach (cfg.perm[i]) cfg.perm[i] = read_int(fd);
+    frames = read_int(fd);
+    if (cfg.check(8192, 16) != INV_NONE)
+      $fatal(1, "frame file configuration fails check %0d", cfg.check(8192, 16));
+    turbo = new(llr_w);
+    label_errors = 0;
+
+    for (int frame = 0; frame < frames; frame++) begin
+      int nv;
+      bit_q payload;
+      int d0[$];
+      int d1[$];
+      int d2[$];
+      int w[$];
+      int bits[$];
+      int pos[$];
+      int lbl[$];
+      int i_in[$];
+      int q_in[$];
+      bit labels_same;
+      string decisions;
+      nv = read_int(fd);
+      if ($fscanf(fd, "%s", word) != 1) $fatal(1, "frame file ends early");
+      for (int n = 0; n < word.len(); n++) payload.push_back(word[n] == "1");
+      code.encode(cfg, payload, d0, d1, d2);
+      code.circular(cfg, d0, d1, d2, w);
+      code.transmit(cfg, w, bits, pos);
+      code.labels(cfg, bits, lbl);
+      labels_same = 1;
+      for (int n = 0; n < cfg.e / cfg.qm(); n++) if (read_int(fd) != lbl[n]) labels_same = 0;
+      for (int n = 0; n < cfg.e / cfg.qm(); n++) begin
+        i_in.push_back(read_int(fd));
+        q_in.push_back(read_int(fd));
+      end
+      if (!labels_same) label_errors++;
+      decode_frame(cfg, llr_w, nv, i_in, q_in, turbo);
+      decisions = "";
+      foreach (turbo.hd[n]) decisions = {decisions, turbo.hd[n] != 0 ? "1" : "0"};
+      $fdisplay(out_fd, "%0d %0d %0d %0d %s", frame, labels_same, turbo.half_iters, turbo.crc_ok,
+                decisions);
+    end
+    $fclose(fd);
+    $fclose(out_fd);
+    $display("xcheck %0d frames, %0d with other labels", frames, label_errors);
+  endtask
+
+  initial begin
+    string mode;
+    if (!$value$plusargs("mode=%s", mode)) mode = "fer";
+    if (mode == "fer") run_fer();
+    else if (mode == "xcheck") run_xcheck();
+    else $fatal(1, "unknown mode %s", mode);
+    $finish;
+  end
+
+endmodule

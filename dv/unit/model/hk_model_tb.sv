@@ -1,0 +1,943 @@
+module hk_model_tb;
+  import hk_model_pkg::*;
+
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+
+  // one failed check marks the whole case
+  function automatic void expect_true(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 40) $display("  mismatch: %s", what);
+    end
+  endfunction
+
+  function automatic void close_case(string name);
+    if (errors == 0) passed++;
+    else begin
+      failed++;
+      $display("FAIL %s (%0d mismatches)", name, errors);
+    end
+    errors = 0;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic bit_q random_bits(int count);
+    bit_q bits;
+    repeat (count) bits.push_back(1'($urandom_range(1)));
+    return bits;
+  endfunction
+
+  // tutorial example 1, table 1: u, state (a_k-1 a_k-2), a_k, next state, x, z
+  function automatic void test_table1();
+    int table1[8][6] = '{
+        '{0, 'b00, 0, 'b00, 0, 0},
+        '{1, 'b00, 1, 'b10, 1, 1},
+        '{0, 'b01, 1, 'b10, 0, 0},
+        '{1, 'b01, 0, 'b00, 1, 1},
+        '{0, 'b10, 1, 'b11, 0, 1},
+        '{1, 'b10, 0, 'b01, 1, 0},
+        '{0, 'b11, 0, 'b01, 0, 1},
+        '{1, 'b11, 1, 'b11, 1, 0}
+    };
+    hk_trellis trellis = new(2, 'b111, 'b101);
+    hk_job_cfg cfg = new();
+    hk_code_model code = new();
+    bit_q payload;
+    bit_q blk;
+    int d0[$];
+    int d1[$];
+    int d2[$];
+    int expect_z1[$];
+    int expect_z2[$];
+    int tail[$];
+    int state;
+
+    foreach (table1[row]) begin
+      int u;
+      int s;
+      u = table1[row][0];
+      s = table1[row][1];
+      expect_true(trellis.next_state[s][u] == table1[row][3], $sformatf("row %0d next state", row));
+      expect_true((trellis.next_state[s][u] >> 1) == table1[row][2], $sformatf("row %0d a_k", row));
+      expect_true(trellis.parity[s][u] == table1[row][5], $sformatf("row %0d parity", row));
+    end
+    close_case("table1_trellis");
+
+    // encoder streams from a walk through the typed-in table
+    cfg.k = 64;
+    cfg.p = 1;
+    cfg.l = 64;
+    cfg.nu = 2;
+    cfg.fb = 'b111;
+    cfg.ff = 'b101;
+    cfg.term = 1;
+    cfg.f1 = 7;
+    cfg.f2 = 16;
+    cfg.filler = 0;
+    cfg.crc_sel = 0;
+    payload = random_bits(64);
+    code.encode(cfg, payload, d0, d1, d2);
+    blk = code.block(cfg);
+    for (int pass_index = 0; pass_index < 2; pass_index++) begin
+      state = 0;
+      for (int step = 0; step < 64; step++) begin
+        int u;
+        u = (pass_index == 0) ? int'(payload[step]) : int'(payload[(7*step+16*step*step)%64]);
+        foreach (table1[row]) begin
+          if (table1[row][0] == u && table1[row][1] == state) begin
+            if (pass_index == 0) expect_z1.push_back(table1[row][5]);
+            else expect_z2.push_back(table1[row][5]);
+            state = table1[row][3];
+            break;
+          end
+        end
+      end
+      // tail input is the row whose register input is 0
+      repeat (2) begin
+        foreach (table1[row]) begin
+          if (table1[row][1] == state && table1[row][2] == 0) begin
+            tail.push_back(table1[row][4]);
+            tail.push_back(table1[row][5]);
+            state = table1[row][3];
+            break;
+          end
+        end
+      end
+      expect_true(state == 0, "tail ends in state 0");
+    end
+    expect_true(d0.size() == 67 && d1.size() == 67 && d2.size() == 67, "stream length D = K + 3");
+    for (int step = 0; step < 64; step++) begin
+      expect_true(d0[step] == int'(payload[step]) && blk[step] == payload[step], "systematic");
+      expect_true(d1[step] == expect_z1[step], $sformatf("parity 1 step %0d", step));
+      expect_true(d2[step] == expect_z2[step], $sformatf("parity 2 step %0d", step));
+    end
+    // t = x_K z_K x_K+1 z_K+1 x'_K z'_K x'_K+1 z'_K+1 over d0 d1 d2, d2[K+2] null
+    expect_true(d0[64] == tail[0] && d1[64] == tail[1] && d2[64] == tail[2], "tail j = 0");
+    expect_true(d0[65] == tail[3] && d1[65] == tail[4] && d2[65] == tail[5], "tail j = 1");
+    expect_true(d0[66] == tail[6] && d1[66] == tail[7] && d2[66] == -1, "tail j = 2");
+    close_case("table1_encoder");
+  endfunction
+
+  // derived sizes in hk_pkg against the model
+  function automatic void test_pkg_sizes();
+    hk_job_cfg cfg = new();
+    for (int nu = 2; nu <= 4; nu++) begin
+      cfg.nu   = nu;
+      cfg.term = 1;
+      expect_true(hk_pkg::tail_steps(nu) == cfg.tail_len(), $sformatf("tail steps nu %0d", nu));
+    end
+    for (int kmax = 1024; kmax <= 8192; kmax += 1024) begin
+      cfg.k = kmax;
+      cfg.nu = 4;
+      cfg.term = 1;
+      expect_true(hk_pkg::rows_max(kmax) == cfg.rows(), $sformatf("rows_max %0d", kmax));
+      expect_true(hk_pkg::ncb_max(kmax) == cfg.ncb(), $sformatf("ncb_max %0d", kmax));
+      for (int num_map = 1; num_map <= 16; num_map++)
+      expect_true(hk_pkg::l_max(kmax, num_map) == cfg.lmax(kmax, num_map), $sformatf(
+                  "l_max(%0d, %0d) is %0d, %0d expected",
+                  kmax,
+                  num_map,
+                  hk_pkg::l_max(
+                      kmax, num_map
+                  ),
+                  cfg.lmax(
+                      kmax, num_map
+                  )
+                  ));
+    end
+    cfg.k = 8192;
+    expect_true(cfg.rows() == 264 && cfg.ncb() == 25344, "R_MAX and NCB_MAX at KMAX 8192");
+    close_case("pkg_sizes");
+  endfunction
+
+  function automatic void test_interleaver();
+    hk_job_cfg cfg = new();
+    for (int trial = 0; trial < 300; trial++) begin
+      bit seen[];
+      cfg.randomize_valid(8192, 1 + (trial % 16));
+      seen = new[cfg.k];
+      for (int step = 0; step < cfg.k; step++) begin
+        int value;
+        value = cfg.pi(step);
+        expect_true(value >= 0 && value < cfg.k && !seen[value], $sformatf(
+                    "K %0d f1 %0d f2 %0d step %0d", cfg.k, cfg.f1, cfg.f2, step));
+        seen[value] = 1;
+      end
+      // the P engines of one step read P different segments
+      for (int x = 0; x < cfg.l; x++) begin
+        bit used[];
+        used = new[cfg.p];
+        for (int seg = 0; seg < cfg.p; seg++) begin
+          int bank;
+          bank = cfg.pi(seg * cfg.l + x) / cfg.l;
+          expect_true(!used[bank], $sformatf(
+                      "K %0d P %0d step %0d bank %0d twice", cfg.k, cfg.p, x, bank));
+          used[bank] = 1;
+        end
+      end
+      if (errors != 0) $display("  %s", cfg.sprint());
+      close_case($sformatf("interleaver_%0d", trial));
+    end
+  endfunction
+
+  function automatic void test_validation();
+    hk_job_cfg base = new();
+    hk_job_cfg cfg;
+    for (int trial = 0; trial < 400; trial++) begin
+      int kmax;
+      int num_map;
+      kmax = 1024 * $urandom_range(8, 1);
+      num_map = $urandom_range(16, 1);
+      base.randomize_valid(kmax, num_map);
+      expect_true(
+          base.check(kmax, num_map) == INV_NONE, $sformatf(
+          "random configuration fails check %0d: %s", base.check(kmax, num_map), base.sprint()));
+    end
+    base.randomize_valid(4096, 8);
+
+    cfg = base.copy();
+    cfg.job_type = 3;
+    expect_true(cfg.check(4096, 8) == INV_TYPE, "type");
+    cfg   = base.copy();
+    cfg.k = base.k + 4;
+    expect_true(cfg.check(4096, 8) == INV_K, "K not a multiple of 8");
+    cfg   = base.copy();
+    cfg.k = 8192;
+    expect_true(cfg.check(4096, 8) == INV_K, "K above KMAX");
+    cfg   = base.copy();
+    cfg.p = 9;
+    expect_true(cfg.check(4096, 8) == INV_P, "P above NUM_MAP");
+    cfg   = base.copy();
+    cfg.l = base.l + 8;
+    expect_true(cfg.check(4096, 8) == INV_L, "P L != K");
+    cfg = base.copy();
+    cfg.win = 36;
+    expect_true(cfg.check(4096, 8) == INV_WIN, "W not a multiple of 8");
+    cfg = base.copy();
+    cfg.nu = 5;
+    expect_true(cfg.check(4096, 8) == INV_NU, "nu 5");
+    cfg = base.copy();
+    cfg.fb = base.fb & ~1;
+    expect_true(cfg.check(4096, 8) == INV_POLY, "FB bit 0 clear");
+    cfg = base.copy();
+    cfg.ff = 1 << (base.nu + 1);
+    expect_true(cfg.check(4096, 8) == INV_POLY, "FF too wide");
+    cfg = base.copy();
+    cfg.max_half = 0;
+    expect_true(cfg.check(4096, 8) == INV_ITER, "MAX_HALF 0");
+    cfg = base.copy();
+    cfg.crc_sel = 0;
+    cfg.stop_crc = 1;
+    expect_true(cfg.check(4096, 8) == INV_CRC, "STOP_CRC without CRC");
+    cfg = base.copy();
+    cfg.f2 = base.f2 + 1;
+    expect_true(cfg.check(4096, 8) == INV_QPP, "F2 odd");
+    cfg = base.copy();
+    cfg.filler = 4;
+    expect_true(cfg.check(4096, 8) == INV_FILLER, "F not a multiple of 8");
+    cfg = base.copy();
+    cfg.scale = 17;
+    expect_true(cfg.check(4096, 8) == INV_SCALE, "SCALE 17");
+    cfg = base.copy();
+    cfg.modulation = 3;
+    cfg.e = 7;
+    expect_true(cfg.check(4096, 8) == INV_MOD, "MOD checked before E");
+    cfg = base.copy();
+    cfg.modulation = 1;
+    cfg.e = 3 * 100 + 1;
+    expect_true(cfg.check(4096, 8) == INV_E, "E not a multiple of Qm");
+    cfg = base.copy();
+    cfg.k0 = base.ncb();
+    expect_true(cfg.check(4096, 8) == INV_K0, "K0 = Ncb");
+    cfg = base.copy();
+    cfg.perm[3] = cfg.perm[4];
+    expect_true(cfg.check(4096, 8) == INV_PERM, "PERM repeats");
+    cfg = base.copy();
+    cfg.spill_addr = base.spill_addr + 8;
+    expect_true(cfg.check(4096, 8) == INV_ADDR, "SPILL_ADDR unaligned");
+    cfg.job_type = JOB_ENCODE;
+    expect_true(cfg.check(4096, 8) == INV_NONE, "encode ignores SPILL_ADDR");
+    cfg = base.copy();
+    cfg.labels[0] = cfg.labels[1];
+    expect_true(cfg.check(4096, 8) == INV_LABEL, "LABELS repeat");
+
+    // first failing check in order
+    cfg = base.copy();
+    cfg.k = 65;
+    cfg.nu = 7;
+    cfg.max_half = 0;
+    expect_true(cfg.check(4096, 8) == INV_K, "K reported before NU and ITER");
+    close_case("validation");
+  endfunction
+
+  function automatic void test_rate_matching();
+    hk_job_cfg cfg = new();
+    hk_code_model code = new();
+    hk_softbuf_model softbuf = new(8);
+    for (int trial = 0; trial < 60; trial++) begin
+      int d0[$];
+      int d1[$];
+      int d2[$];
+      int w[$];
+      int bits[$];
+      int pos[$];
+      int ls[$];
+      int lp1[$];
+      int lp2[$];
+      int lt[$];
+      int order[$];
+      int count;
+      int llr[$];
+      bit reached[];
+      cfg.randomize_valid(trial < 30 ? 1024 : 8192, 8);
+      code.encode(cfg, random_bits(cfg.k - cfg.filler - cfg.crc_len()), d0, d1, d2);
+      code.circular(cfg, d0, d1, d2, w);
+      expect_true(w.size() == cfg.ncb(), "buffer size Ncb");
+
+      // non-null positions in buffer order starting at K0
+      for (int j = 0; j < cfg.ncb(); j++) begin
+        int index;
+        index = (cfg.k0 + j) % cfg.ncb();
+        if (w[index] >= 0) order.push_back(index);
+      end
+      count = order.size();
+      expect_true(count == cfg.nonnull_count(), "non-null count");
+
+      // once each
+      cfg.e = count - count % cfg.qm();
+      code.transmit(cfg, w, bits, pos);
+      reached = new[cfg.ncb()];
+      foreach (pos[e]) begin
+        expect_true(pos[e] == order[e], $sformatf("position %0d", e));
+        expect_true(bits[e] == w[pos[e]], "bit from its position");
+        expect_true(!reached[pos[e]], "position sent twice");
+        reached[pos[e]] = 1;
+      end
+
+      // repetition in order
+      cfg.e = cfg.qm() * ((5 * count / 2) / cfg.qm());
+      code.transmit(cfg, w, bits, pos);
+      expect_true(pos.size() == cfg.e, "E bits sent");
+      foreach (pos[e]) expect_true(pos[e] == order[e%count], $sformatf("repeat %0d", e));
+
+      // every non-null bit once, then back to the streams through load
+      cfg.e = count;
+      code.transmit(cfg, w, bits, pos);
+      foreach (bits[e]) llr.push_back(bits[e] != 0 ? -1 : 1);
+      softbuf.clear(cfg.ncb());
+      softbuf.combine(pos, llr);
+      softbuf.load(cfg, ls, lp1, lp2, lt);
+      for (int n = 0; n < cfg.k; n++) begin
+        expect_true(ls[n] == (d0[n] < 0 ? 127 : 1 - 2 * d0[n]), $sformatf("d0 %0d", n));
+        expect_true(lp1[n] == (d1[n] < 0 ? 0 : 1 - 2 * d1[n]), $sformatf("d1 %0d", n));
+        expect_true(lp2[n] == (d2[n] < 0 ? 0 : 1 - 2 * d2[n]), $sformatf("d2 %0d", n));
+      end
+      expect_true(lt.size() == (cfg.term != 0 ? 4 * cfg.nu : 0), "tail LLR count");
+      foreach (lt[m]) begin
+        int d_bit;
+        case (m % 3)
+          0: d_bit = d0[cfg.k+m/3];
+          1: d_bit = d1[cfg.k+m/3];
+          default: d_bit = d2[cfg.k+m/3];
+        endcase
+        expect_true(d_bit >= 0 && lt[m] == 1 - 2 * d_bit, $sformatf("tail %0d", m));
+      end
+      if (errors != 0) $display("  %s", cfg.sprint());
+      close_case($sformatf("rate_matching_%0d", trial));
+    end
+  endfunction
+
+  function automatic void test_softbuf_saturation();
+    hk_softbuf_model softbuf = new(6);
+    int pos[$];
+    int llr[$];
+    softbuf.clear(16);
+    repeat (40) begin
+      pos.push_back(3);
+      llr.push_back(31);
+      pos.push_back(5);
+      llr.push_back(-29);
+    end
+    pos.push_back(3);
+    llr.push_back(-2);
+    softbuf.combine(pos, llr);
+    expect_true(softbuf.image[3] == 29, "saturates at +31 then steps down");
+    expect_true(softbuf.image[5] == -31, "saturates at -31");
+    expect_true(softbuf.image[4] == 0, "untouched position");
+    close_case("softbuf_saturation");
+  endfunction
+
+  function automatic void test_demap();
+    hk_job_cfg cfg = new();
+    for (int trial = 0; trial < 90; trial++) begin
+      hk_demap_model demap = new(5 + trial % 4);
+      int x[$];
+      int y[$];
+      cfg.randomize_valid(2048, 4);
+      cfg.modulation = trial % 3;
+      cfg.random_labels();
+      hk_demap_model::points(cfg, x, y);
+
+      // geometry against the exact angle and radius
+      foreach (x[point]) begin
+        real phase;
+        real radius;
+        phase  = real'(hk_demap_model::angle(cfg, point)) * 3.141592653589793 / 180.0;
+        radius = real'(hk_demap_model::radius(cfg, point));
+        expect_true(magnitude(real'(x[point]) - radius * $cos(phase)) < 1.0 && magnitude(
+                    real'(y[point]) - radius * $sin(phase)) < 1.0, $sformatf(
+                    "point %0d at (%0d, %0d)", point, x[point], y[point]));
+      end
+
+      // noiseless symbols: sign from the label, saturated at tiny NV
+      foreach (x[point]) begin
+        for (int nv = 0; nv < 2; nv++) begin
+          int l[$];
+          demap.llr(cfg, nv, x[point], y[point], l);
+          expect_true(l.size() == cfg.qm(), "Qm LLRs");
+          foreach (l[q]) begin
+            int label_bit;
+            label_bit = (cfg.labels[point] >> (cfg.qm() - 1 - q)) & 1;
+            expect_true(
+                l[q] == (label_bit != 0 ? -demap.llr_max() : demap.llr_max()), $sformatf(
+                "mod %0d point %0d bit %0d NV %0d LLR %0d", cfg.modulation, point, q, nv, l[q]));
+          end
+        end
+      end
+
+      // any symbol against the real-valued scaling
+      repeat (40) begin
+        int i_in;
+        int q_in;
+        int nv;
+        int l[$];
+        i_in = $urandom_range(4095) - 2048;
+        q_in = $urandom_range(4095) - 2048;
+        nv   = 1 + ($urandom_range(1 << $urandom_range(23)) & 'hff_ffff);
+        demap.llr(cfg, nv, i_in, q_in, l);
+        for (int q = 0; q < cfg.qm(); q++) begin
+          real best[2];
+          bit have[2];
+          real ideal;
+          int label_bit;
+          have[0] = 0;
+          have[1] = 0;
+          best[0] = 0.0;
+          best[1] = 0.0;
+          foreach (x[point]) begin
+            real distance;
+            distance = (real'(i_in) - real'(x[point])) * (real'(i_in) - real'(x[point])) +
+                (real'(q_in) - real'(y[point])) * (real'(q_in) - real'(y[point]));
+            label_bit = (cfg.labels[point] >> (cfg.qm() - 1 - q)) & 1;
+            if (!have[label_bit] || distance < best[label_bit]) best[label_bit] = distance;
+            have[label_bit] = 1;
+          end
+          ideal = (best[1] - best[0]) * 8.0 * real'(1 << cfg.frac) / real'(nv);
+          if (ideal > real'(demap.llr_max())) ideal = real'(demap.llr_max());
+          if (ideal < -real'(demap.llr_max())) ideal = -real'(demap.llr_max());
+          expect_true(magnitude(real'(l[q]) - ideal) <= 0.5 + 1.0e-3 * magnitude(ideal) + 1.0e-6,
+                      $sformatf(
+                      "mod %0d NV %0d I %0d Q %0d bit %0d LLR %0d ideal %f",
+                      cfg.modulation,
+                      nv,
+                      i_in,
+                      q_in,
+                      q,
+                      l[q],
+                      ideal
+                      ));
+        end
+      end
+      close_case($sformatf("demap_%0d", trial));
+    end
+  endfunction
+
+  function automatic void test_reciprocal();
+    for (int trial = 0; trial < 2000; trial++) begin
+      int nv;
+      longint mu;
+      int shift;
+      real exact;
+      nv = (trial < 24) ? (1 << trial) : 1 + ($urandom_range(1 << $urandom_range(23)) & 'hff_ffff);
+      hk_demap_model::reciprocal(nv, 2, mu, shift);
+      expect_true(mu >= (1 << 15) && mu <= (1 << 16), $sformatf("NV %0d mu %0d", nv, mu));
+      exact = 32.0 / real'(nv);
+      expect_true(magnitude(real'(mu) / $pow(2.0, real'(shift)) - exact) <= exact * 4.0e-5,
+                  $sformatf("NV %0d scale", nv));
+    end
+    begin
+      longint mu_zero;
+      longint mu_one;
+      int shift_zero;
+      int shift_one;
+      hk_demap_model::reciprocal(0, 0, mu_zero, shift_zero);
+      hk_demap_model::reciprocal(1, 0, mu_one, shift_one);
+      expect_true(mu_zero == mu_one && shift_zero == shift_one, "NV 0 taken as 1");
+    end
+    close_case("reciprocal");
+  endfunction
+
+  function automatic void test_crc();
+    string check_text = "123456789";
+    bit_q  text_bits;
+    for (int i = 0; i < check_text.len(); i++)
+    for (int b = 7; b >= 0; b--) text_bits.push_back(check_text[i][b]);
+    // catalogue check values of the unreflected CRCs with zero initial value
+    expect_true(hk_crc_model::remainder('h1021, 16, text_bits) == 'h31c3, "CRC-16/XMODEM");
+    expect_true(hk_crc_model::remainder('h864cfb, 24, text_bits) == 'hcde703, "CRC-24/LTE-A");
+    expect_true(hk_crc_model::remainder('h04c11db7, 32, text_bits) == ('h765e7680 ^ 'hffffffff),
+                "CRC-32/CKSUM without its final inversion");
+    for (int trial = 0; trial < 60; trial++) begin
+      int   len;
+      int   poly;
+      int   rem;
+      bit_q bits;
+      len  = (trial % 3 == 0) ? 16 : (trial % 3 == 1) ? 24 : 32;
+      poly = int'($urandom) | 1;
+      bits = random_bits($urandom_range(400, 8));
+      rem  = hk_crc_model::remainder(poly, len, bits);
+      for (int j = 0; j < len; j++) bits.push_back(rem[len-1-j]);
+      expect_true(hk_crc_model::pass(poly, len, bits), "appended CRC passes");
+      begin
+        int flip;
+        flip = $urandom_range(bits.size() - 1);
+        bits[flip] = !bits[flip];
+        expect_true(!hk_crc_model::pass(poly, len, bits), "single bit error fails");
+      end
+    end
+    expect_true(!hk_crc_model::pass(0, 0, text_bits), "no CRC never passes");
+    close_case("crc");
+  endfunction
+
+  function automatic void test_desc_pack();
+    hk_job_cfg cfg = new();
+    hk_job_cfg back = new();
+    bit [31:0] words[$];
+    bit [31:0] words_back[$];
+    byte_q bytes;
+
+    // single fields at their places
+    cfg.job_type = 0;
+    cfg.k = 'h1234;
+    cfg.p = 0;
+    cfg.l = 0;
+    cfg.win = 0;
+    cfg.nu = 0;
+    cfg.fb = 0;
+    cfg.ff = 0;
+    cfg.term = 0;
+    cfg.new_data = 0;
+    cfg.max_half = 0;
+    cfg.f1 = 0;
+    cfg.scale = 0;
+    cfg.e = 0;
+    cfg.rr = 0;
+    cfg.amp = 0;
+    foreach (cfg.labels[i]) cfg.labels[i] = 0;
+    foreach (cfg.perm[i]) cfg.perm[i] = 0;
+    cfg.tag = 'hbeef;
+    cfg.perm[7] = 31;
+    cfg.labels[9] = 'ha;
+    cfg.data_addr = 'h1234_5678_9ab0;
+    cfg.e = 'h2_0003;
+    cfg.stop_stab = 1;
+    hk_desc_pack::pack(cfg, words);
+    expect_true(words.size() == 32, "32 words");
+    expect_true(words[0] == 32'hbeef_0400, $sformatf("w0 %08h", words[0]));
+    expect_true(words[1] == 32'h0000_1234, $sformatf("w1 %08h", words[1]));
+    expect_true(words[7] == 32'h0002_0003, $sformatf("w7 %08h", words[7]));
+    expect_true(words[11] == 32'h0000_00a0, $sformatf("w11 %08h", words[11]));
+    expect_true(words[14] == 32'h5678_9ab0 && words[15] == 32'h0000_1234, "DATA_ADDR");
+    expect_true(words[19] == 32'h0000_03e0, $sformatf("w19 %08h", words[19]));
+    foreach (words[i])
+    if (!(i inside {0, 1, 7, 11, 14, 15, 19}))
+      expect_true(words[i] == 0, $sformatf("w%0d %08h", i, words[i]));
+    bytes = hk_desc_pack::to_bytes(words);
+    expect_true(bytes.size() == 128 && bytes[0] == 8'h00 && bytes[2] == 8'hef && bytes[3] == 8'hbe,
+                "little-endian bytes");
+
+    // random round trip
+    repeat (50) begin
+      cfg.randomize_valid(8192, 16);
+      hk_desc_pack::pack(cfg, words);
+      hk_desc_pack::unpack(words, back);
+      hk_desc_pack::pack(back, words_back);
+      expect_true(
+          words == words_back && back.sprint() == cfg.sprint() && back.perm == cfg.perm &&
+                  back.labels == cfg.labels && back.data_addr == cfg.data_addr &&
+                  back.spill_addr == cfg.spill_addr && back.proc == cfg.proc &&
+                  back.tag == cfg.tag && back.new_data == cfg.new_data,
+          "round trip");
+    end
+    close_case("desc_pack");
+  endfunction
+
+  function automatic void test_cpl();
+    hk_cpl_rec cpl = new();
+    hk_cpl_rec other = new();
+    byte_q bytes;
+    bytes = '{
+        8'h01,
+        8'h0a,
+        8'h05,
+        8'h00,
+        8'hef,
+        8'hbe,
+        8'h07,
+        8'h00,
+        8'h11,
+        8'h00,
+        8'h03,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h80
+    };
+    cpl.parse_bytes(bytes);
+    expect_true(cpl.status == 1 && cpl.detail == 10 && cpl.crc_ok && !cpl.nonconv && cpl.encode,
+                cpl.sprint());
+    expect_true(
+        cpl.tag == 'hbeef && cpl.ring_slot == 7 && cpl.half_iters == 17 &&
+                cpl.ecc_corr == 3 && cpl.phase && !cpl.reserved_set,
+        cpl.sprint());
+    expect_true(cpl.to_bytes() == bytes, "record bytes round trip");
+    other.parse_beat({
+                     8'h80,
+                     8'h00,
+                     8'h00,
+                     8'h00,
+                     8'h00,
+                     8'h03,
+                     8'h00,
+                     8'h11,
+                     8'h00,
+                     8'h07,
+                     8'hbe,
+                     8'hef,
+                     8'h00,
+                     8'h05,
+                     8'h0a,
+                     8'h01
+                     });
+    expect_true(other.same_as(cpl) && other.phase && other.ecc_corr == 3, "beat lanes");
+    bytes[9] = 8'h01;
+    other.parse_bytes(bytes);
+    expect_true(other.reserved_set && !other.same_as(cpl), "unnamed bit found");
+    close_case("completion_record");
+  endfunction
+
+  // noiseless codeword through modulation, demapping, combining and decoding
+  function automatic void test_noiseless(int trials, int kmax);
+    hk_job_cfg cfg = new();
+    hk_code_model code = new();
+    hk_channel_model channel = new(64'd7);
+    for (int trial = 0; trial < trials; trial++) begin
+      int llr_w;
+      hk_demap_model demap;
+      hk_softbuf_model softbuf;
+      hk_turbo_model turbo;
+      int d0[$];
+      int d1[$];
+      int d2[$];
+      int w[$];
+      int bits[$];
+      int pos[$];
+      int lbl[$];
+      int i_in[$];
+      int q_in[$];
+      int llr[$];
+      int ls[$];
+      int lp1[$];
+      int lp2[$];
+      int lt[$];
+      bit_q payload;
+      bit_q blk;
+      int expect_half;
+      int count;
+
+      llr_w   = 5 + trial % 4;
+      demap   = new(llr_w);
+      softbuf = new(llr_w);
+      turbo   = new(llr_w);
+      cfg.randomize_valid(kmax, 1 + $urandom_range(15));
+      count   = cfg.nonnull_count();
+      cfg.e   = cfg.qm() * ((count + cfg.qm() - 1) / cfg.qm() + $urandom_range(count / 2));
+      payload = random_bits(cfg.k - cfg.filler - cfg.crc_len());
+
+      code.encode(cfg, payload, d0, d1, d2);
+      blk = code.block(cfg);
+      code.circular(cfg, d0, d1, d2, w);
+      code.transmit(cfg, w, bits, pos);
+      code.labels(cfg, bits, lbl);
+      channel.burst(cfg, lbl, 0.0, i_in, q_in);
+      demap.burst(cfg, trial % 2, i_in, q_in, llr);
+      softbuf.clear(cfg.ncb());
+      softbuf.combine(pos, llr);
+      softbuf.load(cfg, ls, lp1, lp2, lt);
+      turbo.decode(cfg, ls, lp1, lp2, lt);
+
+      if (cfg.stop_crc != 0) expect_half = 1;
+      else if (cfg.stop_stab != 0) expect_half = (cfg.max_half < 2) ? cfg.max_half : 2;
+      else expect_half = cfg.max_half;
+      expect_true(turbo.hd.size() == cfg.k, "K decisions");
+      foreach (turbo.hd[n]) expect_true(turbo.hd[n] == int'(blk[n]), $sformatf("bit %0d", n));
+      expect_true(turbo.half_iters == expect_half, $sformatf(
+                  "HALF_ITERS %0d, %0d expected", turbo.half_iters, expect_half));
+      expect_true(turbo.crc_ok == (cfg.crc_len() > 0), "CRC_OK");
+      expect_true(turbo.nonconv == (cfg.crc_len() == 0 && expect_half == 1), "NONCONV");
+      expect_true(turbo.output_bytes(cfg) == code.payload_bytes(cfg), "output bytes");
+      expect_true(
+          turbo.trace_le.size() == expect_half + 1 && turbo.trace_hd.size() == expect_half + 1,
+          "trace length");
+      expect_true(turbo.max_spread < turbo.met_half_range(), $sformatf(
+                  "metric spread %0d", turbo.max_spread));
+      if (errors != 0) $display("  LLR_W %0d %s", llr_w, cfg.sprint());
+      close_case($sformatf("noiseless_%0d_%0d", kmax, trial));
+    end
+  endfunction
+
+  // 16 states with every input at its limit, chained seeds
+  function automatic void test_saturated_spread();
+    for (int trial = 0; trial < 24; trial++) begin
+      int llr_w;
+      hk_turbo_model turbo;
+      hk_job_cfg cfg = new();
+      metric_t alpha_start;
+      metric_t seeds[$];
+      llr_w = (trial % 3 == 0) ? 5 : (trial % 3 == 1) ? 6 : 8;
+      turbo = new(llr_w);
+      cfg.nu = 4;
+      cfg.fb = 'b10001 | ($urandom_range(7) << 1);
+      cfg.ff = $urandom_range(31, 1);
+      cfg.win = 8 * $urandom_range(8, 4);
+      cfg.scale = 16;
+      cfg.l = 8 * $urandom_range(40, 1);
+      turbo.max_spread = 0;
+      turbo.max_acs_gap = 0;
+      hk_turbo_model::known(4, alpha_start);
+      repeat (cfg.num_windows()) begin
+        metric_t flat;
+        hk_turbo_model::uniform(4, flat);
+        seeds.push_back(flat);
+      end
+      repeat (6) begin
+        int ls[$];
+        int la[$];
+        int lp[$];
+        int le[$];
+        int hard[$];
+        metric_t alpha_end;
+        metric_t beta_start[$];
+        for (int x = 0; x < cfg.l; x++) begin
+          ls.push_back($urandom_range(1) != 0 ? turbo.llr_max() : -turbo.llr_max());
+          la.push_back($urandom_range(1) != 0 ? turbo.ext_max() : -turbo.ext_max());
+          lp.push_back($urandom_range(1) != 0 ? turbo.llr_max() : -turbo.llr_max());
+        end
+        turbo.map_segment(cfg, ls, la, lp, alpha_start, seeds, le, hard, alpha_end, beta_start);
+        alpha_start = alpha_end;
+        seeds = {};
+        for (int w = 1; w < beta_start.size(); w++) seeds.push_back(beta_start[w]);
+        seeds.push_back(beta_start[0]);
+      end
+      expect_true(turbo.max_spread < turbo.met_half_range(), $sformatf(
+                  "LLR_W %0d spread %0d", llr_w, turbo.max_spread));
+      expect_true(turbo.max_acs_gap < turbo.met_half_range(), $sformatf(
+                  "LLR_W %0d ACS gap %0d", llr_w, turbo.max_acs_gap));
+      if (trial < 3)
+        $display(
+            "  LLR_W %0d: largest spread %0d, ACS gap %0d, half range %0d",
+            llr_w,
+            turbo.max_spread,
+            turbo.max_acs_gap,
+            turbo.met_half_range()
+        );
+      close_case($sformatf("saturated_spread_%0d", trial));
+    end
+  endfunction
+
+  function automatic void test_channel();
+    hk_rng rng = new(64'd99);
+    hk_job_cfg cfg = new();
+    real sum;
+    real squares;
+    sum = 0.0;
+    squares = 0.0;
+    for (int n = 0; n < 40000; n++) begin
+      real value;
+      value = rng.gauss();
+      sum += value;
+      squares += value * value;
+    end
+    expect_true(magnitude(sum / 40000.0) < 0.02, $sformatf("gauss mean %f", sum / 40000.0));
+    expect_true(magnitude(squares / 40000.0 - 1.0) < 0.03, $sformatf(
+                "gauss variance %f", squares / 40000.0));
+    cfg.modulation = 0;
+    cfg.amp = 512;
+    expect_true(hk_channel_model::nv_from_esn0(cfg, 0.0) == 2097152, "NV at Es/N0 0 dB");
+    expect_true(hk_channel_model::quantize(2047.6) == 2047 && hk_channel_model::quantize(-3000.0
+                ) == -2048 && hk_channel_model::quantize(1.5) == 2 && hk_channel_model::quantize(
+                -1.4) == -1, "quantizer");
+    close_case("channel");
+  endfunction
+
+  function automatic void test_job_model();
+    hk_job_model jobs = new(6, 2048, 4);
+    hk_job_cfg cfg = new();
+    hk_code_model code = new();
+    hk_channel_model channel = new(64'd3);
+    hk_cpl_rec cpl;
+    int d0[$];
+    int d1[$];
+    int d2[$];
+    int w[$];
+    int bits[$];
+    int pos[$];
+    int lbl[$];
+    int i_in[$];
+    int q_in[$];
+    int expected_image[$];
+    bit predicted;
+    byte_q payload_bytes;
+
+    cfg.randomize_valid(2048, 4);
+    cfg.modulation = 0;
+    cfg.random_labels();
+    cfg.crc_sel = 0;
+    cfg.stop_crc = 0;
+    cfg.max_half = 2;
+    cfg.new_data = 1;
+    cfg.e = 2 * (cfg.k / 2);
+    cfg.k0 = 0;
+    code.encode(cfg, random_bits(cfg.k - cfg.filler), d0, d1, d2);
+    code.circular(cfg, d0, d1, d2, w);
+
+    // first transmission, moderate noise so the image is not saturated
+    code.transmit(cfg, w, bits, pos);
+    code.labels(cfg, bits, lbl);
+    channel.burst(cfg, lbl, 0.0, i_in, q_in);
+    predicted = jobs.decode_job(cfg, 16 * cfg.amp * cfg.amp, i_in, q_in, 5, cpl);
+    expect_true(
+        predicted && cpl.status == ST_OK && cpl.ring_slot == 5 && !cpl.encode &&
+                cpl.half_iters == 2 && cpl.tag == cfg.tag,
+        cpl.sprint());
+    expected_image = jobs.image[cfg.proc];
+    expect_true(jobs.image_held[cfg.proc], "image kept without CRC");
+
+    // retransmission from another K0 adds onto the same image
+    cfg.new_data = 0;
+    cfg.k0 = cfg.ncb() / 3;
+    code.transmit(cfg, w, bits, pos);
+    code.labels(cfg, bits, lbl);
+    channel.burst(cfg, lbl, 0.0, i_in, q_in);
+    begin
+      hk_demap_model demap = new(6);
+      int llr[$];
+      demap.burst(cfg, 16 * cfg.amp * cfg.amp, i_in, q_in, llr);
+      foreach (pos[e]) begin
+        int sum;
+        sum = expected_image[pos[e]] + llr[e];
+        expected_image[pos[e]] = (sum > 31) ? 31 : (sum < -31) ? -31 : sum;
+      end
+    end
+    predicted = jobs.decode_job(cfg, 16 * cfg.amp * cfg.amp, i_in, q_in, 6, cpl);
+    expect_true(predicted && cpl.status == ST_OK, cpl.sprint());
+    expect_true(jobs.image[cfg.proc] == expected_image, "combined image");
+
+    // new data on the same process starts from zeros
+    cfg.new_data = 1;
+    cfg.k0 = 0;
+    code.transmit(cfg, w, bits, pos);
+    code.labels(cfg, bits, lbl);
+    channel.burst(cfg, lbl, 0.0, i_in, q_in);
+    void'(jobs.decode_job(cfg, 16 * cfg.amp * cfg.amp, i_in, q_in, 7, cpl));
+    expect_true(jobs.image[cfg.proc] != expected_image, "new data clears the image");
+
+    // a passing CRC releases the image
+    cfg.filler = 0;
+    cfg.crc_sel = 2;
+    cfg.crc_poly = 'h864cfb;
+    cfg.stop_crc = 1;
+    cfg.e = 2 * ((cfg.nonnull_count() + 1) / 2);
+    code.encode(cfg, random_bits(cfg.k - cfg.filler - 24), d0, d1, d2);
+    code.circular(cfg, d0, d1, d2, w);
+    code.transmit(cfg, w, bits, pos);
+    code.labels(cfg, bits, lbl);
+    channel.burst(cfg, lbl, 0.0, i_in, q_in);
+    void'(jobs.decode_job(cfg, 1, i_in, q_in, 8, cpl));
+    expect_true(cpl.status == ST_OK && cpl.crc_ok && cpl.half_iters == 1 && !cpl.nonconv,
+                cpl.sprint());
+    expect_true(jobs.out_bytes == code.payload_bytes(cfg), "decoded bytes");
+    expect_true(!jobs.image_held[cfg.proc], "image released");
+
+    // short burst
+    begin
+      int i_short[$];
+      int q_short[$];
+      i_short = i_in;
+      q_short = q_in;
+      void'(i_short.pop_back());
+      void'(q_short.pop_back());
+      void'(jobs.decode_job(cfg, 1, i_short, q_short, 9, cpl));
+    end
+    expect_true(cpl.status == ST_BURST_LEN && cpl.half_iters == 0 && !cpl.crc_ok, cpl.sprint());
+    cfg.new_data = 0;
+    expect_true(!jobs.decode_job(cfg, 1, i_in, q_in, 9, cpl), "image unknown after short burst");
+
+    // invalid descriptor
+    cfg.new_data = 1;
+    cfg.win = 72;
+    void'(jobs.decode_job(cfg, 1, i_in, q_in, 10, cpl));
+    expect_true(cpl.status == ST_INVALID && cpl.detail == INV_WIN && cpl.tag == cfg.tag,
+                cpl.sprint());
+    cfg.win = 32;
+
+    // encode job sends the labels of its payload
+    cfg.job_type = JOB_ENCODE;
+    payload_bytes = code.payload_bytes(cfg);
+    jobs.encode_job(cfg, payload_bytes, 11, cpl);
+    expect_true(cpl.status == ST_OK && cpl.encode && cpl.half_iters == 0, cpl.sprint());
+    expect_true(jobs.out_labels == lbl, "encoder labels");
+    close_case("job_model");
+  endfunction
+
+  initial begin
+    int seed;
+    string group;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("group=%s", group)) group = "all";
+    void'($urandom(seed));
+    $display("model self-test %s, seed %0d", group, seed);
+
+    if (group == "all" || group == "pkg") test_pkg_sizes();
+    if (group == "all" || group == "core") begin
+      test_table1();
+      test_crc();
+      test_interleaver();
+      test_validation();
+      test_rate_matching();
+      test_softbuf_saturation();
+      test_demap();
+      test_reciprocal();
+      test_desc_pack();
+      test_cpl();
+      test_channel();
+      test_saturated_spread();
+      test_noiseless(60, 2048);
+      test_noiseless(8, 8192);
+      test_job_model();
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (passed + failed == 0) $fatal(1, "no test in group %s", group);
+    if (failed != 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+
+endmodule

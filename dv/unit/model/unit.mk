@@ -1,0 +1,48 @@
+MODEL_TB := dv/unit/model
+MODEL_FLOAT := dv/model/float
+MODEL_SOURCES := $(wildcard dv/model/*.sv dv/model/*.svh) dv/model/model.f
+
+TESTS += model_core model_pkg model_float model_xcheck
+
+# self-test bench, one build for both groups
+MODEL_TB_SIM := $(BUILD_DIR)/model_tb/obj/sim
+
+$(MODEL_TB_SIM): $(MODEL_SOURCES) rtl/pkg/hk_pkg.sv $(MODEL_TB)/hk_model_tb.sv
+	@mkdir -p $(BUILD_DIR)/model_tb
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_model_tb --Mdir $(BUILD_DIR)/model_tb/obj -o sim \
+	  -f rtl/pkg/pkg.f -f dv/model/model.f $(MODEL_TB)/hk_model_tb.sv
+
+.PHONY: run-model_core run-model_pkg
+run-model_core: $(MODEL_TB_SIM)
+	$(MODEL_TB_SIM) $(VL_RUN_FLAGS) +group=core +seed=$(SEED)
+
+# derived sizes of hk_pkg against the model
+run-model_pkg: $(MODEL_TB_SIM)
+	$(MODEL_TB_SIM) $(VL_RUN_FLAGS) +group=pkg
+
+.PHONY: run-model_float
+run-model_float:
+	$(PYTHON) $(MODEL_TB)/float_test.py
+
+# run bench of the bit-exact model, for the float cross-check and the FER runs
+MODEL_RUN_SIM := $(BUILD_DIR)/model_run/obj/sim
+
+$(MODEL_RUN_SIM): $(MODEL_SOURCES) $(MODEL_TB)/hk_model_run_tb.sv
+	@mkdir -p $(BUILD_DIR)/model_run
+	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_model_run_tb --Mdir $(BUILD_DIR)/model_run/obj \
+	  -o sim -f dv/model/model.f $(MODEL_TB)/hk_model_run_tb.sv
+
+.PHONY: run-model_xcheck
+run-model_xcheck: $(MODEL_RUN_SIM)
+	$(PYTHON) $(MODEL_TB)/xcheck.py --sim $(MODEL_RUN_SIM) --work $(BUILD_DIR)/model_xcheck
+
+# Frame error rates for the accuracy target, outside CI. FER_ARGS passes
+# options to the script, for example FER_ARGS="--ebn0 0.6,0.8 --frames 500".
+FER_ARGS ?=
+
+.PHONY: model-fer model-target2
+model-fer: $(MODEL_RUN_SIM)
+	$(PYTHON) $(MODEL_FLOAT)/hk_fer.py sweep --sim $(MODEL_RUN_SIM) $(FER_ARGS)
+
+model-target2: $(MODEL_RUN_SIM)
+	$(PYTHON) $(MODEL_FLOAT)/hk_fer.py target --sim $(MODEL_RUN_SIM) $(FER_ARGS)
