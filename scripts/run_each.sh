@@ -45,15 +45,21 @@ for name in "$@"; do
 done
 wait
 
+# a failing test listed in the known-issues file is reported but does not fail the run
+known_file=${KNOWN_FAILURES:-dv/known_failures.tsv}
 passed=0
 failed=0
+known=0
 for name in "$@"; do
   if [ "$(cat "$dir/$name/$kind.result" 2>/dev/null)" = PASS ]; then
     passed=$((passed + 1))
+  elif [ "$kind" = run ] && [ -f "$known_file" ] && cut -f1 "$known_file" | grep -qx "$name"; then
+    known=$((known + 1))
+    echo "KNOWN FAIL $label $name: $(awk -F'\t' -v n="$name" '$1 == n {print $2}' "$known_file")"
   else
     failed=$((failed + 1))
   fi
 done
 
-echo "$label: $passed passed, $failed failed"
+echo "$label: $passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]

@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# usage: mutants_draw.sh UNIT TEST [CONTROL DATA]
+# Draws CONTROL lines of control logic and DATA lines of datapath from rtl/UNIT
+# with shuf, gives each one fault from the fixed operator list, and appends the
+# rows to dv/mutants/mutants.tsv. Rows are only ever added.
+set -euo pipefail
+
+unit=$1
+test=$2
+n_control=${3:-2}
+n_data=${4:-1}
+table=dv/mutants/mutants.tsv
+
+# fixed operator list: pattern, replacement (first match on the line)
+ops=(
+  '==|!='
+  '!=|=='
+  '&&|\|\|'
+  '\|\||\&\&'
+  ' < | <= '
+  ' > | >= '
+  ' <= | < '
+  ' >= | > '
+  ' \+ | - '
+  ' - | + '
+  "1'b1|1'b0"
+  "1'b0|1'b1"
+  ' & | | '
+  ' \| | \& '
+  ' ^ | \& '
+)
+
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' >"$table"
+
+# code lines only: no comments, declarations, ports, assertions or instances
+candidates() {
+  grep -n -H -E '(==|!=|&&|\|\||<|>|\+| - |1'"'"'b[01]| & | \| | \^ )' rtl/"$unit"/*.sv |
+    grep -v -E ':[[:space:]]*(//|input|output|logic|localparam|parameter|typedef|import|assert|assume|cover|function|module|for \(|\.)' |
+    grep -v -E ':[0-9]+:[[:space:]]*$'
+}
+
+control_re='(if \(|else|case|_valid|_ready|state|busy|done|kill|start|last|_en\b|we\b)'
+
+emit() {
+  local kind=$1 count=$2 pool
+  if [ "$kind" = control ]; then
+    pool=$(candidates | grep -E "$control_re" || true)
+  else
+    pool=$(candidates | grep -v -E "$control_re" || true)
+  fi
+  [ -n "$pool" ] || { echo "no $kind lines in rtl/$unit" >&2; exit 1; }
+  local written=0
+  while IFS= read -r hit; do
+    [ "$written" -lt "$count" ] || break
+    local file=${hit%%:*} rest=${hit#*:}
+    local line=${rest%%:*} text=${rest#*:}
+    local order new="" next_id
+    next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+    order=$(shuf -i 0-$((${#ops[@]} - 1)))
+    for index in $order; do
+      local from=${ops[$index]%%|*} to=${ops[$index]#*|}
+      [ "${ops[$index]}" = '\|\||\&\&' ] && { from='\|\|'; to='\&\&'; }
+      [ "${ops[$index]}" = ' \| | \& ' ] && { from=' \| '; to=' \& '; }
+      # a non-blocking assignment is not a comparison
+      if [ "$from" = ' <= ' ] && printf '%s' "$text" | grep -q -E '^[[:space:]]*[A-Za-z_][][A-Za-z0-9_.:]*[[:space:]]*<='; then
+        continue
+      fi
+      if printf '%s' "$text" | grep -q -E -- "$from"; then
+        new=$(printf '%s' "$text" | sed -E "s/$from/$to/")
+        break
+      fi
+    done
+    [ -n "$new" ] && [ "$new" != "$text" ] || continue
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$kind" \
+      "$(printf '%s' "$text" | sed -E 's/^[[:space:]]+//')" \
+      "$(printf '%s' "$new" | sed -E 's/^[[:space:]]+//')" "$test" >>"$table"
+    written=$((written + 1))
+  done < <(printf '%s\n' "$pool" | shuf)
+}
+
+emit control "$n_control"
+emit data "$n_data"

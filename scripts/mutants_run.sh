@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# usage: mutants_run.sh [ID...]
+# Applies each mutant of dv/mutants/mutants.tsv to its own copy of the tree and
+# runs the row's test there. A failing test kills the mutant; a mutant that does
+# not build, or whose line no longer holds the old text, is reported as such
+# and fails the run, as does a survivor that is not waived.
+set -uo pipefail
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+work=${MUTANT_DIR:-build/mutants}
+limit=${MUTANT_TIMEOUT:-1800}
+jobs=${RUN_JOBS:-2}
+mkdir -p "$work"
+
+ids=("$@")
+[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+
+run_one() {
+  local id=$1 row unit file line old new test copy result
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line _ old new test <<<"$row"
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv scripts "$copy"/
+  [ -d formal ] && cp -r formal "$copy"/
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
+  if [ "$current" != "$old" ]; then
+    echo "GONE mutant $id ($file:$line no longer holds the old text)"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^([[:space:]]*).*/\1/')
+  NEW_LINE="$indent$new" LINE_NO=$line perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = $ENV{NEW_LINE} . "\n" }' "$copy/$file"
+  (cd "$copy" && timeout "$limit" make --no-print-directory BUILD_DIR=build "run-$test" >mutant.log 2>&1)
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    result="TIMEOUT"
+  elif ! ls "$copy"/build/*/obj/sim >/dev/null 2>&1 && ! ls "$copy"/build/*/*/sim >/dev/null 2>&1; then
+    result="NOBUILD"
+  elif [ $rc -ne 0 ] || grep -q -E '%(Error|Fatal)' "$copy/mutant.log"; then
+    result="KILLED"
+  elif [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+    result="WAIVED"
+  else
+    result="SURVIVED"
+  fi
+  echo "$result mutant $id $unit $file:$line ($test)"
+}
+
+running=0
+for id in "${ids[@]}"; do
+  run_one "$id" >"$work/$id.result" 2>&1 &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+status=0
+for id in "${ids[@]}"; do
+  cat "$work/$id.result"
+  grep -q -E '^(KILLED|WAIVED)' "$work/$id.result" || status=1
+done
+exit $status
