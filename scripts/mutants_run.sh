@@ -42,7 +42,7 @@ run_one() {
     result="NOBUILD"
   elif [ $rc -ne 0 ] || grep -q -E '%(Error|Fatal)' "$copy/mutant.log"; then
     result="KILLED"
-  elif [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+  elif [ -f "$waivers" ] && tail -n +2 "$waivers" | cut -f1 | grep -qx "$id"; then
     result="WAIVED"
   else
     result="SURVIVED"
