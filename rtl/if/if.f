@@ -14,3 +14,5 @@ rtl/if/hk_addr_if.sv
 rtl/if/hk_hd_if.sv
 rtl/if/hk_llr_if.sv
 rtl/if/hk_bind_if.sv
+rtl/if/hk_cmb_if.sv
+rtl/if/hk_sbrd_if.sv

@@ -1,0 +1,344 @@
+module hk_softbuf_chk
+  import hk_pkg::*;
+  import hk_softbuf_pkg::*;
+#(
+    localparam int SLOTS  = SB_SLOTS,
+    localparam int SLOT_W = SB_SLOT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // interfaces
+    input logic                     bind_req_valid,
+    input logic                     bind_req_ready,
+    input handle_t                  bind_req_handle,
+    input logic                     bind_ack_valid,
+    input handle_t                  bind_ack_handle,
+    input logic     [   SLOT_W-1:0] bind_ack_slot,
+    input logic                     bind_ack_err,
+    input logic                     post_valid,
+    input logic                     post_ready,
+    input handle_t                  post_handle,
+    input logic                     cmb_valid,
+    input logic                     cmb_ready,
+    input handle_t                  cmb_handle,
+    input logic     [   SLOT_W-1:0] cmb_slot,
+    input logic                     rd_valid,
+    input logic                     rd_ready,
+    input logic     [   SLOT_W-1:0] rd_slot,
+    input logic                     end_valid,
+    input handle_t                  end_handle,
+    input logic     [   SLOT_W-1:0] end_slot,
+    input logic                     evt_valid,
+    input logic                     evt_ready,
+    input job_evt_t                 evt,
+    input logic     [JOB_SLOTS-1:0] kill,
+    input logic                     inject_arm,
+    input logic                     injected,
+
+    // internal state
+    input slot_state_e [   SLOTS-1:0]             slot_state_q,
+    input proc_t       [   SLOTS-1:0]             slot_proc_q,
+    input handle_t     [   SLOTS-1:0]             slot_handle_q,
+    input logic        [   SLOTS-1:0]             slot_image_q,
+    input logic        [   SLOTS-1:0]             slot_killed_q,
+    input logic        [   SLOTS-1:0][SLOT_W-1:0] lru_rank_q,
+    input logic        [   SLOTS-1:0]             slot_busy,
+    input logic        [   SLOTS-1:0]             slot_clear,
+    input logic        [   SLOTS-1:0]             bank_en,
+    input logic        [   SLOTS-1:0]             bank_we,
+    input logic                                   c4_valid_q,
+    input logic        [  SLOT_W-1:0]             c4_slot_q,
+    input logic                                   l4_valid_q,
+    input logic        [  SLOT_W-1:0]             l4_slot_q,
+    input logic                                   cmb_fire,
+    input logic                                   rd_fire,
+    input logic        [   SLOTS-1:0]             cmb_inflight,
+    input logic        [   SLOTS-1:0]             ld_inflight,
+    input proc_state_e [NUM_PROC-1:0]             table_state_q,
+    input logic        [NUM_PROC-1:0][SLOT_W-1:0] table_slot_q,
+    input logic                                   bind_busy_q,
+    input logic                                   op_bind,
+    input logic                                   bind_evict,
+    input logic        [  SLOT_W-1:0]             bind_slot,
+    input logic                                   op_post,
+    input logic                                   post_evict,
+    input logic        [  SLOT_W-1:0]             post_slot
+);
+
+  // accesses per slot port this cycle
+  function automatic int accesses(input int s);
+    int count;
+    count = 0;
+    if (c4_valid_q && c4_slot_q == SLOT_W'(s)) count++;
+    if (l4_valid_q && l4_slot_q == SLOT_W'(s)) count++;
+    if (cmb_fire && cmb_slot == SLOT_W'(s)) count++;
+    if (rd_fire && rd_slot == SLOT_W'(s)) count++;
+    return count;
+  endfunction
+
+  // handshakes hold until taken, except that a killed job's request may leave
+  a_bind_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_req_valid && !bind_req_ready |=> bind_req_valid && $stable(
+      bind_req_handle
+  ));
+
+  a_post_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !post_ready |=> post_valid && $stable(
+      post_handle
+  ));
+
+  a_cmb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmb_valid && !cmb_ready |=> (cmb_valid && $stable(
+      cmb_handle
+  )) || kill[$past(
+      cmb_handle
+  )]);
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_ready |=> (rd_valid && $stable(
+      rd_slot
+  )) || kill[slot_handle_q[$past(
+      rd_slot
+  )]]);
+
+  a_evt_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> evt_ready);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !bind_req_ready && !post_ready && !evt_valid);
+
+  // an ack answers the request being served, and never a killed job
+  a_ack_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid |-> bind_busy_q && !kill[bind_ack_handle]);
+
+  a_ack_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid |-> evt_valid && evt.handle == bind_ack_handle
+      && evt.kind == (bind_ack_err ? EVT_ERROR : EVT_TAKE));
+
+  a_ack_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid && !bind_ack_err |=> slot_state_q[$past(
+      bind_ack_slot
+  )] == SLOT_BOUND && slot_handle_q[$past(
+      bind_ack_slot
+  )] == $past(
+      bind_ack_handle
+  ));
+
+  // no event for a killed job but its release
+  a_evt_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && kill[evt.handle] |-> evt.kind == EVT_RELEASED);
+
+  // requests only for the job that holds the slot
+  a_cmb_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmb_valid |-> slot_state_q[cmb_slot] == SLOT_BOUND && slot_handle_q[cmb_slot] == cmb_handle);
+
+  a_rd_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> slot_state_q[rd_slot] == SLOT_BOUND);
+
+  a_end_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> slot_state_q[end_slot] == SLOT_BOUND && slot_handle_q[end_slot] == end_handle);
+
+  // one access per slot port and cycle, one client per slot at a time
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    a_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) accesses(s) <= 1);
+
+    a_bank_enable :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_en[s] == (accesses(s) == 1));
+
+    a_one_client :
+    assert property (@(posedge clk) disable iff (!rst_n) !(cmb_inflight[s] && ld_inflight[s]));
+
+    a_clear_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_clear[s] |-> !slot_busy[s] && !bank_en[s]);
+
+    a_busy_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_busy[s] |-> slot_state_q[s] inside {SLOT_BOUND, SLOT_CLOSE});
+
+    // the slot state machine
+    a_state_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_PREP, SLOT_BOUND, SLOT_CLOSE});
+
+    a_state_step :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $changed(
+        slot_state_q[s]
+    ) |-> ($past(
+        slot_state_q[s]
+    ) == SLOT_FREE && slot_state_q[s] inside {SLOT_PREP, SLOT_BOUND}) || ($past(
+        slot_state_q[s]
+    ) == SLOT_IMAGE && slot_state_q[s] inside {SLOT_FREE, SLOT_PREP, SLOT_BOUND}) || ($past(
+        slot_state_q[s]
+    ) == SLOT_PREP && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_BOUND}) || ($past(
+        slot_state_q[s]
+    ) == SLOT_BOUND && slot_state_q[s] == SLOT_CLOSE) || ($past(
+        slot_state_q[s]
+    ) == SLOT_CLOSE && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE}));
+
+    a_bound_handle_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_state_q[s] inside {SLOT_BOUND, SLOT_CLOSE} && $past(
+        slot_state_q[s]
+    ) inside {SLOT_BOUND, SLOT_CLOSE} && $past(
+        rst_n
+    ) |-> $stable(
+        slot_handle_q[s]
+    ));
+
+    a_close_event :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        slot_state_q[s]
+    ) == SLOT_CLOSE && slot_state_q[s] != SLOT_CLOSE && $past(
+        rst_n
+    ) |-> $past(
+        evt_valid
+    ) && $past(
+        evt.handle
+    ) == $past(
+        slot_handle_q[s]
+    ) && $past(
+        evt.kind
+    ) == ($past(
+        slot_killed_q[s]
+    ) ? EVT_RELEASED : EVT_PASS));
+
+    a_image_resident :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_image_q[s] && slot_state_q[s] != SLOT_FREE |->
+        table_state_q[slot_proc_q[s]] == PROC_RESIDENT && table_slot_q[slot_proc_q[s]] == SLOT_W'(s));
+
+    a_free_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_state_q[s] == SLOT_FREE |-> !slot_image_q[s]);
+
+    a_image_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_state_q[s] inside {SLOT_IMAGE, SLOT_BOUND} |-> slot_image_q[s]);
+
+    for (genvar t = s + 1; t < SLOTS; t++) begin : g_pair
+      a_rank_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n) lru_rank_q[s] != lru_rank_q[t]);
+
+      a_one_image_per_proc :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(slot_image_q[s] && slot_image_q[t] && slot_proc_q[s] == slot_proc_q[t]));
+    end
+  end
+
+  // a resident process names a slot holding its image
+  for (genvar p = 0; p < NUM_PROC; p++) begin : g_proc
+    a_resident_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_state_q[p] == PROC_RESIDENT |->
+        slot_image_q[table_slot_q[p]] && slot_proc_q[table_slot_q[p]] == PROC_W'(p));
+
+    a_proc_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_state_q[p] inside {PROC_EMPTY, PROC_RESIDENT, PROC_LOST});
+  end
+
+  // an evicted image is the least recently used one
+  function automatic logic oldest_image(input logic [SLOT_W-1:0] victim);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_state_q[s] == SLOT_IMAGE && lru_rank_q[s] > lru_rank_q[victim]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_bind_lru :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_bind && bind_evict && slot_state_q[bind_slot] == SLOT_IMAGE |-> oldest_image(
+      bind_slot
+  ));
+
+  a_post_lru :
+  assert property (@(posedge clk) disable iff (!rst_n) op_post && post_evict |-> oldest_image(
+      post_slot
+  ));
+
+  // at most SB_SLOTS - 2 prefetched slots
+  a_prep_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'((slot_state_q[0] == SLOT_PREP) + (slot_state_q[1] == SLOT_PREP) + (slot_state_q[2] == SLOT_PREP)
+      + (slot_state_q[3] == SLOT_PREP)) <= SLOTS - 2);
+
+  // one injection per arming
+  a_inject_once :
+  assert property (@(posedge clk) disable iff (!rst_n) injected |=> !injected || !inject_arm);
+
+  a_inject_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) injected |-> $past(inject_arm));
+
+endmodule
+
+bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bind_req_valid(binding.req_valid),
+    .bind_req_ready(binding.req_ready),
+    .bind_req_handle(binding.req_handle),
+    .bind_ack_valid(binding.ack_valid),
+    .bind_ack_handle(binding.ack_handle),
+    .bind_ack_slot(binding.ack_slot),
+    .bind_ack_err(binding.ack_err),
+    .post_valid(post.valid),
+    .post_ready(post.ready),
+    .post_handle(post.handle),
+    .cmb_valid(cmb.valid),
+    .cmb_ready(cmb.ready),
+    .cmb_handle(cmb.handle),
+    .cmb_slot(cmb.slot),
+    .rd_valid(sbrd.req_valid),
+    .rd_ready(sbrd.req_ready),
+    .rd_slot(sbrd.req_slot),
+    .end_valid(sbrd.end_valid),
+    .end_handle(sbrd.end_handle),
+    .end_slot(sbrd.end_slot),
+    .evt_valid(evt.valid),
+    .evt_ready(evt.ready),
+    .evt(evt.evt),
+    .kill(kill.kill),
+    .inject_arm(inject_arm),
+    .injected(csr.sb_ecc_injected),
+    .slot_state_q(u_ctrl.slot_state_q),
+    .slot_proc_q(u_ctrl.slot_proc_q),
+    .slot_handle_q(u_ctrl.slot_handle_q),
+    .slot_image_q(u_ctrl.slot_image_q),
+    .slot_killed_q(u_ctrl.slot_killed_q),
+    .lru_rank_q(u_ctrl.lru_rank_q),
+    .slot_busy(slot_busy),
+    .slot_clear(slot_clear),
+    .bank_en(u_data.bank_en),
+    .bank_we(u_data.bank_we),
+    .c4_valid_q(u_data.c4_valid_q),
+    .c4_slot_q(u_data.c4_slot_q),
+    .l4_valid_q(u_data.l4_valid_q),
+    .l4_slot_q(u_data.l4_slot_q),
+    .cmb_fire(u_data.cmb_fire),
+    .rd_fire(u_data.rd_fire),
+    .cmb_inflight(u_data.cmb_inflight),
+    .ld_inflight(u_data.ld_inflight),
+    .table_state_q(u_ctrl.u_table.state_q),
+    .table_slot_q(u_ctrl.u_table.slot_q),
+    .bind_busy_q(u_ctrl.bind_busy_q),
+    .op_bind(u_ctrl.op_bind),
+    .bind_evict(u_ctrl.bind_evict),
+    .bind_slot(u_ctrl.bind_slot),
+    .op_post(u_ctrl.op_post),
+    .post_evict(u_ctrl.post_evict),
+    .post_slot(u_ctrl.post_slot)
+);

@@ -1,0 +1,1 @@
+dv/unit/rx/hk_rx_lint.sv

@@ -1,0 +1,1328 @@
+module hk_rx_tb;
+
+  import hk_pkg::*;
+  import hk_model_pkg::*;
+  import hk_rx_tb_pkg::*;
+
+  parameter int LLR_W = 6;
+  parameter int KMAX = 8192;
+
+  localparam int NUM_MAP = 8;
+  localparam int BANK_W = 4;
+  localparam int WORD_W = 10;
+  localparam int ADDR_W = $clog2(ncb_max(KMAX) / 8);
+  localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
+  localparam int EMPTY = 9999;
+  localparam int RELEASE_LIMIT = 200;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  hk_llr_if #(.LLR_W(LLR_W)) llr_bus ();
+  hk_cmb_if #(
+      .LLR_W (LLR_W),
+      .ADDR_W(ADDR_W)
+  ) cmb_bus ();
+  hk_sbrd_if #(
+      .LLR_W (LLR_W),
+      .ADDR_W(ADDR_W)
+  ) sbrd_bus ();
+  hk_load_if #(
+      .LLR_W (LLR_W),
+      .BANK_W(BANK_W),
+      .WORD_W(WORD_W)
+  ) load_bus ();
+  hk_bind_if bind_bus ();
+  hk_post_if post_bus ();
+  hk_ctx_if ctx_bus ();
+  hk_evt_if rm_evt_bus ();
+  hk_evt_if sb_evt_bus ();
+  hk_kill_if kill_bus ();
+  hk_csr_if csr_bus ();
+
+  logic  release_valid;
+  proc_t release_proc;
+
+  hk_ratematch #(
+      .LLR_W (LLR_W),
+      .KMAX  (KMAX),
+      .BANK_W(BANK_W),
+      .WORD_W(WORD_W)
+  ) u_ratematch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .llr  (llr_bus),
+      .cmb  (cmb_bus),
+      .sbrd (sbrd_bus),
+      .load (load_bus),
+      .ctx  (ctx_bus),
+      .evt  (rm_evt_bus),
+      .kill (kill_bus)
+  );
+
+  hk_softbuf #(
+      .LLR_W(LLR_W),
+      .KMAX (KMAX)
+  ) u_softbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .binding(bind_bus),
+      .post(post_bus),
+      .cmb(cmb_bus),
+      .sbrd(sbrd_bus),
+      .evt(sb_evt_bus),
+      .kill(kill_bus),
+      .csr(csr_bus),
+      .release_valid(release_valid),
+      .release_proc(release_proc)
+  );
+
+  // test state
+  rx_job by_handle[JOB_SLOTS];
+  rx_job burst_q[$];
+  rx_job all_jobs[$];
+  hk_softbuf_model image[NUM_PROC];
+  bit image_valid[NUM_PROC];
+  bit image_known[NUM_PROC];
+  logic [JOB_SLOTS-1:0] kill_vec;
+  int errors;
+  int checks;
+  int job_count;
+  string test_name;
+
+  // knobs
+  int gap_pct;
+  int start_pct;
+  int word_pct;
+  int ctx_delay_max;
+  bit llr_busy;
+
+  // decoder stub
+  rx_job loading;
+  int loads_started;
+
+  // csr
+  int inject_pulses;
+  int corr_pulses;
+  int uncorr_pulses;
+
+  // counters of interface activity
+  longint llr_stall_cycles;
+
+  assign kill_bus.kill = kill_vec;
+  assign rm_evt_bus.ready = 1'b1;
+  assign sb_evt_bus.ready = 1'b1;
+  assign csr_bus.dma_timeout = '0;
+  assign csr_bus.ext_ecc_injected = 1'b0;
+  assign csr_bus.ext_ecc_corr = 1'b0;
+  assign csr_bus.ext_ecc_uncorr = 1'b0;
+  assign csr_bus.rd_ids_exhausted = 1'b0;
+  assign csr_bus.wr_ids_exhausted = 1'b0;
+  assign csr_bus.job_wr_pending = '0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 40) $display("ERROR %0t [%s] %s", $time, test_name, text);
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) fail(text);
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + $urandom_range(high - low);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // descriptor fields as the job queue decodes them
+  function automatic job_ctx_t make_ctx(hk_job_cfg c);
+    job_ctx_t ctx;
+    ctx = '0;
+    ctx.job_type = JOB_DECODE;
+    ctx.tag = tag_t'(c.tag);
+    ctx.term = c.term[0];
+    ctx.stop_crc = c.stop_crc[0];
+    ctx.stop_stab = c.stop_stab[0];
+    ctx.new_data = c.new_data[0];
+    ctx.k = K_W'(c.k);
+    ctx.p = P_W'(c.p);
+    ctx.l = K_W'(c.l);
+    ctx.win = WIN_W'(c.win);
+    ctx.nu = 3'(c.nu);
+    ctx.fb = 5'(c.fb);
+    ctx.ff = 5'(c.ff);
+    ctx.crc_sel = crc_sel_e'(c.crc_sel);
+    ctx.max_half = ITER_W'(c.max_half);
+    ctx.crc_poly = c.crc_poly;
+    ctx.f1 = (K_W - 1)'(c.f1);
+    ctx.f2 = (K_W - 1)'(c.f2);
+    ctx.filler = K_W'(c.filler);
+    ctx.ext_scale = SCALE_W'(c.scale);
+    ctx.llr_frac = 2'(c.frac);
+    ctx.e = E_W'(c.e);
+    ctx.k0 = K0_W'(c.k0);
+    ctx.modulation = mod_e'(c.modulation);
+    ctx.amp = AMP_W'(c.amp);
+    ctx.ring_ratio = 8'(c.rr);
+    for (int p = 0; p < 16; p++) ctx.labels[p] = 4'(c.labels[p]);
+    ctx.proc = proc_t'(c.proc);
+    ctx.data_addr = AXI_ADDR_W'(c.data_addr);
+    ctx.spill_addr = AXI_ADDR_W'(c.spill_addr);
+    for (int col = 0; col < COLS; col++) ctx.col_perm[col] = COL_W'(c.perm[col]);
+    ctx.rows = 9'(c.rows());
+    ctx.ncb = K0_W'(c.ncb());
+    ctx.stream_len = K_W'(c.stream_len());
+    ctx.qm = 3'(c.qm());
+    ctx.crc_len = 6'(c.crc_len());
+    return ctx;
+  endfunction
+
+  // configurations
+  function automatic hk_job_cfg make_cfg(int k, int p, int modulation, int nu, int term, int filler,
+                                         int e, int k0, int proc, int new_data);
+    hk_job_cfg c;
+    c = new();
+    c.k = k;
+    c.p = p;
+    c.l = k / p;
+    c.nu = nu;
+    c.term = term;
+    c.filler = filler;
+    c.modulation = modulation;
+    c.e = e;
+    c.k0 = k0;
+    c.proc = proc;
+    c.new_data = new_data;
+    c.random_perm();
+    return c;
+  endfunction
+
+  function automatic hk_job_cfg random_cfg(int proc, int new_data);
+    hk_job_cfg c;
+    c = new();
+    c.randomize_valid(KMAX, NUM_MAP);
+    c.proc = proc;
+    c.new_data = new_data;
+    return c;
+  endfunction
+
+  // a retransmission keeps the code of the process's first job
+  function automatic hk_job_cfg retx_cfg(hk_job_cfg first, int e, int k0, int modulation);
+    hk_job_cfg c;
+    c = first.copy();
+    c.new_data = 0;
+    c.modulation = modulation;
+    c.e = e;
+    c.k0 = k0;
+    return c;
+  endfunction
+
+  function automatic rx_job make_job(hk_job_cfg c, int llr_mode);
+    rx_job j;
+    j = new(job_count++, c);
+    for (int i = 0; i < c.e; i++) begin
+      case (llr_mode)
+        1: j.llr.push_back(LLR_MAX);
+        2: j.llr.push_back(-LLR_MAX);
+        3: j.llr.push_back(chance(50) ? LLR_MAX : -LLR_MAX);
+        4: j.llr.push_back(rand_range(-2, 2));
+        default: j.llr.push_back(rand_range(-LLR_MAX, LLR_MAX));
+      endcase
+    end
+    all_jobs.push_back(j);
+    return j;
+  endfunction
+
+  function automatic int free_handle();
+    int h;
+    int tries;
+    tries = 0;
+    do begin
+      h = $urandom_range(JOB_SLOTS - 1);
+      tries++;
+    end while ((by_handle[h] != null || kill_vec[h]) && tries < 1000);
+    if (by_handle[h] != null || kill_vec[h]) begin
+      for (h = 0; h < JOB_SLOTS; h++) if (by_handle[h] == null && !kill_vec[h]) break;
+    end
+    return h;
+  endfunction
+
+  // circular buffer positions of the transmission, from the model
+  function automatic void expected(rx_job j);
+    hk_code_model code;
+    hk_softbuf_model model;
+    int d[3][$];
+    int w[$];
+    int bits[$];
+    int pos[$];
+    int p;
+    code = new();
+    model = new(LLR_W);
+    p = j.cfg.proc;
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < j.cfg.stream_len(); n++) d[s].push_back(j.cfg.is_null(s, n) ? -1 : 0);
+    end
+    code.circular(j.cfg, d[0], d[1], d[2], w);
+    code.transmit(j.cfg, w, bits, pos);
+    if (!j.cfg.new_data && image_valid[p]) begin
+      if (!image_known[p])
+        fail($sformatf("job %0d retransmits process %0d whose image is unknown", j.id, p));
+      model.image = image[p].image;
+      if (model.image.size() != j.cfg.ncb()) fail($sformatf("job %0d image size", j.id));
+    end else begin
+      model.clear(j.cfg.ncb());
+    end
+    model.combine(pos, j.llr);
+    model.load(j.cfg, j.exp_ls, j.exp_lp1, j.exp_lp2, j.exp_lt);
+    j.next_image = model.image;
+    for (int s = 0; s < 3; s++) begin
+      j.got[s] = {};
+      repeat (j.cfg.k) j.got[s].push_back(EMPTY);
+    end
+    j.got_lt = {};
+    repeat (j.exp_lt.size()) j.got_lt.push_back(EMPTY);
+  endfunction
+
+  // kill as the job queue does, and make every holder release in time
+  task automatic kill_job(rx_job j);
+    int p;
+    if (j.killed || j.finished) return;
+    j.killed = 1;
+    j.kill_time = cycle + 1;
+    p = j.cfg.proc;
+
+    // a job that bound and ends before its load pass has ended leaves no image, one that never
+    // bound leaves the image as it was
+    if (j.loaded) begin
+      image[p] = new(LLR_W);
+      image[p].image = j.next_image;
+      image_valid[p] = 1;
+      image_known[p] = 1;
+    end else if (j.bound) begin
+      image_valid[p] = 0;
+      image_known[p] = 1;
+    end
+    @(negedge clk);
+    kill_vec[j.handle] = 1'b1;
+    j.rm_held_at_kill  = j.rm_holds;
+    j.sb_held_at_kill  = j.sb_holds;
+  endtask
+
+  // job queue side
+  task automatic post(rx_job j);
+    j.handle = free_handle();
+    by_handle[j.handle] = j;
+    @(negedge clk);
+    post_bus.valid = 1'b1;
+    post_bus.handle = handle_t'(j.handle);
+    post_bus.proc = proc_t'(j.cfg.proc);
+    post_bus.new_data = j.cfg.new_data[0];
+    do @(posedge clk); while (!post_bus.ready);
+    @(negedge clk);
+    post_bus.valid = 1'b0;
+  endtask
+
+  task automatic release_image(int p);
+    @(negedge clk);
+    release_valid = 1'b1;
+    release_proc  = proc_t'(p);
+    @(negedge clk);
+    release_valid  = 1'b0;
+    image_valid[p] = 0;
+    image_known[p] = 1;
+  endtask
+
+  // context port of the rate matcher, answered in order after a random delay
+  initial begin
+    ctx_bus.req_ready = 1'b0;
+    ctx_bus.rsp_valid = 1'b0;
+    ctx_bus.rsp_ctx   = '0;
+    forever begin
+      @(negedge clk);
+      ctx_bus.rsp_valid = 1'b0;
+      ctx_bus.req_ready = rst_n && chance(70);
+      @(posedge clk);
+      if (rst_n && ctx_bus.req_valid && ctx_bus.req_ready) begin
+        rx_job j;
+        int delay;
+        j = by_handle[ctx_bus.req_handle];
+        if (j == null) begin
+          fail($sformatf("context read of free handle %0d", ctx_bus.req_handle));
+        end else begin
+          delay = rand_range(1, ctx_delay_max);
+          @(negedge clk);
+          ctx_bus.req_ready = 1'b0;
+          repeat (delay - 1) @(negedge clk);
+          ctx_bus.rsp_valid = 1'b1;
+          ctx_bus.rsp_ctx   = make_ctx(j.cfg);
+        end
+      end
+    end
+  end
+
+  // demapper side: bind, then one beat per symbol
+  task automatic run_burst(rx_job j);
+    bit killed_now;
+    int qm;
+    if (j.killed) begin
+      j.demap_done = 1;
+      return;
+    end
+    @(negedge clk);
+    bind_bus.req_valid = 1'b1;
+    bind_bus.req_handle = handle_t'(j.handle);
+    bind_bus.req_proc = proc_t'(j.cfg.proc);
+    bind_bus.req_new_data = j.cfg.new_data[0];
+    j.bound = 1;
+    do @(posedge clk); while (!bind_bus.req_ready && rst_n);
+    @(negedge clk);
+    bind_bus.req_valid = 1'b0;
+    if (j.kill_at_bind) kill_job(j);
+    while (rst_n && !j.killed) begin
+      @(posedge clk);
+      if (bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(j.handle)) break;
+    end
+    if (!rst_n || j.killed) begin
+      j.demap_done = 1;
+      return;
+    end
+    j.acked = 1;
+    j.ack_err = bind_bus.ack_err;
+    j.slot = int'(bind_bus.ack_slot);
+    if (j.ack_err) begin
+      j.status = int'(bind_bus.ack_status);
+      j.demap_done = 1;
+      return;
+    end
+    expected(j);
+    qm = j.cfg.qm();
+    llr_busy = 1;
+    for (int i = 0; i < j.symbols(); i++) begin
+      @(negedge clk);
+      while (chance(
+          gap_pct
+      )) begin
+        llr_bus.valid = 1'b0;
+        @(negedge clk);
+      end
+      if (j.killed || !rst_n) break;
+      llr_bus.valid = 1'b1;
+      llr_bus.handle = handle_t'(j.handle);
+      llr_bus.slot = SB_SLOT_W'(j.slot);
+      llr_bus.count = 3'(qm);
+      llr_bus.last = i == j.symbols() - 1;
+      llr_bus.llr = '0;
+      for (int q = 0; q < qm; q++) llr_bus.llr[q] = LLR_W'(j.llr[qm*i+q]);
+      killed_now = 0;
+      forever begin
+        @(posedge clk);
+        if (kill_vec[j.handle] || !rst_n) begin
+          killed_now = 1;
+          break;
+        end
+        if (llr_bus.ready) break;
+        llr_stall_cycles++;
+      end
+      if (killed_now) break;
+      if (j.first_beat_time < 0) j.first_beat_time = cycle;
+      j.last_beat_time = cycle;
+      j.symbols_sent++;
+      if (j.symbols_sent == j.kill_at_symbol) begin
+        @(negedge clk);
+        llr_bus.valid = 1'b0;
+        kill_job(j);
+        break;
+      end
+    end
+    @(negedge clk);
+    llr_bus.valid = 1'b0;
+    llr_busy = 0;
+    j.demap_done = 1;
+  endtask
+
+  initial begin
+    bind_bus.req_valid = 1'b0;
+    llr_bus.valid = 1'b0;
+    forever begin
+      rx_job j;
+      wait (burst_q.size() != 0);
+      j = burst_q.pop_front();
+      run_burst(j);
+    end
+  end
+
+  // decoder side
+  always @(negedge clk) begin
+    load_bus.start_ready <= rst_n && loading == null && chance(start_pct);
+    load_bus.word_ready  <= rst_n && chance(word_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loading = null;
+    end else begin
+      if (load_bus.start_valid && load_bus.start_ready) begin
+        loading = by_handle[load_bus.start_handle];
+        loads_started++;
+        if (loading == null) fail($sformatf("load of free handle %0d", load_bus.start_handle));
+        else loading.start_time = cycle;
+      end
+      if (load_bus.word_valid && load_bus.word_ready) load_word();
+      if (load_bus.abort) begin
+        if (loading == null || !loading.killed) fail("abort of a job that is not killed");
+        loading = null;
+      end
+    end
+  end
+
+  function automatic void load_word();
+    int s;
+    int n;
+    rx_job j;
+    j = loading;
+    if (j == null) begin
+      fail("load word outside a pass");
+      return;
+    end
+    if (kill_vec[j.handle]) fail($sformatf("job %0d: load word after kill", j.id));
+    s = int'(load_bus.word_stream);
+    j.words_loaded++;
+    if (load_bus.word_tail) begin
+      n = int'(load_bus.word_addr);
+      if (n >= j.got_lt.size()) begin
+        fail($sformatf("job %0d: tail index %0d", j.id, n));
+      end else begin
+        if (j.got_lt[n] != EMPTY) fail($sformatf("job %0d: tail %0d twice", j.id, n));
+        j.got_lt[n] = int'($signed(load_bus.word_llr[0]));
+      end
+    end else begin
+      if (int'(load_bus.word_bank) >= j.cfg.p || 8 * int'(load_bus.word_addr) >= j.cfg.l || s > 2) begin
+        fail($sformatf(
+             "job %0d: word at bank %0d address %0d stream %0d",
+             j.id,
+             load_bus.word_bank,
+             load_bus.word_addr,
+             s
+             ));
+      end else begin
+        n = int'(load_bus.word_bank) * j.cfg.l + 8 * int'(load_bus.word_addr);
+        for (int lane = 0; lane < 8; lane++) begin
+          if (j.got[s][n+lane] != EMPTY)
+            fail($sformatf("job %0d: stream %0d position %0d twice", j.id, s, n + lane));
+          j.got[s][n+lane] = int'($signed(load_bus.word_llr[lane]));
+        end
+      end
+    end
+    if (j.words_loaded == j.kill_at_word) begin
+      fork
+        kill_job(j);
+      join_none
+    end
+    if (load_bus.word_last) begin
+      compare_load(j);
+      j.loaded = 1;
+      j.end_time = cycle;
+      loading = null;
+    end
+  endfunction
+
+  function automatic void compare_load(rx_job j);
+    int bad;
+    bad = 0;
+    for (int n = 0; n < j.cfg.k; n++) begin
+      int want[3];
+      want = '{j.exp_ls[n], j.exp_lp1[n], j.exp_lp2[n]};
+      for (int s = 0; s < 3; s++) begin
+        checks++;
+        if (j.got[s][n] != want[s]) begin
+          bad++;
+          if (bad <= 5)
+            fail($sformatf(
+                 "job %0d: stream %0d position %0d got %0d want %0d",
+                 j.id,
+                 s,
+                 n,
+                 j.got[s][n],
+                 want[s]
+                 ));
+        end
+      end
+    end
+    foreach (j.exp_lt[m]) begin
+      checks++;
+      if (j.got_lt[m] != j.exp_lt[m]) begin
+        bad++;
+        if (bad <= 5)
+          fail($sformatf("job %0d: tail %0d got %0d want %0d", j.id, m, j.got_lt[m], j.exp_lt[m]));
+      end
+    end
+    if (bad > 5) fail($sformatf("job %0d: %0d mismatches in all", j.id, bad));
+  endfunction
+
+  // job events
+  function automatic void event_seen(bit from_softbuf, job_evt_t e);
+    rx_job j;
+    string unit;
+    unit = from_softbuf ? "softbuf" : "ratematch";
+    j = by_handle[e.handle];
+    if (j == null) begin
+      fail($sformatf("%s: event %s for free handle %0d", unit, e.kind.name(), e.handle));
+      return;
+    end
+    case (e.kind)
+      EVT_TAKE: begin
+        check(!(from_softbuf ? j.sb_holds : j.rm_holds), $sformatf(
+              "%s: second take of job %0d", unit, j.id));
+        check(!kill_vec[e.handle], $sformatf("%s: take of killed job %0d", unit, j.id));
+        if (from_softbuf) j.sb_holds = 1;
+        else j.rm_holds = 1;
+      end
+      EVT_PASS: begin
+        check(from_softbuf ? j.sb_holds : j.rm_holds, $sformatf(
+              "%s: pass of job %0d not held", unit, j.id));
+        check(!kill_vec[e.handle], $sformatf("%s: pass of killed job %0d", unit, j.id));
+        if (from_softbuf) begin
+          j.sb_holds  = 0;
+          j.sb_passed = 1;
+        end else begin
+          j.rm_holds  = 0;
+          j.rm_passed = 1;
+          check(j.loaded, $sformatf("ratematch: pass of job %0d before its last word", j.id));
+        end
+      end
+      EVT_RELEASED: begin
+        check(from_softbuf ? j.sb_holds : j.rm_holds, $sformatf(
+              "%s: release of job %0d not held", unit, j.id));
+        check(kill_vec[e.handle], $sformatf("%s: release of job %0d not killed", unit, j.id));
+        check(cycle - j.kill_time <= RELEASE_LIMIT, $sformatf(
+              "%s: job %0d released %0d cycles after kill", unit, j.id, cycle - j.kill_time));
+        if (from_softbuf) begin
+          j.sb_holds = 0;
+          j.sb_released = 1;
+        end else begin
+          j.rm_holds = 0;
+          j.rm_released = 1;
+        end
+      end
+      EVT_ERROR: begin
+        check(from_softbuf, "ratematch: error event");
+        check(!kill_vec[e.handle], $sformatf("error event for killed job %0d", j.id));
+        if (j.status == 0) j.status = int'(e.status);
+        fork
+          kill_job(j);
+        join_none
+      end
+      EVT_ECC_CORR: begin
+        check(from_softbuf && j.sb_holds, $sformatf(
+              "%s: corrected word of job %0d not held", unit, j.id));
+        j.ecc_corr++;
+      end
+      default: fail($sformatf("%s: event kind %0d", unit, e.kind));
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rm_evt_bus.valid) event_seen(0, rm_evt_bus.evt);
+    if (rst_n && sb_evt_bus.valid) event_seen(1, sb_evt_bus.evt);
+  end
+
+  // jobs end: normally after both passes, or when every holder released a kill
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        rx_job j;
+        j = by_handle[h];
+        if (j != null) begin
+          if (j.killed && kill_vec[h]) begin
+            if ((j.rm_holds || j.sb_holds) && cycle - j.kill_time > RELEASE_LIMIT) begin
+              fail($sformatf(
+                   "job %0d still held %0d cycles after kill (ratematch %0d softbuf %0d)",
+                   j.id,
+                   cycle - j.kill_time,
+                   j.rm_holds,
+                   j.sb_holds
+                   ));
+              j.rm_holds = 0;
+              j.sb_holds = 0;
+            end
+            if (!j.rm_holds && !j.sb_holds && (j.demap_done || !j.bound) && loading != j) begin
+              j.finished   = 1;
+              by_handle[h] = null;
+              kill_vec[h] <= 1'b0;
+            end
+          end else if (!j.killed && j.rm_passed && j.sb_passed) begin
+            j.finished = 1;
+            by_handle[h] = null;
+            image[j.cfg.proc] = new(LLR_W);
+            image[j.cfg.proc].image = j.next_image;
+            image_valid[j.cfg.proc] = 1;
+            image_known[j.cfg.proc] = 1;
+          end
+        end
+      end
+    end
+  end
+
+  // register block side of the ecc counters
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (csr_bus.sb_ecc_injected) inject_pulses++;
+      if (csr_bus.sb_ecc_corr) corr_pulses++;
+      if (csr_bus.sb_ecc_uncorr) uncorr_pulses++;
+    end
+  end
+
+  // the arm drops after the injection, as in the register block
+  task automatic arm_injection(bit double);
+    @(negedge clk);
+    csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
+    csr_bus.ecc_inject_double = double;
+    csr_bus.ecc_inject_arm = 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!csr_bus.sb_ecc_injected);
+        @(negedge clk);
+        csr_bus.ecc_inject_arm = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic wait_done(rx_job jobs[$], int limit);
+    longint start;
+    bit all_done;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      all_done = 1;
+      foreach (jobs[i]) if (!jobs[i].finished) all_done = 0;
+    end while (!all_done && cycle - start < limit);
+    if (!all_done) begin
+      foreach (jobs[i]) begin
+        if (!jobs[i].finished) begin
+          fail($sformatf(
+               "job %0d (handle %0d) not finished: bound %0d acked %0d sent %0d/%0d loaded %0d rm %0d/%0d sb %0d/%0d killed %0d",
+               jobs[i].id,
+               jobs[i].handle,
+               jobs[i].bound,
+               jobs[i].acked,
+               jobs[i].symbols_sent,
+               jobs[i].symbols(),
+               jobs[i].loaded,
+               jobs[i].rm_holds,
+               jobs[i].rm_passed,
+               jobs[i].sb_holds,
+               jobs[i].sb_passed,
+               jobs[i].killed
+               ));
+        end
+      end
+    end
+  endtask
+
+  // a finished job was decoded unless it was killed
+  function automatic void expect_loaded(rx_job j);
+    check(j.finished && !j.killed && j.loaded, $sformatf("job %0d was not loaded", j.id));
+  endfunction
+
+  task automatic run_jobs(rx_job jobs[$], int limit);
+    foreach (jobs[i]) post(jobs[i]);
+    foreach (jobs[i]) burst_q.push_back(jobs[i]);
+    wait_done(jobs, limit);
+  endtask
+
+  task automatic run_one(rx_job j);
+    rx_job jobs[$];
+    jobs.push_back(j);
+    run_jobs(jobs, 200000);
+    expect_loaded(j);
+  endtask
+
+  task automatic run_one_killed(rx_job j);
+    rx_job jobs[$];
+    jobs.push_back(j);
+    run_jobs(jobs, 200000);
+  endtask
+
+  task automatic release_all();
+    for (int p = 0; p < NUM_PROC; p++) if (image_valid[p] || !image_known[p]) release_image(p);
+  endtask
+
+  task automatic settle();
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic knobs(int gap, int start, int word);
+    gap_pct   = gap;
+    start_pct = start;
+    word_pct  = word;
+  endtask
+
+  // block sizes of the directed tests, within the build's KMAX
+  function automatic int kcap(int k);
+    return k > KMAX ? KMAX : k;
+  endfunction
+
+  // tests
+
+  // new data, then a retransmission of the same process at another start
+  task automatic test_retx();
+    hk_job_cfg c;
+    rx_job a;
+    rx_job b;
+    test_name = "retx";
+    c = make_cfg(1024, 4, 0, 3, 1, 64, 2 * 1028, 0, 5, 1);
+    a = make_job(c, 0);
+    run_one(a);
+    b = make_job(retx_cfg(c, 2 * 1100, c.ncb() / 3 + 5, 0), 0);
+    run_one(b);
+    b = make_job(retx_cfg(c, 3 * 900, 2 * c.ncb() / 3 + 17, 1), 0);
+    run_one(b);
+    b = make_job(retx_cfg(c, 4 * 700, 13, 2), 0);
+    run_one(b);
+    release_all();
+  endtask
+
+  // each modulation over random codes
+  task automatic test_modulations();
+    test_name = "modulations";
+    for (int m = 0; m < 3; m++) begin
+      for (int i = 0; i < 4; i++) begin
+        hk_job_cfg c;
+        c = random_cfg(10 + i, 1);
+        c.modulation = m;
+        c.e = c.qm() * rand_range(c.k / 2 / c.qm() + 1, 3 * c.stream_len() / c.qm());
+        run_one(make_job(c, 0));
+      end
+    end
+    release_all();
+  endtask
+
+  // short columns and the single port: K = 64 QPSK and 16APSK K = 1024
+  task automatic test_short();
+    hk_job_cfg c;
+    rx_job j;
+    test_name = "short";
+    for (int nu = 2; nu <= 4; nu++) begin
+      c = make_cfg(64, 1, 0, nu, 1, 0, 2 * 102, 0, 20, 1);
+      j = make_job(c, 0);
+      run_one(j);
+      show_combine("QPSK K = 64", j);
+    end
+    c = make_cfg(64, 1, 0, 2, 1, 48, 2 * 102, 37, 20, 1);
+    run_one(make_job(c, 0));
+    c = make_cfg(64, 1, 2, 4, 1, 40, 4 * 60, 100, 20, 1);
+    run_one(make_job(c, 0));
+    c = make_cfg(1024, 2, 2, 4, 1, 0, 4 * 771, 0, 21, 1);
+    j = make_job(c, 0);
+    run_one(j);
+    show_combine("16APSK K = 1024", j);
+    c = make_cfg(1024, 8, 2, 3, 0, 512, 4 * 771, 999, 21, 1);
+    run_one(make_job(c, 0));
+    release_all();
+  endtask
+
+  function automatic void show_combine(string label, rx_job j);
+    $display("%s nu %0d: %0d symbols combined in %0d cycles", label, j.cfg.nu, j.symbols(),
+             j.last_beat_time - j.first_beat_time + 1);
+  endfunction
+
+  // transmissions that wrap the circular buffer several times
+  task automatic test_wrap();
+    hk_job_cfg c;
+    test_name = "wrap";
+    c = make_cfg(64, 1, 1, 4, 1, 16, 3 * 400, 500, 22, 1);
+    run_one(make_job(c, 0));
+    c = make_cfg(256, 2, 0, 2, 0, 8, 2 * 1200, 767, 22, 1);
+    run_one(make_job(c, 0));
+    c = make_cfg(512, 4, 2, 3, 1, 0, 4 * 600, 1533, 22, 1);
+    run_one(make_job(c, 0));
+    release_all();
+  endtask
+
+  // retransmissions drive values to the limits, never past them
+  task automatic test_saturate();
+    hk_job_cfg c;
+    test_name = "saturate";
+    c = make_cfg(512, 2, 0, 3, 1, 0, 2 * 600, 0, 23, 1);
+    run_one(make_job(c, 1));
+    run_one(make_job(retx_cfg(c, 2 * 700, 300, 0), 1));
+    run_one(make_job(retx_cfg(c, 3 * 500, 900, 1), 2));
+    run_one(make_job(retx_cfg(c, 3 * 500, 900, 1), 2));
+    run_one(make_job(retx_cfg(c, 4 * 600, 40, 2), 3));
+    run_one(make_job(retx_cfg(c, 4 * 600, 40, 2), 0));
+    release_all();
+  endtask
+
+  // bursts bound in the reverse of posting order, more jobs than slots
+  task automatic test_reverse_bind();
+    rx_job jobs[$];
+    test_name = "reverse_bind";
+    knobs(0, 3, 15);
+    for (int i = 0; i < 7; i++) begin
+      hk_job_cfg c;
+      c = make_cfg(
+          8 * rand_range(
+              8, 64
+          ),
+          1,
+          $urandom_range(
+              2
+          ),
+          rand_range(
+              2, 4
+          ),
+          $urandom_range(
+              1
+          ),
+          0,
+          0,
+          0,
+          30 + i,
+          1
+      );
+      c.e = c.qm() * rand_range(c.stream_len() / c.qm(), 3 * c.stream_len() / c.qm());
+      c.k0 = $urandom_range(c.ncb() - 1);
+      jobs.push_back(make_job(c, 0));
+    end
+    foreach (jobs[i]) post(jobs[i]);
+    for (int i = jobs.size() - 1; i >= 0; i--) burst_q.push_back(jobs[i]);
+    wait_done(jobs, 400000);
+    foreach (jobs[i]) expect_loaded(jobs[i]);
+    knobs(gap_pct, 100, 100);
+    release_all();
+  endtask
+
+  // kills in every phase
+  task automatic test_kill();
+    rx_job jobs[$];
+    hk_job_cfg c;
+    rx_job j;
+    test_name = "kill";
+
+    // mid-combine, then a retransmission that finds no image
+    c = make_cfg(1024, 4, 1, 3, 1, 0, 3 * 1028, 77, 40, 1);
+    run_one(make_job(c, 0));
+    j = make_job(retx_cfg(c, 3 * 1028, 600, 1), 0);
+    j.kill_at_symbol = 300;
+    jobs.push_back(j);
+    run_jobs(jobs, 100000);
+    check(j.killed && j.finished && !j.loaded, "mid-combine kill");
+    check(j.rm_released && j.sb_released, "mid-combine kill released by both units");
+    jobs = {};
+    run_one(make_job(retx_cfg(c, 3 * 1028, 5, 1), 0));
+
+    // mid-load, then a retransmission
+    c = make_cfg(kcap(2048), 8, 0, 4, 1, 0, 2 * (kcap(2048) + 6), 0, 41, 1);
+    j = make_job(c, 0);
+    j.kill_at_word = 200;
+    jobs.push_back(j);
+    run_jobs(jobs, 100000);
+    check(j.killed && j.finished && !j.loaded && j.rm_released && j.sb_released, "mid-load kill");
+    jobs = {};
+    run_one(make_job(retx_cfg(c, 2 * 1000, 333, 0), 0));
+
+    // while queued for the decoder, with the next job combining
+    knobs(gap_pct, 0, 100);
+    for (int i = 0; i < 3; i++) begin
+      c = make_cfg(512, 2, 0, 2, 1, 0, 2 * 515, 0, 42 + i, 1);
+      jobs.push_back(make_job(c, 0));
+    end
+    foreach (jobs[i]) post(jobs[i]);
+    foreach (jobs[i]) burst_q.push_back(jobs[i]);
+    while (jobs[1].symbols_sent != jobs[1].symbols()) @(posedge clk);
+    repeat (50) @(posedge clk);
+    kill_job(jobs[0]);
+    kill_job(jobs[1]);
+    repeat (300) @(posedge clk);
+    knobs(gap_pct, 100, 100);
+    wait_done(jobs, 100000);
+    check(jobs[0].killed && jobs[1].killed && jobs[2].loaded, "kill while queued");
+    check(jobs[0].rm_released && jobs[1].rm_released, "queued jobs released by ratematch");
+    jobs = {};
+
+    // a retransmission posted and prefetched, killed before its burst, leaves the image
+    c = make_cfg(256, 1, 0, 3, 0, 0, 2 * 300, 0, 47, 1);
+    run_one(make_job(c, 0));
+    j = make_job(retx_cfg(c, 2 * 300, 100, 0), 0);
+    post(j);
+    repeat (10) @(posedge clk);
+    kill_job(j);
+    jobs.push_back(j);
+    wait_done(jobs, 1000);
+    check(j.finished && !j.sb_released && !j.rm_released, "killed posted job held by nobody");
+    jobs = {};
+    run_one(make_job(retx_cfg(c, 2 * 300, 200, 0), 0));
+
+    // a retransmission killed at bind, before the first beat, leaves no image
+    c = make_cfg(256, 1, 0, 3, 0, 0, 2 * 300, 0, 45, 1);
+    run_one(make_job(c, 0));
+    j = make_job(retx_cfg(c, 2 * 300, 50, 0), 0);
+    j.kill_at_bind = 1;
+    jobs.push_back(j);
+    run_jobs(jobs, 10000);
+    check(j.killed && j.finished && !j.rm_passed && !j.rm_released, "kill at bind");
+    jobs = {};
+    run_one(make_job(retx_cfg(c, 2 * 300, 70, 0), 0));
+
+    // after the first beat, while the column table is built
+    c = make_cfg(256, 1, 0, 3, 0, 0, 2 * 300, 0, 46, 1);
+    j = make_job(c, 0);
+    j.kill_at_symbol = 1;
+    jobs.push_back(j);
+    run_jobs(jobs, 10000);
+    check(j.killed && j.finished, "kill after the first beat");
+    jobs = {};
+    run_one(make_job(retx_cfg(c, 2 * 300, 0, 0), 0));
+    release_all();
+  endtask
+
+  // single-bit errors are corrected and counted, double-bit errors end the job
+  task automatic test_ecc();
+    hk_job_cfg c;
+    rx_job j;
+    int corr_before;
+    int uncorr_before;
+    int inject_before;
+    test_name = "ecc";
+
+    c = make_cfg(512, 4, 0, 3, 1, 0, 2 * 516, 0, 50, 1);
+    run_one(make_job(c, 0));
+    corr_before   = corr_pulses;
+    inject_before = inject_pulses;
+    arm_injection(0);
+    j = make_job(retx_cfg(c, 2 * 400, 100, 0), 0);
+    run_one(j);
+    check(inject_pulses == inject_before + 1, "one single-bit injection");
+    check(j.ecc_corr == 1, $sformatf("single-bit error: %0d corrected-word events", j.ecc_corr));
+    check(corr_pulses == corr_before + 1, "single-bit error counted once");
+    j = make_job(retx_cfg(c, 2 * 400, 900, 0), 0);
+    run_one(j);
+    check(j.ecc_corr == 0, "corrected word was written back");
+
+    uncorr_before = uncorr_pulses;
+    arm_injection(1);
+    j = make_job(retx_cfg(c, 2 * 400, 200, 0), 0);
+    run_one_killed(j);
+    check(j.killed && j.status == int'(ST_ECC_ERR), $sformatf(
+          "double-bit error ends the job (status %0d)", j.status));
+    check(uncorr_pulses > uncorr_before, "double-bit error counted");
+    check(j.sb_released, "failed job released by softbuf");
+    image_valid[50] = 0;
+    image_known[50] = 1;
+    j = make_job(retx_cfg(c, 2 * 400, 300, 0), 0);
+    run_one(j);
+
+    // a transmission that wraps meets the corrupted word again while combining
+    c = make_cfg(64, 1, 0, 2, 0, 0, 2 * 300, 0, 51, 1);
+    corr_before = corr_pulses;
+    arm_injection(0);
+    j = make_job(c, 0);
+    run_one(j);
+    check(j.ecc_corr == 1 && corr_pulses == corr_before + 1,
+          "single-bit error found by a combine read");
+    uncorr_before = uncorr_pulses;
+    arm_injection(1);
+    j = make_job(retx_cfg(c, 2 * 300, 50, 0), 0);
+    run_one_killed(j);
+    check(j.killed && j.status == int'(ST_ECC_ERR), "double-bit error found by a combine read");
+    check(uncorr_pulses > uncorr_before, "double-bit error of a combine read counted");
+    image_valid[51] = 0;
+    image_known[51] = 1;
+    run_one(make_job(retx_cfg(c, 2 * 200, 7, 0), 0));
+    release_all();
+  endtask
+
+  // a crc pass releases the image, so the next retransmission starts from zeros
+  task automatic test_release();
+    hk_job_cfg c;
+    test_name = "release";
+    c = make_cfg(256, 1, 1, 2, 1, 0, 3 * 259, 0, 55, 1);
+    run_one(make_job(c, 0));
+    release_image(55);
+    run_one(make_job(retx_cfg(c, 3 * 259, 0, 1), 0));
+    release_all();
+  endtask
+
+  // 8PSK at K = 6144, rate 1/3, with the decoder always ready
+  task automatic test_throughput();
+    hk_job_cfg c;
+    rx_job j;
+    longint combine_cycles;
+    longint load_cycles;
+    test_name = "throughput";
+    if (KMAX < 6144) return;
+    knobs(0, 100, 100);
+    c = make_cfg(6144, 8, 1, 3, 1, 0, 3 * 6148, 0, 60, 1);
+    j = make_job(c, 0);
+    run_one(j);
+    combine_cycles = j.last_beat_time - j.first_beat_time + 1;
+    load_cycles = j.end_time - j.start_time;
+    $display("throughput: %0d symbols combined in %0d cycles, load pass %0d cycles", j.symbols(),
+             combine_cycles, load_cycles);
+    check(combine_cycles == longint'(j.symbols()), "8PSK K = 6144 combines one symbol per cycle");
+    check(load_cycles <= 12 * c.rows() + 200, "load pass within 12 R words");
+    release_all();
+  endtask
+
+  // reset in the middle of traffic, then a bind in the first cycle after it
+  task automatic test_reset();
+    hk_job_cfg c;
+    rx_job jobs[$];
+    test_name = "reset";
+    for (int i = 0; i < 3; i++) begin
+      c = make_cfg(1024, 2, i, 3, 1, 0, (i + 2) * 1100, 0, 61 + i, 1);
+      jobs.push_back(make_job(c, 0));
+    end
+    foreach (jobs[i]) post(jobs[i]);
+    foreach (jobs[i]) burst_q.push_back(jobs[i]);
+    while (jobs[1].symbols_sent <= 100) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    burst_q = {};
+    for (int h = 0; h < JOB_SLOTS; h++) by_handle[h] = null;
+    kill_vec = '0;
+    for (int p = 0; p < NUM_PROC; p++) begin
+      image_valid[p] = 0;
+      image_known[p] = 1;
+    end
+    foreach (jobs[i]) jobs[i].finished = 1;
+    wait (!llr_busy);
+    c = make_cfg(512, 1, 0, 2, 1, 0, 2 * 515, 0, 61, 1);
+    jobs = {};
+    jobs.push_back(make_job(c, 0));
+    jobs[0].handle = free_handle();
+    by_handle[jobs[0].handle] = jobs[0];
+    @(negedge clk);
+    rst_n = 1'b1;
+    burst_q.push_back(jobs[0]);
+    wait_done(jobs, 50000);
+    expect_loaded(jobs[0]);
+    release_all();
+  endtask
+
+  // random codes, retransmissions on a few processes, kills and backpressure
+  task automatic test_random(int count);
+    rx_job jobs[$];
+    hk_job_cfg first[4];
+    test_name = "random";
+    for (int i = 0; i < count; i++) begin
+      hk_job_cfg c;
+      rx_job j;
+      int p;
+      p = $urandom_range(3);
+      if (first[p] != null && image_known[p] && chance(60)) begin
+        c = retx_cfg(first[p], 0, 0, $urandom_range(2));
+        c.e = c.qm() * rand_range(c.k / 2 / c.qm() + 1, 3 * c.stream_len() / c.qm());
+        c.k0 = $urandom_range(c.ncb() - 1);
+      end else begin
+        c = random_cfg(p, 1);
+        first[p] = c;
+      end
+      j = make_job(c, chance(10) ? 3 : 0);
+      if (chance(8)) j.kill_at_symbol = rand_range(1, j.symbols());
+      else if (chance(6)) j.kill_at_word = rand_range(1, 40);
+      knobs(chance(50) ? 0 : rand_range(1, 40), rand_range(20, 100), rand_range(30, 100));
+      jobs = {};
+      jobs.push_back(j);
+      run_jobs(jobs, 400000);
+      if (!j.killed) expect_loaded(j);
+    end
+    knobs(0, 100, 100);
+    release_all();
+  endtask
+
+  // cases the tests are meant to reach, counted from inside the units
+  typedef enum int {
+    REACH_PREFETCH,
+    REACH_PREFETCH_EVICT,
+    REACH_TAKEOVER,
+    REACH_BIND_EVICT,
+    REACH_BIND_WAIT,
+    REACH_PREP_KILLED,
+    REACH_PORT_STALL,
+    REACH_CMB_CORR,
+    REACH_LD_CORR,
+    REACH_LD_UNCORR,
+    REACH_CMB_UNCORR,
+    REACH_TWO_WORDS,
+    REACH_SPLIT_BEAT,
+    REACH_COLUMN_JUMP,
+    REACH_LOAD_HALT,
+    REACH_OFFER_KILLED,
+    REACH_QUEUE_KILLED,
+    REACH_LOAD_DRAIN,
+    REACH_WORD_STALL,
+    REACH_COUNT
+  } reach_e;
+
+  int reach[REACH_COUNT];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_found) reach[REACH_PREFETCH]++;
+      if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_found && u_softbuf.u_ctrl.post_evict)
+        reach[REACH_PREFETCH_EVICT]++;
+      if (u_softbuf.u_ctrl.op_bind && u_softbuf.u_ctrl.is_prep[u_softbuf.u_ctrl.bind_slot]
+          && !u_softbuf.u_ctrl.prep_hit[u_softbuf.u_ctrl.bind_slot])
+        reach[REACH_TAKEOVER]++;
+      if (u_softbuf.u_ctrl.op_bind && u_softbuf.u_ctrl.bind_evict) reach[REACH_BIND_EVICT]++;
+      if (u_softbuf.u_ctrl.bind_busy_q && !u_softbuf.u_ctrl.bind_found) reach[REACH_BIND_WAIT]++;
+      if (|u_softbuf.u_ctrl.prep_killed) reach[REACH_PREP_KILLED]++;
+      if (cmb_bus.valid && !cmb_bus.ready) reach[REACH_PORT_STALL]++;
+      if (u_softbuf.cmb_corr) reach[REACH_CMB_CORR]++;
+      if (u_softbuf.ld_corr) reach[REACH_LD_CORR]++;
+      if (u_softbuf.ld_uncorr) reach[REACH_LD_UNCORR]++;
+      if (u_softbuf.cmb_uncorr) reach[REACH_CMB_UNCORR]++;
+      if (u_ratematch.u_cmb.u_walk.emit_count == 2'd2) reach[REACH_TWO_WORDS]++;
+      if (u_ratematch.u_cmb.u_walk.taken != '0 && !u_ratematch.u_cmb.u_walk.beat_ready)
+        reach[REACH_SPLIT_BEAT]++;
+      if (u_ratematch.u_cmb.u_walk.crossing && u_ratematch.u_cmb.u_walk.nxt_stream_q
+          != u_ratematch.u_cmb.u_cols.next_stream)
+        reach[REACH_COLUMN_JUMP]++;
+      if (u_ratematch.u_load.state_q == 3'd3) reach[REACH_LOAD_HALT]++;
+      if (u_ratematch.u_load.state_q == 3'd1 && u_ratematch.u_load.killed)
+        reach[REACH_OFFER_KILLED]++;
+      if (|(u_ratematch.leaving & ~(u_ratematch.pick ? (4'b1 << u_ratematch.pick_slot) : 4'b0)))
+        reach[REACH_QUEUE_KILLED]++;
+      if (u_ratematch.u_load.state_q == 3'd4) reach[REACH_LOAD_DRAIN]++;
+      if (load_bus.word_valid && !load_bus.word_ready) reach[REACH_WORD_STALL]++;
+    end
+  end
+
+  function automatic void report_reach(bit required);
+    for (int r = 0; r < REACH_COUNT; r++) begin
+      reach_e kind;
+      kind = reach_e'(r);
+      $display("reached %-22s %0d", kind.name(), reach[r]);
+      if (required) check(reach[r] != 0, $sformatf("case %s never reached", kind.name()));
+    end
+  endfunction
+
+  // several jobs in flight, posted and bound in random orders, one job per process at a time
+  task automatic test_concurrent(int batches);
+    hk_job_cfg first[4];
+    test_name = "concurrent";
+    for (int b = 0; b < batches; b++) begin
+      rx_job jobs[$];
+      rx_job order[$];
+      int procs[$];
+      int count;
+      count = rand_range(2, 4);
+      procs = '{0, 1, 2, 3};
+      procs.shuffle();
+      for (int i = 0; i < count; i++) begin
+        hk_job_cfg c;
+        rx_job j;
+        int p;
+        p = procs[i];
+        if (first[p] != null && image_known[p] && chance(50)) begin
+          c = retx_cfg(first[p], 0, 0, $urandom_range(2));
+          c.e = c.qm() * rand_range(c.k / 2 / c.qm() + 1, 2 * c.stream_len() / c.qm());
+          c.k0 = $urandom_range(c.ncb() - 1);
+        end else begin
+          c = random_cfg(p, 1);
+          if (c.k > 2048) begin
+            c.k = 8 * rand_range(8, 256);
+            c.p = 1;
+            c.l = c.k;
+            c.filler = 0;
+            c.e = c.qm() * rand_range(c.k / 2 / c.qm() + 1, 2 * c.stream_len() / c.qm());
+            c.k0 = $urandom_range(c.ncb() - 1);
+          end
+          first[p] = c;
+        end
+        j = make_job(c, chance(10) ? 3 : 0);
+        if (chance(10)) j.kill_at_symbol = rand_range(1, j.symbols());
+        else if (chance(8)) j.kill_at_word = rand_range(1, 60);
+        jobs.push_back(j);
+      end
+      knobs(chance(50) ? 0 : rand_range(1, 30), rand_range(10, 100), rand_range(20, 100));
+      order = jobs;
+      order.shuffle();
+      foreach (order[i]) post(order[i]);
+      order.shuffle();
+      foreach (order[i]) burst_q.push_back(order[i]);
+      wait_done(jobs, 600000);
+      foreach (jobs[i]) if (!jobs[i].killed) expect_loaded(jobs[i]);
+    end
+    knobs(0, 100, 100);
+    release_all();
+  endtask
+
+  // main
+
+  initial begin
+    string tests;
+    int random_count;
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    kill_vec = '0;
+    release_valid = 1'b0;
+    release_proc = '0;
+    post_bus.valid = 1'b0;
+    csr_bus.ecc_inject_mem = ECC_MEM_EXT_A;
+    csr_bus.ecc_inject_double = 1'b0;
+    csr_bus.ecc_inject_arm = 1'b0;
+    ctx_delay_max = 6;
+    knobs(0, 100, 100);
+    for (int p = 0; p < NUM_PROC; p++) begin
+      image_valid[p] = 0;
+      image_known[p] = 1;
+    end
+    if (!$value$plusargs("tests=%s", tests)) tests = "all";
+    if (!$value$plusargs("random=%d", random_count)) random_count = 30;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (tests == "all" || tests == "throughput") test_throughput();
+    if (tests == "all" || tests == "retx") test_retx();
+    if (tests == "all" || tests == "short") test_short();
+    if (tests == "all" || tests == "wrap") test_wrap();
+    if (tests == "all" || tests == "saturate") test_saturate();
+    knobs(20, 60, 70);
+    if ($test$plusargs("calm")) knobs(0, 100, 100);
+    void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("start=%d", start_pct));
+    void'($value$plusargs("word=%d", word_pct));
+    if (tests == "all" || tests == "modulations") test_modulations();
+    if (tests == "all" || tests == "reverse_bind") test_reverse_bind();
+    if (tests == "all" || tests == "kill") test_kill();
+    if (tests == "all" || tests == "ecc") test_ecc();
+    if (tests == "all" || tests == "release") test_release();
+    if (tests == "all" || tests == "reset") test_reset();
+    if (tests == "all" || tests == "random") test_random(random_count);
+    if (tests == "all" || tests == "concurrent") test_concurrent(random_count / 2);
+    settle();
+    report_reach(tests == "all");
+
+    $display("hk_rx_tb LLR_W %0d KMAX %0d: %0d jobs, %0d checks, %0d errors", LLR_W, KMAX,
+             job_count, checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "hk_rx_tb FAILED");
+    $display("hk_rx_tb PASSED");
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    longint limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 20_000_000;
+    wait (cycle > limit);
+    $fatal(1, "hk_rx_tb: watchdog at %0d cycles", cycle);
+  end
+
+endmodule

@@ -1,0 +1,213 @@
+module hk_sb_tb;
+
+  import hk_pkg::*;
+
+  parameter int LLR_W = 6;
+  parameter int KMAX = 1024;
+
+  localparam int WORDS = ncb_max(KMAX) / 8;
+  localparam int ADDR_W = $clog2(WORDS);
+  localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
+  localparam int HOT_WORDS = 6;
+
+  logic clk;
+  logic rst_n;
+
+  hk_cmb_if #(
+      .LLR_W (LLR_W),
+      .ADDR_W(ADDR_W)
+  ) cmb_bus ();
+  hk_sbrd_if #(
+      .LLR_W (LLR_W),
+      .ADDR_W(ADDR_W)
+  ) sbrd_bus ();
+  hk_bind_if bind_bus ();
+  hk_post_if post_bus ();
+  hk_evt_if evt_bus ();
+  hk_kill_if kill_bus ();
+  hk_csr_if csr_bus ();
+
+  hk_softbuf #(
+      .LLR_W(LLR_W),
+      .KMAX (KMAX)
+  ) u_softbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .binding(bind_bus),
+      .post(post_bus),
+      .cmb(cmb_bus),
+      .sbrd(sbrd_bus),
+      .evt(evt_bus),
+      .kill(kill_bus),
+      .csr(csr_bus),
+      .release_valid(1'b0),
+      .release_proc('0)
+  );
+
+  // reference images of the two slots under test
+  int image[2][WORDS][8];
+  int slot_of[2];
+  int expect_q[$];
+  int errors;
+  int checks;
+  int hazard_stalls;
+  int combines;
+  int reads;
+  bit combining;
+
+  assign evt_bus.ready = 1'b1;
+  assign kill_bus.kill = '0;
+  assign post_bus.valid = 1'b0;
+  assign post_bus.handle = '0;
+  assign post_bus.proc = '0;
+  assign post_bus.new_data = 1'b0;
+  assign csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
+  assign csr_bus.ecc_inject_double = 1'b0;
+  assign csr_bus.ecc_inject_arm = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("ERROR %0t %s", $time, text);
+    end
+  endfunction
+
+  function automatic int saturate(int value);
+    if (value > LLR_MAX) return LLR_MAX;
+    if (value < -LLR_MAX) return -LLR_MAX;
+    return value;
+  endfunction
+
+  task automatic bind_job(int handle, int proc, output int slot);
+    @(negedge clk);
+    bind_bus.req_valid = 1'b1;
+    bind_bus.req_handle = handle_t'(handle);
+    bind_bus.req_proc = proc_t'(proc);
+    bind_bus.req_new_data = 1'b1;
+    do @(posedge clk); while (!bind_bus.req_ready);
+    @(negedge clk);
+    bind_bus.req_valid = 1'b0;
+    do @(posedge clk); while (!bind_bus.ack_valid);
+    check(!bind_bus.ack_err && bind_bus.ack_handle == handle_t'(handle), "bind ack");
+    slot = int'(bind_bus.ack_slot);
+  endtask
+
+  // combine requests to a few hot words, so that a word often follows itself
+  task automatic combine_traffic(int job, int count);
+    for (int i = 0; i < count; i++) begin
+      int addr;
+      logic [7:0] mask;
+      logic [7:0][LLR_W-1:0] llr;
+      @(negedge clk);
+      addr = $urandom_range(HOT_WORDS - 1);
+      mask = 8'($urandom_range(255, 1));
+      for (int lane = 0; lane < 8; lane++)
+      llr[lane] = LLR_W'($urandom_range(2 * LLR_MAX) - LLR_MAX);
+      cmb_bus.valid = 1'b1;
+      cmb_bus.handle = handle_t'(job + 1);
+      cmb_bus.slot = SB_SLOT_W'(slot_of[job]);
+      cmb_bus.addr = ADDR_W'(addr);
+      cmb_bus.mask = mask;
+      cmb_bus.llr = llr;
+      forever begin
+        @(posedge clk);
+        if (cmb_bus.ready) break;
+        if (u_softbuf.u_data.cmb_hazard) hazard_stalls++;
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        if (mask[lane])
+          image[job][addr][lane] = saturate(image[job][addr][lane] + int'($signed(llr[lane])));
+      end
+      combines++;
+      if ($urandom_range(3) == 0) begin
+        @(negedge clk);
+        cmb_bus.valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    cmb_bus.valid = 1'b0;
+  endtask
+
+  // reads of a whole image, answered in order
+  task automatic read_traffic(int job, int count);
+    for (int i = 0; i < count; i++) begin
+      @(negedge clk);
+      sbrd_bus.req_valid = 1'b1;
+      sbrd_bus.req_slot  = SB_SLOT_W'(slot_of[job]);
+      sbrd_bus.req_addr  = ADDR_W'(i % HOT_WORDS);
+      do @(posedge clk); while (!sbrd_bus.req_ready);
+      for (int lane = 0; lane < 8; lane++) expect_q.push_back(image[job][i%HOT_WORDS][lane]);
+      reads++;
+    end
+    @(negedge clk);
+    sbrd_bus.req_valid = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && sbrd_bus.rsp_valid) begin
+      check(!sbrd_bus.rsp_err, "uncorrectable read");
+      for (int lane = 0; lane < 8; lane++) begin
+        int want;
+        want = expect_q.size() != 0 ? expect_q.pop_front() : 9999;
+        check(int'($signed(sbrd_bus.rsp_llr[lane])) == want, $sformatf(
+              "read lane %0d got %0d want %0d", lane, $signed(sbrd_bus.rsp_llr[lane]), want));
+      end
+    end
+  end
+
+  initial begin
+    int slot;
+    errors = 0;
+    checks = 0;
+    rst_n = 1'b0;
+    bind_bus.req_valid = 1'b0;
+    cmb_bus.valid = 1'b0;
+    sbrd_bus.req_valid = 1'b0;
+    sbrd_bus.end_valid = 1'b0;
+    foreach (image[j, w, lane]) image[j][w][lane] = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    bind_job(1, 1, slot);
+    slot_of[0] = slot;
+    bind_job(2, 2, slot);
+    slot_of[1] = slot;
+    check(slot_of[0] != slot_of[1], "two slots");
+
+    // job 1 combines on one slot while job 2 is read from the other, then the roles swap
+    fork
+      combine_traffic(0, 3000);
+      begin
+        repeat (50) @(negedge clk);
+        read_traffic(1, 2000);
+      end
+    join
+    fork
+      combine_traffic(1, 3000);
+      read_traffic(0, 2000);
+    join
+    read_traffic(1, 600);
+    repeat (10) @(posedge clk);
+    check(expect_q.size() == 0, "every read answered");
+    check(hazard_stalls > 0, "combine requests met the read-after-write hazard");
+
+    $display(
+        "hk_sb_tb LLR_W %0d: %0d combines, %0d reads, %0d hazard stalls, %0d checks, %0d errors",
+        LLR_W, combines, reads, hazard_stalls, checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "hk_sb_tb FAILED");
+    $display("hk_sb_tb PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (200000) @(posedge clk);
+    $fatal(1, "hk_sb_tb: watchdog");
+  end
+
+endmodule

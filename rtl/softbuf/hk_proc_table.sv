@@ -1,0 +1,50 @@
+module hk_proc_table
+  import hk_softbuf_pkg::*;
+#(
+    localparam int PROCS  = hk_pkg::NUM_PROC,
+    localparam int PROC_W = hk_pkg::PROC_W,
+    localparam int SLOT_W = hk_pkg::SB_SLOT_W,
+    localparam int READS  = 3,
+    localparam int WRITES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        [READS-1:0][PROC_W-1:0] rd_proc,
+    output proc_state_e [READS-1:0]             rd_state,
+    output logic        [READS-1:0][SLOT_W-1:0] rd_slot,
+
+    // port 0 wins when both name one process
+    input logic        [WRITES-1:0]             wr_valid,
+    input logic        [WRITES-1:0][PROC_W-1:0] wr_proc,
+    input proc_state_e [WRITES-1:0]             wr_state,
+    input logic        [WRITES-1:0][SLOT_W-1:0] wr_slot
+);
+
+  proc_state_e [PROCS-1:0]             state_q;
+  logic        [PROCS-1:0][SLOT_W-1:0] slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PROCS; p++) begin
+        state_q[p] <= PROC_EMPTY;
+        slot_q[p]  <= '0;
+      end
+    end else begin
+      for (int port = WRITES - 1; port >= 0; port--) begin
+        if (wr_valid[port]) begin
+          state_q[wr_proc[port]] <= wr_state[port];
+          slot_q[wr_proc[port]]  <= wr_slot[port];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < READS; port++) begin
+      rd_state[port] = state_q[rd_proc[port]];
+      rd_slot[port]  = slot_q[rd_proc[port]];
+    end
+  end
+
+endmodule
