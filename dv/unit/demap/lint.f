@@ -1,0 +1,1 @@
+dv/unit/demap/hk_demap_lint.sv
