@@ -552,7 +552,9 @@ When an encode job is killed after at least one of its beats has been
 presented, the beat being presented (if any) stays presented until it is
 accepted, as AXI4-Stream requires, and the block then sends one closing beat
 with ``m_axis_tdata`` = 0, ``m_axis_tlast`` = 1 and ``m_axis_tuser`` = 1. A
-killed job that has presented no beat sends nothing. The job is released at
+killed job that has presented no beat sends nothing. The closing beat is sent
+even when the job's own tlast beat had already been presented, so a closing beat
+can follow a complete block; a receiver recognizes it by ``m_axis_tuser``. The job is released at
 once, so the closing beat does not delay the completion. Blocks are sent in the
 order in which the encode jobs were fetched.
 
@@ -584,6 +586,16 @@ accepted and discarded. A response of SLVERR or DECERR fails the transaction.
 A failed transaction fails the job that owns it (see Status codes), and the rest
 of that job's requests are still carried out or drained. When every read or
 every write ID is reserved, STATUS shows it and requests of that direction wait.
+
+A failed transaction also ends the rest of the transfer it belongs to: the
+remaining transactions of that transfer are not issued, and its remaining write
+data is taken and discarded. The job's other transfers still run. A response
+that arrives exactly DMA_TIMEOUT cycles after the address handshake is in time.
+
+When a job is killed, its transfers that are not yet issued are dropped at
+once, except its completion write. Completion writes and spill writes are not
+counted as writes of a job, so they neither wait for nor count against the
+limit of 4 writes per job. Descriptor reads count against their job's 8 reads.
 
 Spill writes of the soft buffer belong to a combining process, not a job. They
 are not dropped by a job kill and are not counted as writes of a job, and their

@@ -1,0 +1,156 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had no
+part in it and worked from the requirements and the plan alone. Each finding
+below was shown with a concrete failing case, and the plan was changed as given.
+A second review of the plan added the findings numbered S1 to S5. The last
+column names the test or run that covers each finding, or says that it does not
+exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 1
+     - Four new-process jobs of ring 0 took all soft buffer slots at posting.
+       A fifth job's burst, on ring 1, arrived first, was bound, and waited
+       with tready low for a slot that only the four later bursts could free.
+     - hang
+     - A slot is bound at the burst header and held only to the end of that
+       job's load pass. Prefetch at posting is limited to SB_SLOTS − 2 slots
+       and a bound burst takes a prefetched slot over.
+     - not yet written (bursts in the reverse of posting order, more posted
+       jobs than slots)
+   * - 2
+     - An abort at symbol 1,000 of a 12,294-symbol burst released the job,
+       and its handle was reused while the rest of the old burst arrived
+       labelled with it.
+     - data corruption
+     - On a kill the demapper drains the burst in a state tied to no handle
+       and releases the job at once. A handle is reused only when every stage
+       has released it.
+     - not yet written (abort mid-burst, handle reused by another ring's job)
+   * - 3
+     - A refill from a slave that never answers held all read IDs, stopping
+       descriptor fetch on every ring. A write issued just before a kill timed
+       out late and the completion write took as long again.
+     - hang, missed recovery bound
+     - 16 reads and 8 writes live out of 64 and 32 IDs, timed-out
+       transactions leave the live count, per-job caps of 8 reads and 4
+       writes, one read kept for descriptor fetch and one write with priority
+       for completions, unissued requests of a killed job dropped, AW only
+       with the burst's data held, default time limit 800 cycles.
+     - not yet written (a region that never answers, other rings keep
+       completing, error completion within 2,000 cycles)
+   * - 4
+     - A retransmission posted right after its process was chosen for spill
+       refilled an image that was still being written.
+     - data corruption
+     - The process is marked spilling until the last write response of its
+       spill and its refill waits. A failed spill marks the process lost.
+     - not yet written (spill and refill are not built)
+   * - 5
+     - At LLR_W = 6 and 16 states with every LLR saturated, the two ACS
+       candidates differed by up to 625, beyond half the 10-bit range.
+     - data corruption
+     - Symmetric saturation everywhere, Ls + La clipped to ±(2^LLR_W − 1), so
+       the candidate difference stays below half the range at every LLR_W,
+       and known states held by reachable flags.
+     - map_llr5, map_llr6 and map_llr8 (saturated section, 16 states at the
+       engine), with the candidate-gap, spread and modulo assertions of
+       hk_map_chk. The top-level case is not yet written.
+   * - 6
+     - Job N's final hard-decision buffer waited on a stalled output write
+       while job N + 2's first half-iteration wrote the same buffer.
+     - data corruption
+     - Every half-iteration, the first included, starts only when its target
+       buffer is free.
+     - not yet written (short jobs back to back with the output held off)
+   * - 7
+     - K = 64 QPSK touched 96 words in 102 cycles and 16APSK at K = 1,024
+       needed 792 accesses in 771 cycles, more than one port can serve.
+     - data corruption
+     - The combine path keeps an access credit and holds tready low when a
+       cycle needs more words than the port serves.
+     - not yet written (K = 64 QPSK and 16APSK K = 1,024 against the model,
+       with an assertion of one access per slot per cycle)
+   * - 8
+     - At NUM_MAP = 16 a half-iteration took 569 cycles and a CRC check
+       1,024, so no check ever finished and no job stopped on a CRC pass.
+     - missed requirement
+     - Three hard-decision buffers above NUM_MAP = 8, and separate check and
+       output lanes.
+     - not yet written (NUM_MAP = 16 build with a CRC pass after the first
+       half-iteration)
+   * - 9
+     - With a cap of four jobs in flight per ring, the seventh burst of the
+       throughput case found its descriptor unfetched and was dropped.
+     - hang, missed target
+     - The cap counts only jobs not yet bound to a burst.
+     - not yet written (target 1 run with the dropped-burst counter zero)
+   * - 10
+     - NUM_MAP = 12 gave a bank depth of 688, too small for K = 8,192 at any
+       power-of-two engine count.
+     - missed requirement
+     - L_MAX = KMAX / 2^⌊log2 NUM_MAP⌋.
+     - not yet written (NUM_MAP = 12 build decoding K = 8,192)
+   * - 11
+     - Decoder 2's first half-iteration ignored decoder 1's extrinsic values.
+     - lost half-iteration
+     - La = 0 in half-iteration 1 only.
+     - not yet written (bit-exact comparison with the model)
+   * - 12
+     - The load pass at K = 6,144 is 2,400 words, not 2,304.
+     - budget error
+     - Figure corrected. The budget still holds.
+     - not yet written (target 1 run)
+   * - S1
+     - Eight rings with four posted jobs each filled 32 job slots. Ring 0's
+       bursts then found its next descriptors unfetched while its earlier jobs
+       decoded, and were dropped. A paused modulator let encode jobs take every
+       slot.
+     - dropped bursts
+     - 64 job slots. A ring's cap counts posted jobs, descriptor reads and
+       ended jobs waiting for completion space, and encode jobs until the
+       encoder takes them, so the caps reserve at most 32 slots and the units
+       hold the rest.
+     - not yet written (eight rings at their caps, ring 0 keeps fetching)
+   * - S2
+     - Four posted jobs whose bursts never came held the ring at its cap
+       forever, so every later burst was dropped.
+     - hang
+     - A posted job ends with NO_BURST after POST_TIMEOUT·1024 cycles. Its tag
+       leaves the lookup at expiry, and a header in the same cycle wins.
+     - not yet written (expiry, and expiry against a same-cycle header)
+   * - S3
+     - With more jobs than process IDs, job A's CRC pass released the process
+       buffer that job B, on the same process, was filling.
+     - data corruption
+     - 64 process IDs, and a decode job whose process belongs to an
+       unfinished job ends with PROC_BUSY.
+     - not yet written (PROC_BUSY directed test)
+   * - S4
+     - A spill carried the handle of the job that caused it. Aborting that
+       job's ring dropped the rest of another ring's spill, and that ring's
+       retransmission failed with BUF_LOST.
+     - data loss
+     - Spill writes carry the process ID, are not dropped by a job kill, do
+       not count as the job's writes, and a spill error marks only that
+       process lost.
+     - not yet written (spill is not built)
+   * - S5
+     - An abort while the modulator held tready low could neither withdraw the
+       presented label nor wait for it within the bound, and the next block's
+       labels followed the truncated one without a marker.
+     - misframed output
+     - The presented beat stays until accepted and is detached from the job,
+       which is released at once. Blocks end with tlast, and a killed block is
+       closed by a tlast beat with tuser set.
+     - enc_kmax1024 and enc_kmax8192 (kills with tready held low, closing
+       beat rule in hk_enc_chk). The top-level case is not yet written.

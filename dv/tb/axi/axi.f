@@ -1,0 +1,2 @@
+dv/tb/axi/hk_axi_bus_if.sv
+dv/tb/axi/hk_axi_pkg.sv

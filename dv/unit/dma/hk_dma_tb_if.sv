@@ -1,0 +1,5 @@
+interface hk_dma_tb_if (
+    input logic clk
+);
+  logic rst_n;
+endinterface
