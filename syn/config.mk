@@ -1,0 +1,42 @@
+# design selection, overridden by syn/flow.mk
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_TOP ?= hk_tdec
+SYN_DESIGN ?= $(SYN_TOP)
+SYN_LISTS ?= rtl/hk_tdec.f
+SYN_SOURCES ?=
+NUM_MAP ?= 8
+KMAX ?= 8192
+LLR_W ?= 6
+
+# file lists name files relative to the repository root and may nest with -f
+syn_list_files = $(foreach list,$(1),$(call syn_list_files,$(shell sed -n 's/^-f[[:space:]]*//p' $(SYN_ROOT)/$(list))) \
+  $(shell sed -e '/^-/d' -e '/^[[:space:]]*$$/d' $(SYN_ROOT)/$(list)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_DESIGN)
+export FLOW_VARIANT = map$(NUM_MAP)_k$(KMAX)_llr$(LLR_W)
+
+export VERILOG_FILES := $(addprefix $(SYN_ROOT)/,$(call syn_list_files,$(SYN_LISTS)) $(SYN_SOURCES))
+# a top without one of these parameters ignores it
+export VERILOG_TOP_PARAMS = NUM_MAP $(NUM_MAP) KMAX $(KMAX) LLR_W $(LLR_W)
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# libraries, slow corner for mapping
+export CORNER = WC
+export CORNERS = WC BC
+SYN_MACROS := $(basename $(notdir $(filter rtl/macros/fake%,$(shell cat $(SYN_ROOT)/rtl/macros/macros.f))))
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and macros
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

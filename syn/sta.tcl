@@ -1,0 +1,61 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(SYN_STAGE)
+if { $stage == "synth" } {
+  load_design 1_2_yosys.v 1_synth.sdc
+} else {
+  load_design 6_final.odb 6_final.sdc
+  if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+  } else {
+    estimate_parasitics -placement
+  }
+}
+
+# cell census
+set cells 0
+set flops 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [string match "*DFF*" [$master getName]] } {
+    incr flops
+  }
+  incr cells
+}
+
+# leave rst_n out of the synthesis figures because it fans out unbuffered until placement
+set starts [all_inputs -no_clocks]
+if { $stage == "synth" } {
+  set starts [lsearch -all -inline -not $starts [get_ports -quiet rst_n]]
+}
+set starts [concat [all_registers -clock_pins] $starts]
+set ends [concat [all_registers -data_pins] [all_outputs]]
+
+set setup [sta::worst_slack -max -corner WC]
+set hold [sta::worst_slack -min -corner BC]
+set registers [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+set internal [get_property [lindex [find_timing_paths {*}$registers -corner WC -path_delay max] 0] slack]
+
+set filename $::env(REPORTS_DIR)/sta_$stage.txt
+set report [open $filename w]
+puts $report "cells $cells"
+puts $report "flops $flops"
+puts $report "macros $macros"
+puts $report "worst setup slack at WC, all paths: [format %.1f $setup]"
+puts $report "worst setup slack at WC, register to register: [format %.1f $internal]"
+puts $report "worst hold slack at BC, all paths: [format %.1f $hold]"
+close $report
+
+set fields [list -group_path_count 5 -fields {fanout cap slew} -digits 1]
+report_checks -corner WC -path_delay max {*}$registers {*}$fields >> $filename
+report_checks -corner WC -path_delay max -from $starts -to $ends {*}$fields >> $filename
+report_checks -corner BC -path_delay min -from $starts -to $ends {*}$fields >> $filename
+
+puts [exec head -6 $filename]
+if { $stage != "synth" && ($setup < 0 || $hold < 0) } {
+  exit 1
+}
+exit 0
