@@ -1,0 +1,297 @@
+module hk_qpp_chk #(
+    parameter  int NUM_MAP = 8,
+    parameter  int BANK_W  = 4,
+    parameter  int OFS_W   = 13,
+    localparam int COUNT_W = OFS_W + 1 > hk_pkg::WIN_W ? OFS_W + 1 : hk_pkg::WIN_W
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [  hk_pkg::K_W-1:0]             cfg_k,
+    input logic [  hk_pkg::P_W-1:0]             cfg_p,
+    input logic [  hk_pkg::K_W-1:0]             cfg_l,
+    input logic [  hk_pkg::K_W-2:0]             cfg_f1,
+    input logic [  hk_pkg::K_W-2:0]             cfg_f2,
+    input logic [hk_pkg::WIN_W-1:0]             cfg_win,
+    input logic                                 setup,
+    input logic                                 setup_done,
+    input logic                                 restart,
+    input logic                                 interleaved,
+    input logic                                 rd_adv,
+    input logic [      NUM_MAP-1:0][BANK_W-1:0] rd_bank,
+    input logic [      NUM_MAP-1:0][ OFS_W-1:0] rd_ofs,
+    input logic                                 wr_adv,
+    input logic [      NUM_MAP-1:0][BANK_W-1:0] wr_bank,
+    input logic [      NUM_MAP-1:0][ OFS_W-1:0] wr_ofs,
+    input logic                                 conflict,
+    input logic                                 wr_valid,
+    input logic                                 rec_en,
+    input logic [      COUNT_W-1:0]             rec_windows,
+    input logic [      COUNT_W-1:0]             replay_windows
+);
+
+  localparam int SETUP_BOUND = 2 * hk_pkg::K_W + 2 * BANK_W + NUM_MAP + 4;
+  localparam int SEEN = NUM_MAP << OFS_W;
+
+  int   k_q;
+  int   p_q;
+  int   l_q;
+  int   win_q;
+  int   f1_q;
+  int   f2_q;
+  int   read_addr_q    [SEEN];
+  int   writes_q;
+  int   write_step;
+  logic off_polynomial;
+  logic off_replay;
+  logic qpp_ok_q;
+  logic started_q;
+  logic interleaved_q;
+  logic seen_q         [SEEN];
+  int   steps_q;
+  int   setup_wait_q;
+  logic running;
+  logic read_clash;
+  logic write_clash;
+  logic ofs_differ;
+  logic read_again;
+  logic not_natural;
+
+  // valid coefficients: f1 coprime to K, f2 divisible by every prime factor of K
+  function automatic logic qpp_valid(input int k, input int f1, input int f2);
+    int rest;
+    rest = k;
+    for (int prime = 2; prime <= k; prime++) begin
+      if (rest % prime == 0) begin
+        if (f1 % prime == 0 || f2 % prime != 0) begin
+          return 1'b0;
+        end
+        while (rest % prime == 0) begin
+          rest = rest / prime;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qpp_ok_q <= 1'b0;
+      k_q <= 1;
+      p_q <= 0;
+      l_q <= 0;
+      win_q <= 1;
+      f1_q <= 0;
+      f2_q <= 0;
+    end else if (setup) begin
+      k_q <= int'(cfg_k);
+      win_q <= int'(cfg_win);
+      f1_q <= int'(cfg_f1);
+      f2_q <= int'(cfg_f2);
+      p_q <= int'(cfg_p);
+      l_q <= int'(cfg_l);
+      qpp_ok_q <= qpp_valid(int'(cfg_k), int'(cfg_f1), int'(cfg_f2));
+    end
+  end
+
+  // addresses visited in this half-iteration
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      steps_q <= 0;
+      for (int n = 0; n < SEEN; n++) begin
+        seen_q[n] <= 1'b0;
+      end
+    end else if (rd_adv) begin
+      steps_q <= steps_q + 1;
+      for (int j = 0; j < NUM_MAP; j++) begin
+        if (j < p_q) begin
+          seen_q[int'(rd_bank[j])*l_q+int'(rd_ofs[j])] <= 1'b1;
+          if (steps_q < l_q) begin
+            read_addr_q[j*l_q+steps_q] <= int'(rd_bank[j]) * l_q + int'(rd_ofs[j]);
+          end
+        end
+      end
+    end
+  end
+
+  // writes come back window by window, each window from its end
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      writes_q <= 0;
+    end else if (wr_adv) begin
+      writes_q <= writes_q + 1;
+    end
+  end
+
+  always_comb begin
+    int window;
+    int window_end;
+    window = win_q > 0 ? writes_q / win_q : 0;
+    window_end = (window + 1) * win_q < l_q ? (window + 1) * win_q : l_q;
+    write_step = window_end - 1 - (writes_q - window * win_q);
+  end
+
+  // addresses against the polynomial and against the reads they replay
+  always_comb begin
+    off_polynomial = 1'b0;
+    off_replay = 1'b0;
+    for (int j = 0; j < NUM_MAP; j++) begin
+      if (j < p_q) begin
+        longint n;
+        longint expected;
+        n = longint'(j * l_q + steps_q);
+        expected = interleaved_q ? (longint'(f1_q) * n + longint'(f2_q) * n * n) % longint'(k_q) : n;
+        if (longint'(int'(rd_bank[j]) * l_q + int'(rd_ofs[j])) != expected) begin
+          off_polynomial = 1'b1;
+        end
+        if (write_step >= 0 && write_step < l_q &&
+            read_addr_q[j*l_q+write_step] != int'(wr_bank[j]) * l_q + int'(wr_ofs[j])) begin
+          off_replay = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    read_clash  = 1'b0;
+    write_clash = 1'b0;
+    ofs_differ  = 1'b0;
+    read_again  = 1'b0;
+    not_natural = 1'b0;
+    for (int j = 0; j < NUM_MAP; j++) begin
+      if (j < p_q) begin
+        if (rd_ofs[j] != rd_ofs[0]) begin
+          ofs_differ = 1'b1;
+        end
+        if (int'(rd_bank[j]) != j) begin
+          not_natural = 1'b1;
+        end
+        if (int'(rd_bank[j]) * l_q + int'(rd_ofs[j]) < SEEN) begin
+          if (seen_q[int'(rd_bank[j])*l_q+int'(rd_ofs[j])]) begin
+            read_again = 1'b1;
+          end
+        end
+        for (int i = 0; i < j; i++) begin
+          if (rd_bank[i] == rd_bank[j]) begin
+            read_clash = 1'b1;
+          end
+          if (wr_bank[i] == wr_bank[j]) begin
+            write_clash = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      setup_wait_q <= 0;
+    end else if (!setup_done) begin
+      setup_wait_q <= setup_wait_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      started_q <= 1'b0;
+      interleaved_q <= 1'b0;
+    end else if (restart) begin
+      started_q <= 1'b1;
+      interleaved_q <= interleaved;
+    end
+  end
+
+  assign running = started_q && setup_done && steps_q < l_q;
+
+  // setup
+  a_setup_drops_done :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> !setup_done);
+
+  a_setup_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_done && !setup |=> setup_done);
+
+  a_setup_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_wait_q <= SETUP_BOUND);
+
+  a_restart_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> setup_done && !setup);
+
+  a_no_step_on_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> !rd_adv && !wr_adv);
+
+  // schedule limits of the window address buffer
+  a_write_address_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_adv |-> wr_valid);
+
+  a_reads_two_windows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_en |-> int'(rec_windows) <= int'(replay_windows) + 2);
+
+  a_polynomial :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_adv && running |-> !off_polynomial);
+
+  a_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_adv && started_q |-> !off_replay);
+
+  // every QPP keeps one offset across the engines
+  a_one_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> !ofs_differ);
+
+  a_natural_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) running && !interleaved_q |-> !not_natural);
+
+  // permutation and bank conflict freedom for valid coefficients
+  a_distinct_read_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) running && qpp_ok_q |-> !read_clash);
+
+  a_distinct_write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && wr_valid && qpp_ok_q |-> !write_clash);
+
+  a_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_adv && running && qpp_ok_q |-> !read_again);
+
+  a_no_conflict_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) running && qpp_ok_q |-> !conflict);
+
+  a_conflict_only_on_step :
+  assert property (@(posedge clk) disable iff (!rst_n) conflict |-> rd_adv && read_clash);
+
+  c_conflict :
+  cover property (@(posedge clk) disable iff (!rst_n) conflict);
+
+  c_two_windows_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_en && int'(rec_windows) == int'(replay_windows) + 2);
+
+endmodule
+
+bind hk_qpp hk_qpp_chk #(
+    .NUM_MAP(NUM_MAP),
+    .BANK_W (BANK_W),
+    .OFS_W  (OFS_W)
+) u_hk_qpp_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_k(addr.cfg_k),
+    .cfg_p(addr.cfg_p),
+    .cfg_l(addr.cfg_l),
+    .cfg_f1(addr.cfg_f1),
+    .cfg_f2(addr.cfg_f2),
+    .cfg_win(addr.cfg_win),
+    .setup(addr.setup),
+    .setup_done(addr.setup_done),
+    .restart(addr.restart),
+    .interleaved(addr.interleaved),
+    .rd_adv(addr.rd_adv),
+    .rd_bank(addr.rd_bank),
+    .rd_ofs(addr.rd_ofs),
+    .wr_adv(addr.wr_adv),
+    .wr_bank(addr.wr_bank),
+    .wr_ofs(addr.wr_ofs),
+    .conflict(addr.conflict),
+    .wr_valid(u_wrbuf.queue_count_q != '0),
+    .rec_en(u_wrbuf.rec_en),
+    .rec_windows(u_wrbuf.rec_windows_q),
+    .replay_windows(u_wrbuf.replay_windows_q)
+);

@@ -1,0 +1,509 @@
+module hk_qpp_tb #(
+    parameter int NUM_MAP = 8,
+    parameter int KMAX    = 8192,
+    parameter int JOBS    = 60
+);
+
+  import hk_pkg::*;
+
+  localparam int L_MAX = l_max(KMAX, NUM_MAP);
+  localparam int BANK_W = NUM_MAP > 1 ? $clog2(NUM_MAP) : 1;
+  localparam int OFS_W = $clog2(L_MAX);
+  localparam int WATCHDOG = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  hk_addr_if #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .OFS_W  (OFS_W)
+  ) addr ();
+
+  hk_qpp #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .OFS_W  (OFS_W)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .addr (addr.qpp)
+  );
+
+  // encoder lane
+  logic [K_W-1:0] lane_k;
+  logic [K_W-2:0] lane_f1;
+  logic [K_W-2:0] lane_f2;
+  logic           lane_start;
+  logic           lane_adv;
+  logic [K_W-1:0] lane_pi;
+
+  hk_qpp_lane #(
+      .KMAX(KMAX)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_k(lane_k),
+      .cfg_f1(lane_f1),
+      .cfg_f2(lane_f2),
+      .start(lane_start),
+      .adv(lane_adv),
+      .pi(lane_pi)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int errors;
+  int checks;
+  int cycle;
+  int conflicts_seen;
+  int setup_max;
+  int setup_max_p;
+  int setup_max_k;
+
+  // job under test
+  int k;
+  int p;
+  int l;
+  int win;
+  int f1;
+  int f2;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("qpp: FAIL watchdog expired");
+    $fatal(1);
+  end
+
+  // reference interleaver
+  function automatic int pi_ref(input int n);
+    longint value;
+    value = (longint'(f1) * n + longint'(f2) * n * n) % k;
+    return int'(value);
+  endfunction
+
+  function automatic int gcd(input int a, input int b);
+    while (b != 0) begin
+      int t = a % b;
+      a = b;
+      b = t;
+    end
+    return a;
+  endfunction
+
+  function automatic int radical(input int value);
+    int rest = value;
+    int product = 1;
+    for (int prime = 2; prime <= rest; prime++) begin
+      if (rest % prime == 0) begin
+        product *= prime;
+        while (rest % prime == 0) rest /= prime;
+      end
+    end
+    return product;
+  endfunction
+
+  function automatic int min_int(input int a, input int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic int max_int(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("qpp: error at cycle %0d: %s (K=%0d P=%0d L=%0d W=%0d f1=%0d f2=%0d)", cycle, what,
+               k, p, l, win, f1, f2);
+    end
+  endtask
+
+  // random segment shape
+  task automatic pick_shape(input bit short_segment);
+    int lmin;
+    int lmax;
+    do begin
+      p = 1 + $urandom_range(NUM_MAP - 1);
+      lmin = max_int(8, ((64 + p - 1) / p + 7) / 8 * 8);
+      lmax = min_int(L_MAX, KMAX / p) / 8 * 8;
+    end while (lmin > lmax);
+    if (short_segment) begin
+      lmax = min_int(lmax, max_int(lmin, 96));
+    end
+    l   = 8 * $urandom_range(lmin / 8, lmax / 8);
+    k   = p * l;
+    win = 8 * $urandom_range(4, 8);
+  endtask
+
+  task automatic pick_valid();
+    int rad;
+    do begin
+      f1 = 2 * $urandom_range((k - 2) / 2) + 1;
+    end while (gcd(
+        f1, k
+    ) != 1);
+    rad = radical(k);
+    f2  = rad * $urandom_range((k - 1) / rad);
+  endtask
+
+  // banks of engines i and j differ by (j - i)(f1 + f2((i + j)L + 2x)) mod P, so with odd f1 and
+  // even f2 two engines can only meet when P has an odd factor
+  function automatic bit has_clash();
+    for (int x = 0; x < l; x++) begin
+      for (int j = 1; j < p; j++) begin
+        for (int i = 0; i < j; i++) begin
+          if (pi_ref(j * l + x) / l == pi_ref(i * l + x) / l) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit power_of_two(input int value);
+    return (value & (value - 1)) == 0;
+  endfunction
+
+  task automatic pick_invalid();
+    int tries = 0;
+    do begin
+      if (NUM_MAP >= 3) begin
+        do begin
+          pick_shape(1'b1);
+        end while (power_of_two(
+            p
+        ));
+        do begin
+          f1 = 2 * $urandom_range((k - 2) / 2) + 1;
+        end while (gcd(
+            f1, k
+        ) != 1);
+        do begin
+          f2 = 2 * $urandom_range((k - 2) / 2);
+        end while (f2 % radical(
+            k
+        ) == 0);
+      end else begin
+        // two engines always differ for odd f1, so an even f1 stands in here
+        do begin
+          pick_shape(1'b1);
+        end while (p != 2);
+        f1 = 2 * $urandom_range((k - 2) / 2);
+        f2 = 2 * $urandom_range((k - 2) / 2);
+      end
+      tries++;
+    end while (!has_clash() && tries < 1000);
+    if (!has_clash()) begin
+      fail("no invalid coefficient pair with a bank clash found");
+    end
+  endtask
+
+  task automatic idle_inputs();
+    addr.cfg_k = '0;
+    addr.cfg_p = '0;
+    addr.cfg_l = '0;
+    addr.cfg_win = '0;
+    addr.cfg_f1 = '0;
+    addr.cfg_f2 = '0;
+    addr.setup = 1'b0;
+    addr.restart = 1'b0;
+    addr.interleaved = 1'b0;
+    addr.rd_adv = 1'b0;
+    addr.wr_adv = 1'b0;
+  endtask
+
+  task automatic do_setup();
+    int waited;
+    @(negedge clk);
+    addr.cfg_k   = K_W'(k);
+    addr.cfg_p   = P_W'(p);
+    addr.cfg_l   = K_W'(l);
+    addr.cfg_win = WIN_W'(win);
+    addr.cfg_f1  = (K_W - 1)'(f1);
+    addr.cfg_f2  = (K_W - 1)'(f2);
+    addr.setup   = 1'b1;
+    @(negedge clk);
+    addr.setup = 1'b0;
+    addr.cfg_k = '0;
+    addr.cfg_f1 = '0;
+    addr.cfg_f2 = '0;
+    waited = 1;
+    checks++;
+    if (addr.setup_done) fail("setup_done stayed high after setup");
+    while (!addr.setup_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 1000) begin
+        fail("setup never finished");
+        return;
+      end
+    end
+    if (waited > setup_max) begin
+      setup_max   = waited;
+      setup_max_p = p;
+      setup_max_k = k;
+    end
+  endtask
+
+  // one half-iteration with random read and write spacing
+  task automatic run_half(input bit inter, input bit expect_clash, input int abort_at);
+    int rd_step;
+    int wr_idx;
+    int num_win;
+    int win_last_read[];
+    int order[$];
+    int written_windows;
+    int written_in_window;
+    int rd_density;
+    int wr_density;
+    bit do_rd;
+    bit do_wr;
+    int local_cycle;
+    int clash_steps;
+
+    num_win = (l + win - 1) / win;
+    win_last_read = new[num_win];
+    for (int w = 0; w < num_win; w++) begin
+      win_last_read[w] = -1;
+      for (int x = min_int((w + 1) * win, l) - 1; x >= w * win; x--) order.push_back(x);
+    end
+    rd_density = $urandom_range(30, 100);
+    wr_density = $urandom_range(30, 100);
+
+    @(negedge clk);
+    addr.restart = 1'b1;
+    addr.interleaved = inter;
+    @(negedge clk);
+    addr.restart = 1'b0;
+
+    rd_step = 0;
+    wr_idx = 0;
+    written_windows = 0;
+    written_in_window = 0;
+    local_cycle = 0;
+    clash_steps = 0;
+    while (rd_step < l || wr_idx < l) begin
+      int w;
+      int expect_bank;
+      int expect_ofs;
+      bit clash;
+
+      if (abort_at >= 0 && local_cycle == abort_at) begin
+        addr.rd_adv = 1'b0;
+        addr.wr_adv = 1'b0;
+        return;
+      end
+
+      do_rd = 1'b0;
+      do_wr = 1'b0;
+      if (rd_step < l && $urandom_range(99) < rd_density) begin
+        w = rd_step / win;
+        do_rd = w < 3 || written_windows >= w - 2;
+      end
+      if (wr_idx < l && $urandom_range(99) < wr_density) begin
+        w = order[wr_idx] / win;
+        do_wr = win_last_read[w] >= 0 && local_cycle >= win_last_read[w] + 3;
+      end
+      addr.rd_adv = do_rd;
+      addr.wr_adv = do_wr;
+      #1;
+
+      if (do_rd) begin
+        clash = 1'b0;
+        for (int j = 0; j < p; j++) begin
+          expect_bank = inter ? pi_ref(j * l + rd_step) / l : j;
+          expect_ofs  = inter ? pi_ref(j * l + rd_step) % l : rd_step;
+          for (int i = 0; i < j; i++) begin
+            if (inter && pi_ref(i * l + rd_step) / l == expect_bank) clash = 1'b1;
+          end
+          checks++;
+          if (int'(addr.rd_bank[j]) != expect_bank || int'(addr.rd_ofs[j]) != expect_ofs) begin
+            fail($sformatf(
+                 "read step %0d engine %0d: got (%0d,%0d) expected (%0d,%0d)",
+                 rd_step,
+                 j,
+                 addr.rd_bank[j],
+                 addr.rd_ofs[j],
+                 expect_bank,
+                 expect_ofs
+                 ));
+          end
+        end
+        checks++;
+        if (addr.conflict != clash) begin
+          fail($sformatf("conflict %0d at step %0d, expected %0d", addr.conflict, rd_step, clash));
+        end
+        if (clash) clash_steps++;
+      end else begin
+        checks++;
+        if (addr.conflict) fail("conflict without rd_adv");
+      end
+
+      if (do_wr) begin
+        for (int j = 0; j < p; j++) begin
+          expect_bank = inter ? pi_ref(j * l + order[wr_idx]) / l : j;
+          expect_ofs  = inter ? pi_ref(j * l + order[wr_idx]) % l : order[wr_idx];
+          checks++;
+          if (int'(addr.wr_bank[j]) != expect_bank || int'(addr.wr_ofs[j]) != expect_ofs) begin
+            fail($sformatf(
+                 "write %0d (step %0d) engine %0d: got (%0d,%0d) expected (%0d,%0d)",
+                 wr_idx,
+                 order[wr_idx],
+                 j,
+                 addr.wr_bank[j],
+                 addr.wr_ofs[j],
+                 expect_bank,
+                 expect_ofs
+                 ));
+          end
+        end
+      end
+
+      @(negedge clk);
+      local_cycle++;
+      if (do_rd) begin
+        if (rd_step == min_int((rd_step / win + 1) * win, l) - 1) begin
+          win_last_read[rd_step/win] = local_cycle - 1;
+        end
+        rd_step++;
+      end
+      if (do_wr) begin
+        wr_idx++;
+        written_in_window++;
+        w = order[wr_idx-1] / win;
+        if (written_in_window == min_int((w + 1) * win, l) - w * win) begin
+          written_windows++;
+          written_in_window = 0;
+        end
+      end
+    end
+    addr.rd_adv = 1'b0;
+    addr.wr_adv = 1'b0;
+    if (inter && expect_clash) begin
+      checks++;
+      if (clash_steps == 0) fail("invalid coefficients gave no conflict");
+      conflicts_seen += clash_steps;
+    end
+  endtask
+
+  task automatic run_job(input bit valid);
+    if (valid) begin
+      pick_shape($urandom_range(2) == 0);
+      pick_valid();
+    end else begin
+      pick_invalid();
+    end
+    do_setup();
+    for (int h = 0; h < 4; h++) begin
+      run_half(h % 2 == 1 || $urandom_range(3) == 0, !valid, -1);
+    end
+  endtask
+
+  // encoder lane, one whole block
+  task automatic run_lane();
+    int x;
+    pick_shape(1'b0);
+    if ($urandom_range(1) == 0) begin
+      k = 8 * $urandom_range(8, KMAX / 8);
+    end
+    pick_valid();
+    @(negedge clk);
+    lane_k = K_W'(k);
+    lane_f1 = (K_W - 1)'(f1);
+    lane_f2 = (K_W - 1)'(f2);
+    lane_start = 1'b1;
+    @(negedge clk);
+    lane_start = 1'b0;
+    x = 0;
+    while (x < k) begin
+      lane_adv = $urandom_range(3) != 0;
+      checks++;
+      if (int'(lane_pi) != pi_ref(x)) begin
+        fail($sformatf("lane step %0d: got %0d expected %0d", x, lane_pi, pi_ref(x)));
+      end
+      @(negedge clk);
+      if (lane_adv) x++;
+    end
+    lane_adv = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    conflicts_seen = 0;
+    setup_max = 0;
+    idle_inputs();
+    lane_k = '0;
+    lane_f1 = '0;
+    lane_f2 = '0;
+    lane_start = 1'b0;
+    lane_adv = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // setup in the first cycle after reset
+    pick_shape(1'b1);
+    pick_valid();
+    addr.cfg_k   = K_W'(k);
+    addr.cfg_p   = P_W'(p);
+    addr.cfg_l   = K_W'(l);
+    addr.cfg_win = WIN_W'(win);
+    addr.cfg_f1  = (K_W - 1)'(f1);
+    addr.cfg_f2  = (K_W - 1)'(f2);
+    addr.setup   = 1'b1;
+    @(negedge clk);
+    addr.setup = 1'b0;
+    while (!addr.setup_done) @(negedge clk);
+    run_half(1'b1, 1'b0, -1);
+
+    for (int job = 0; job < JOBS; job++) begin
+      run_job(1'b1);
+    end
+
+    // coefficients that break the bank split
+    if (NUM_MAP > 1) begin
+      for (int job = 0; job < 4; job++) begin
+        run_job(1'b0);
+      end
+      checks++;
+      if (conflicts_seen == 0) fail("no conflict raised");
+    end
+
+    // reset in the middle of a half-iteration, then a fresh job
+    pick_shape(1'b0);
+    pick_valid();
+    do_setup();
+    run_half(1'b1, 1'b0, l / 2 + 5);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    checks++;
+    if (addr.setup_done) fail("setup_done high after reset");
+    run_job(1'b1);
+
+    for (int block = 0; block < 6; block++) begin
+      run_lane();
+    end
+
+    $display("qpp: NUM_MAP=%0d KMAX=%0d setup takes at most %0d cycles (P=%0d K=%0d)", NUM_MAP,
+             KMAX, setup_max, setup_max_p, setup_max_k);
+    $display("qpp: %0d conflict steps flagged for invalid coefficients", conflicts_seen);
+    $display("qpp: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("qpp: PASS");
+      $finish;
+    end else begin
+      $display("qpp: FAIL");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/qpp/hk_qpp_lint.sv

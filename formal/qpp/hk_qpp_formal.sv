@@ -1,0 +1,207 @@
+module hk_qpp_formal #(
+    parameter int NUM_MAP   = 2,
+    parameter int SEG       = 32,
+    parameter bit CHECK_REF = 1'b1,
+    parameter bit ANY_PACE  = 1'b1
+) (
+    input logic       clk,
+    input logic [7:0] f1_in,
+    input logic [7:0] f2_in,
+    input logic [7:0] pick_a_in,
+    input logic [7:0] pick_b_in,
+    input logic       interleaved_in,
+    input logic       rd_adv_in
+);
+
+  import hk_pkg::*;
+
+  localparam int BANK_W = NUM_MAP > 1 ? $clog2(NUM_MAP) : 1;
+  localparam int OFS_W = $clog2(SEG);
+  localparam int WIN = 32;
+  localparam logic [7:0] L = 8'(SEG);
+  localparam logic [7:0] K = 8'(NUM_MAP * SEG);
+
+  logic [        7:0]      cycle_q = '0;
+  logic                    rst_n;
+  logic                    setup;
+  logic                    restart;
+  logic                    rd_adv;
+
+  // job, fixed at setup
+  logic [        7:0]      f1_q;
+  logic [        7:0]      f2_q;
+  logic [        7:0]      pick_a_q;
+  logic [        7:0]      pick_b_q;
+  logic                    interleaved_q;
+
+  // schedule
+  logic                    started_q;
+  logic [        7:0]      steps_q;
+  logic                    running;
+
+  // captured addresses
+  logic                    have_a_q;
+  logic                    have_b_q;
+  logic [        7:0]      addr_a_q;
+  logic [        7:0]      addr_b_q;
+
+  logic                    read_clash;
+  logic [NUM_MAP-1:0][7:0] read_addr;
+  logic [NUM_MAP-1:0][7:0] read_index;
+
+  hk_addr_if #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .OFS_W  (OFS_W)
+  ) addr ();
+
+  hk_qpp #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .OFS_W  (OFS_W),
+      .WIN_MAX(WIN)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .addr (addr.qpp)
+  );
+
+  function automatic logic [7:0] pi_ref(input logic [7:0] n, input logic [7:0] f1,
+                                        input logic [7:0] f2);
+    logic [23:0] value;
+    value = 24'(f1) * 24'(n) + 24'(f2) * 24'(n) * 24'(n);
+    return 8'(value % 24'(K));
+  endfunction
+
+  // reset in cycle 0, setup in the first cycle after it
+  always_ff @(posedge clk) begin
+    if (cycle_q != 8'hff) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  assign rst_n = cycle_q != '0;
+  assign setup = cycle_q == 8'd1;
+
+  // valid QPP coefficients for K of 16 to 64, whose prime factors are 2 and 3
+  always_comb begin
+    if (setup) begin
+      assume (f1_in < K && f2_in < K);
+      assume (f1_in[0] && !f2_in[0]);
+      assume (K % 8'd3 != '0 || f1_in % 8'd3 != '0 && f2_in % 8'd3 == '0);
+      assume (pick_a_in < K && pick_b_in < K && pick_a_in != pick_b_in);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      f1_q <= f1_in;
+      f2_q <= f2_in;
+      pick_a_q <= pick_a_in;
+      pick_b_q <= pick_b_in;
+    end
+  end
+
+  assign addr.cfg_k = K_W'(K);
+  assign addr.cfg_p = P_W'(NUM_MAP);
+  assign addr.cfg_l = K_W'(L);
+  assign addr.cfg_win = WIN_W'(WIN);
+  assign addr.cfg_f1 = (K_W - 1)'(f1_in);
+  assign addr.cfg_f2 = (K_W - 1)'(f2_in);
+  assign addr.setup = setup;
+
+  // one half-iteration, reads at any spacing
+  assign restart = addr.setup_done && !started_q && cycle_q > 8'd1;
+  assign running = started_q && steps_q < L;
+  assign rd_adv = running && (rd_adv_in || !ANY_PACE);
+
+  assign addr.restart = restart;
+  assign addr.interleaved = interleaved_in;
+  assign addr.rd_adv = rd_adv;
+  assign addr.wr_adv = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      interleaved_q <= 1'b0;
+      steps_q <= '0;
+    end else begin
+      if (restart) begin
+        started_q <= 1'b1;
+        interleaved_q <= interleaved_in;
+      end
+      if (rd_adv) begin
+        steps_q <= steps_q + 1'b1;
+      end
+    end
+  end
+
+  // addresses as plain numbers
+  always_comb begin
+    read_clash = 1'b0;
+    for (int j = 0; j < NUM_MAP; j++) begin
+      read_addr[j]  = 8'(addr.rd_bank[j]) * L + 8'(addr.rd_ofs[j]);
+      read_index[j] = 8'(j) * L + steps_q;
+      for (int i = 0; i < j; i++) begin
+        if (addr.rd_bank[i] == addr.rd_bank[j]) begin
+          read_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_a_q <= 1'b0;
+      have_b_q <= 1'b0;
+    end else if (rd_adv && interleaved_q) begin
+      for (int j = 0; j < NUM_MAP; j++) begin
+        if (read_index[j] == pick_a_q) begin
+          have_a_q <= 1'b1;
+          addr_a_q <= read_addr[j];
+        end
+        if (read_index[j] == pick_b_q) begin
+          have_b_q <= 1'b1;
+          addr_b_q <= read_addr[j];
+        end
+      end
+    end
+  end
+
+  // pi is a permutation: two different positions never share an address
+  always_ff @(posedge clk) begin
+    if (rst_n && have_a_q && have_b_q) begin
+      a_permutation : assert (addr_a_q != addr_b_q);
+    end
+  end
+
+  // distinct banks in every cycle of the pass, and no conflict report
+  always_ff @(posedge clk) begin
+    if (rst_n && running) begin
+      a_distinct_read_banks : assert (!read_clash);
+    end
+    if (rst_n) begin
+      a_no_conflict : assert (!addr.conflict);
+    end
+  end
+
+  // every address against the polynomial, left out of the longer runs for solver time
+  for (genvar j = 0; j < (CHECK_REF ? NUM_MAP : 0); j++) begin : g_engine
+    always_ff @(posedge clk) begin
+      if (rst_n && rd_adv) begin
+        a_read_address :
+        assert (read_addr[j] == (interleaved_q ? pi_ref(
+            read_index[j], f1_q, f2_q
+        ) : read_index[j]));
+      end
+    end
+  end
+
+  // the pass is reachable within the depth
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_reads_done : cover (started_q && steps_q == L && interleaved_q);
+    end
+  end
+
+endmodule
