@@ -1,0 +1,1 @@
+dv/unit/enc/hk_enc_lint.sv
