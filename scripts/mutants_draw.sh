@@ -62,7 +62,7 @@ emit() {
       [ "${ops[$index]}" = '\|\||\&\&' ] && { from='\|\|'; to='\&\&'; }
       [ "${ops[$index]}" = ' \| | \& ' ] && { from=' \| '; to=' \& '; }
       # a non-blocking assignment is not a comparison
-      if [ "$from" = ' <= ' ] && printf '%s' "$text" | grep -q -E '^[[:space:]]*[A-Za-z_][][A-Za-z0-9_.:]*[[:space:]]*<='; then
+      if [ "$from" = ' <= ' ] && printf '%s' "$text" | grep -q -E '^[[:space:]]*([A-Za-z_]+:[[:space:]]*)?[A-Za-z_][][A-Za-z0-9_.:]*[[:space:]]*<='; then
         continue
       fi
       if printf '%s' "$text" | grep -q -E -- "$from"; then
