@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # usage: mutants_run.sh [ID...]
 # Applies each mutant of dv/mutants/mutants.tsv to its own copy of the tree and
-# runs the row's test there. A failing test kills the mutant; a mutant that does
-# not build, or whose line no longer holds the old text, is reported as such
-# and fails the run, as does a survivor that is not waived.
+# runs the row's test there. A failing test kills the mutant. A survivor listed
+# in equivalent.tsv counts only when eqy proves it equivalent again, and one
+# listed in waivers.tsv counts as waived. Every other survivor, a mutant that
+# does not build and a line that no longer holds the old text fail the run.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 work=${MUTANT_DIR:-build/mutants}
 limit=${MUTANT_TIMEOUT:-1800}
 jobs=${RUN_JOBS:-2}
@@ -44,6 +46,12 @@ run_one() {
     result="KILLED"
   elif [ -f "$waivers" ] && tail -n +2 "$waivers" | cut -f1 | grep -qx "$id"; then
     result="WAIVED"
+  elif top=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id {print $2}' "$equivalent") && [ -n "$top" ]; then
+    if scripts/mutant_eqy.sh "$id" "$top" "$work/$id-eqy" >/dev/null 2>&1; then
+      result="EQUIVALENT"
+    else
+      result="SURVIVED"
+    fi
   else
     result="SURVIVED"
   fi
@@ -64,6 +72,6 @@ wait
 status=0
 for id in "${ids[@]}"; do
   cat "$work/$id.result"
-  grep -q -E '^(KILLED|WAIVED)' "$work/$id.result" || status=1
+  grep -q -E '^(KILLED|WAIVED|EQUIVALENT)' "$work/$id.result" || status=1
 done
 exit $status

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# usage: mutant_eqy.sh ID TOP WORK
+# Proves mutant ID of dv/mutants/mutants.tsv equivalent to the original RTL
+# with eqy, at module TOP. Exits 0 only on a proof.
+set -euo pipefail
+
+id=$1
+top=$2
+work=$3
+root=$(pwd)
+row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
+IFS=$'\t' read -r _ unit file line _ old new _ <<<"$row"
+
+rm -rf "$work"
+mkdir -p "$work"
+cp "$file" "$work/gold.sv"
+indent=$(sed -n "${line}p" "$file" | sed -E 's/^([[:space:]]*).*/\1/')
+NEW_LINE="$indent$new" LINE_NO=$line perl -pe 'if ($. == $ENV{LINE_NO}) { $_ = $ENV{NEW_LINE} . "\n" }' \
+  "$file" >"$work/gate.sv"
+
+# every other file of the unit, and the shared packages and primitives
+sources=$(cat rtl/pkg/pkg.f rtl/common/common.f "rtl/$unit/$unit.f" | grep -v -x "$file" |
+  sed "s|^|$root/|" | tr '\n' ' ')
+
+for side in gold gate; do
+  printf '[%s]\nread_slang --top %s %s %s.sv\nprep -top %s\n\n' "$side" "$top" "$sources" "$side" "$top"
+done >"$work/mutant.eqy"
+printf '[strategy sat]\nuse sat\ndepth 5\n' >>"$work/mutant.eqy"
+
+cd "$work"
+TMPDIR=/tmp eqy -f mutant.eqy >eqy.log 2>&1
+grep -q 'DONE (PASS' eqy.log
