@@ -33,6 +33,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 TESTS :=
 LINT_CFGS :=
+SHARED_SIMS :=
 
 VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
@@ -59,7 +60,11 @@ all: lint test elab
 lint:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh lint $(BUILD_DIR)/lint $(LINT_CFGS)
 
+# builds that several tests share are made first, so that tests can run side by side
 test:
+	@mkdir -p $(BUILD_DIR)
+	-@$(MAKE) --no-print-directory -j$(RUN_JOBS) $(SHARED_SIMS) >$(BUILD_DIR)/shared_builds.log 2>&1 || \
+	  echo "shared builds failed, see $(BUILD_DIR)/shared_builds.log"
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh run $(BUILD_DIR) $(TESTS)
 
 elab:

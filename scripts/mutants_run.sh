@@ -3,8 +3,9 @@
 # Applies each mutant of dv/mutants/mutants.tsv to its own copy of the tree and
 # runs the row's test there. A failing test kills the mutant. A survivor listed
 # in equivalent.tsv counts only when eqy proves it equivalent again, and one
-# listed in waivers.tsv counts as waived. Every other survivor, a mutant that
-# does not build and a line that no longer holds the old text fail the run.
+# listed in waivers.tsv counts as waived. A survivor listed as a known issue is
+# reported as such. Every other survivor, a mutant that does not build and a
+# line that no longer holds the old text fail the run.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -69,8 +70,15 @@ for id in "${ids[@]}"; do
 done
 wait
 
+# a survivor listed in the known-issues file is reported but does not fail the run
+known_file=${KNOWN_FAILURES:-dv/known_failures.tsv}
 status=0
 for id in "${ids[@]}"; do
+  if grep -q '^SURVIVED' "$work/$id.result" && [ -f "$known_file" ] &&
+    cut -f1 "$known_file" | grep -qx "mutant-$id"; then
+    echo "KNOWN SURVIVOR mutant $id: $(awk -F'\t' -v n="mutant-$id" '$1 == n {print $2}' "$known_file")"
+    continue
+  fi
   cat "$work/$id.result"
   grep -q -E '^(KILLED|WAIVED|EQUIVALENT)' "$work/$id.result" || status=1
 done

@@ -49,6 +49,7 @@ module hk_qpp_chk #(
   logic seen_q         [SEEN];
   int   steps_q;
   int   setup_wait_q;
+  logic setup_pending_q;
   logic running;
   logic read_clash;
   logic write_clash;
@@ -182,10 +183,17 @@ module hk_qpp_chk #(
     end
   end
 
+  // counts only while a setup is pending, not from reset to the first setup
   always_ff @(posedge clk) begin
-    if (!rst_n || setup) begin
+    if (!rst_n) begin
+      setup_pending_q <= 1'b0;
       setup_wait_q <= 0;
-    end else if (!setup_done) begin
+    end else if (setup) begin
+      setup_pending_q <= 1'b1;
+      setup_wait_q <= 0;
+    end else if (setup_done) begin
+      setup_pending_q <= 1'b0;
+    end else if (setup_pending_q) begin
       setup_wait_q <= setup_wait_q + 1;
     end
   end

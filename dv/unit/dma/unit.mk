@@ -7,6 +7,7 @@ DMA_SOURCES := $(shell cat rtl/dma/dma.f dv/tb/axi/axi.f) $(wildcard $(DMA_TB)/*
 TESTS += $(addprefix dma_,$(DMA_TESTS))
 
 # one build serves every test
+SHARED_SIMS += $(DMA_SIM)
 $(DMA_SIM): $(DMA_SOURCES) $(DMA_TB)/dma.f
 	@mkdir -p $(BUILD_DIR)/dma
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_dma_tb --Mdir $(BUILD_DIR)/dma/obj -o sim \

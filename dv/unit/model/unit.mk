@@ -7,6 +7,7 @@ TESTS += model_core model_pkg model_float model_xcheck
 # self-test bench, one build for both groups
 MODEL_TB_SIM := $(BUILD_DIR)/model_tb/obj/sim
 
+SHARED_SIMS += $(MODEL_TB_SIM)
 $(MODEL_TB_SIM): $(MODEL_SOURCES) rtl/pkg/hk_pkg.sv $(MODEL_TB)/hk_model_tb.sv
 	@mkdir -p $(BUILD_DIR)/model_tb
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_model_tb --Mdir $(BUILD_DIR)/model_tb/obj -o sim \
@@ -27,6 +28,7 @@ run-model_float:
 # run bench of the bit-exact model, for the float cross-check and the FER runs
 MODEL_RUN_SIM := $(BUILD_DIR)/model_run/obj/sim
 
+SHARED_SIMS += $(MODEL_RUN_SIM)
 $(MODEL_RUN_SIM): $(MODEL_SOURCES) $(MODEL_TB)/hk_model_run_tb.sv
 	@mkdir -p $(BUILD_DIR)/model_run
 	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_model_run_tb --Mdir $(BUILD_DIR)/model_run/obj \
