@@ -616,7 +616,9 @@ RING_SIZE below 2 never fetches.
 The block fetches from rings with RING_CTRL.ENABLE set, RING_HEAD ≠ RING_TAIL,
 no RING_STATUS.CPL_ERR, and a completion queue that is not full, round-robin
 among those rings, one 128-byte read per descriptor. RING_HEAD advances by one,
-modulo RING_SIZE, when the read is issued. Every descriptor that RING_HEAD
+modulo RING_SIZE, when the read is issued. The read may still be outstanding
+then, so software reuses an entry only after the completion record that names
+it has been written. Every descriptor that RING_HEAD
 passes ends in exactly one completion record, whose RING_SLOT field is the
 descriptor's index i.
 

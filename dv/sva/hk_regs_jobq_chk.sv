@@ -1,0 +1,425 @@
+module hk_regs_jobq_chk
+  import hk_pkg::*;
+  import hk_jobq_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    // apb
+    input logic                       psel,
+    input logic                       penable,
+    input logic                       pwrite,
+    input logic      [APB_ADDR_W-1:0] paddr,
+    input logic      [APB_DATA_W-1:0] pwdata,
+    input logic      [           3:0] pstrb,
+    input logic                       pready,
+    input logic                       pslverr,
+    input logic      [APB_DATA_W-1:0] prdata,
+    input logic      [ NUM_RINGS-1:0] irq,
+    input logic                       live,
+    // units
+    input logic      [ NUM_UNITS-1:0] evt_valid,
+    input evt_kind_e                  evt_kind       [NUM_UNITS],
+    input handle_t                    evt_handle     [NUM_UNITS],
+    input logic      [ NUM_UNITS-1:0] ctx_req_valid,
+    input logic      [ NUM_UNITS-1:0] ctx_req_ready,
+    input handle_t                    ctx_req_handle [NUM_UNITS],
+    input logic      [ NUM_UNITS-1:0] ctx_rsp_valid,
+    input logic                       lookup_valid,
+    input logic                       lookup_ready,
+    input logic                       rsp_valid,
+    input logic                       rsp_hit,
+    input handle_t                    rsp_handle,
+    input logic      [ JOB_SLOTS-1:0] bind_match,
+    input logic                       bind_valid,
+    input handle_t                    bind_handle,
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input handle_t                    job_handle,
+    input logic                       post_valid,
+    input logic                       post_ready,
+    input handle_t                    post_handle,
+    input proc_t                      post_proc,
+    input logic                       post_new_data,
+    input logic                       rel_valid,
+    // dma clients
+    input logic                       rd_req_valid,
+    input logic                       rd_req_ready,
+    input logic      [AXI_ADDR_W-1:0] rd_req_addr,
+    input logic      [ DMA_LEN_W-1:0] rd_req_beats,
+    input handle_t                    rd_req_handle,
+    input logic                       wr_req_valid,
+    input logic                       wr_req_ready,
+    input logic      [AXI_ADDR_W-1:0] wr_req_addr,
+    input handle_t                    wr_req_handle,
+    input logic                       wr_data_valid,
+    input logic                       wr_data_ready,
+    input logic      [AXI_DATA_W-1:0] wr_data,
+    input logic      [ JOB_SLOTS-1:0] wr_pending,
+    // job table
+    input logic      [ JOB_SLOTS-1:0] busy,
+    input logic      [ JOB_SLOTS-1:0] ended,
+    input logic      [ JOB_SLOTS-1:0] killed,
+    input phase_e                     phase          [JOB_SLOTS],
+    input logic      [ NUM_UNITS-1:0] hold           [JOB_SLOTS],
+    input logic                       alloc_valid,
+    input handle_t                    alloc_handle,
+    input ring_t                      alloc_ring,
+    input logic                       issue_valid,
+    input ring_t                      issue_ring,
+    input logic                       fetch_pending,
+    input ring_t                      fetch_ring,
+    input logic                       cpl_done_valid,
+    input handle_t                    cpl_done_handle,
+    input logic      [    JOBS_W-1:0] end_queue_count
+);
+
+  // shadow state, built from the ports alone
+  logic    [NUM_UNITS-1:0] shadow_hold  [JOB_SLOTS];
+  logic    [          1:0] cpl_requests [JOB_SLOTS];
+  logic    [JOB_SLOTS-1:0] cpl_finished;
+  logic    [JOB_SLOTS-1:0] wr_in_flight;
+  int                      fetch_allocs [NUM_RINGS];
+  int                      fetch_issues [NUM_RINGS];
+  logic                    apb_setup_q;
+  logic                    apb_access_q;
+  logic                    lookup_q;
+  logic                    lookup_q2;
+  logic                    cpl_done_q;
+  logic    [JOB_SLOTS-1:0] busy_q;
+  logic    [JOB_SLOTS-1:0] killed_q;
+  logic    [JOB_SLOTS-1:0] wr_pending_q;
+  logic    [NUM_UNITS-1:0] shadow_hold_q[JOB_SLOTS];
+  logic    [NUM_UNITS-1:0] ctx_grant_q;
+  handle_t                 ctx_handle_q [NUM_UNITS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        shadow_hold[h]  <= '0;
+        cpl_requests[h] <= '0;
+      end
+      cpl_finished <= '0;
+      wr_in_flight <= '0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        fetch_allocs[r] <= 0;
+        fetch_issues[r] <= 0;
+      end
+    end else begin
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (evt_valid[u] && evt_handle[u] == HANDLE_W'(h)) begin
+            if (evt_kind[u] == EVT_TAKE) begin
+              shadow_hold[h][u] <= 1'b1;
+            end else if (evt_kind[u] == EVT_PASS || evt_kind[u] == EVT_DONE
+                || evt_kind[u] == EVT_RELEASED) begin
+              shadow_hold[h][u] <= 1'b0;
+            end
+          end
+        end
+        if (bind_valid && bind_handle == HANDLE_W'(h)) begin
+          shadow_hold[h][UNIT_DEMAP] <= 1'b1;
+        end
+        if (job_valid && job_ready && job_handle == HANDLE_W'(h)) begin
+          shadow_hold[h][UNIT_ENC] <= 1'b1;
+        end
+      end
+      if (alloc_valid) begin
+        cpl_requests[alloc_handle] <= '0;
+        cpl_finished[alloc_handle] <= 1'b0;
+        fetch_allocs[alloc_ring]   <= fetch_allocs[alloc_ring] + 1;
+      end
+      if (issue_valid) begin
+        fetch_issues[issue_ring] <= fetch_issues[issue_ring] + 1;
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        cpl_requests[wr_req_handle] <= cpl_requests[wr_req_handle] + 1'b1;
+        wr_in_flight[wr_req_handle] <= 1'b1;
+      end
+      if (cpl_done_valid) begin
+        cpl_finished[cpl_done_handle] <= 1'b1;
+        wr_in_flight[cpl_done_handle] <= 1'b0;
+      end
+    end
+  end
+
+  // previous cycle, kept by hand because $past is not kept apart per generate instance
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_setup_q <= 1'b0;
+      apb_access_q <= 1'b0;
+      lookup_q <= 1'b0;
+      lookup_q2 <= 1'b0;
+      cpl_done_q <= 1'b0;
+      busy_q <= '0;
+      killed_q <= '0;
+      wr_pending_q <= '0;
+      ctx_grant_q <= '0;
+    end else begin
+      apb_setup_q <= psel && !penable;
+      apb_access_q <= psel && penable;
+      lookup_q <= lookup_valid && lookup_ready;
+      lookup_q2 <= lookup_q;
+      cpl_done_q <= cpl_done_valid;
+      busy_q <= busy;
+      killed_q <= killed;
+      wr_pending_q <= wr_pending;
+      ctx_grant_q <= ctx_req_valid & ctx_req_ready;
+    end
+    shadow_hold_q <= shadow_hold;
+    ctx_handle_q  <= ctx_req_handle;
+  end
+
+  // apb protocol
+
+  a_apb_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_apb_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !apb_access_q
+      |-> apb_setup_q);
+
+  a_apb_hold_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready
+      |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_apb_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+
+  a_apb_read_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && !pwrite)
+      |-> prdata == '0);
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |=> irq == '0);
+
+  // event ports take every event
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
+    a_evt_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_valid[u] |-> live);
+
+    a_evt_for_live_job :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_valid[u] |-> busy[evt_handle[u]]);
+
+    a_released_only_when_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evt_valid[u] && evt_kind[u] == EVT_RELEASED |-> shadow_hold[evt_handle[u]][u]);
+
+    a_ctx_request_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_req_valid[u] && !ctx_req_ready[u] |=> ctx_req_valid[u]);
+
+    a_ctx_request_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_req_valid[u] && !ctx_req_ready[u] |=> ctx_req_handle[u] == ctx_handle_q[u]);
+
+    a_ctx_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_req_valid[u] && ctx_req_ready[u] |=> ctx_rsp_valid[u]);
+
+    a_ctx_no_stray_response :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp_valid[u] |-> ctx_grant_q[u]);
+  end
+
+  a_ctx_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_req_ready));
+
+  // tag lookup
+  a_lookup_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == lookup_q2);
+
+  a_lookup_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_match));
+
+  a_lookup_hit_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_hit |-> shadow_hold[rsp_handle][UNIT_DEMAP]);
+
+  // hand-over streams
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job_handle
+  ));
+
+  a_post_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !post_ready |=> post_valid && $stable(
+      post_handle
+  ) && $stable(
+      post_proc
+  ) && $stable(
+      post_new_data
+  ));
+
+  // a process image is released only after a record ended
+  a_release_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> cpl_done_q);
+
+  // dma requests
+  a_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_addr
+  ) && $stable(
+      rd_req_handle
+  ));
+
+  a_rd_req_whole_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> rd_req_beats == DMA_LEN_W'(DESC_BEATS) && rd_req_addr[6:0] == '0);
+
+  a_wr_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req_addr
+  ) && $stable(
+      wr_req_handle
+  ));
+
+  a_wr_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+      wr_data
+  ));
+
+  a_wr_data_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && wr_req_ready |=> wr_data_valid);
+
+  a_wr_not_both :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_req_valid && wr_data_valid));
+
+  // every allocated slot has its descriptor read issued
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    a_fetch_issue_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_allocs[r] == fetch_issues[r] + int'(fetch_pending && fetch_ring == RING_W'(r)));
+  end
+
+  // exactly one completion per accepted descriptor, handles reused only when released
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !busy[alloc_handle] && shadow_hold[alloc_handle] == '0 && !wr_in_flight[alloc_handle]);
+
+  a_cpl_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && wr_req_ready |-> busy[wr_req_handle] && cpl_requests[wr_req_handle] == '0);
+
+  a_cpl_when_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid |-> shadow_hold[wr_req_handle] == '0 && ended[wr_req_handle]);
+
+  a_cpl_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      wr_req_valid
+  ) |-> !wr_pending[wr_req_handle]);
+
+  a_cpl_done_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_done_valid |-> wr_in_flight[cpl_done_handle]);
+
+  for (genvar h = 0; h < JOB_SLOTS; h++) begin : g_slot
+    a_free_after_one_cpl :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q[h] && !busy[h] |-> cpl_requests[h] == 2'd1 && cpl_finished[h]
+        && shadow_hold_q[h] == '0 && !wr_pending_q[h]);
+
+    a_kill_until_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        killed_q[h] && !killed[h] |-> busy_q[h] && !busy[h]);
+
+    a_live_job_has_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[h] && !ended[h] |-> phase[h] != PHASE_NONE || hold[h] != '0);
+
+    a_holders_match :
+    assert property (@(posedge clk) disable iff (!rst_n) busy[h] |-> hold[h] == shadow_hold[h]);
+
+    a_phase_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase[h] == PHASE_POSTED || phase[h] == PHASE_QUEUED |-> hold[h] == '0);
+  end
+
+  a_end_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) end_queue_count <= JOBS_W'(JOB_SLOTS));
+
+endmodule
+
+bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .irq(irq),
+    .live(live),
+    .evt_valid(evt_valid),
+    .evt_kind(evt_kind),
+    .evt_handle(evt_handle),
+    .ctx_req_valid(ctx_req_valid),
+    .ctx_req_ready(ctx_req_ready),
+    .ctx_req_handle(ctx_req_handle),
+    .ctx_rsp_valid(ctx_rsp_valid),
+    .lookup_valid(tag.lookup_valid),
+    .lookup_ready(tag.lookup_ready),
+    .rsp_valid(tag.rsp_valid),
+    .rsp_hit(tag.rsp_hit),
+    .rsp_handle(tag.rsp_handle),
+    .bind_match(bind_match),
+    .bind_valid(bind_valid),
+    .bind_handle(bind_handle),
+    .job_valid(enc_job.valid),
+    .job_ready(enc_job.ready),
+    .job_handle(enc_job.handle),
+    .post_valid(post.valid),
+    .post_ready(post.ready),
+    .post_handle(post.handle),
+    .post_proc(post.proc),
+    .post_new_data(post.new_data),
+    .rel_valid(post.rel_valid),
+    .rd_req_valid(desc_rd.req_valid),
+    .rd_req_ready(desc_rd.req_ready),
+    .rd_req_addr(desc_rd.req_addr),
+    .rd_req_beats(desc_rd.req_beats),
+    .rd_req_handle(desc_rd.req_handle),
+    .wr_req_valid(cpl_wr.req_valid),
+    .wr_req_ready(cpl_wr.req_ready),
+    .wr_req_addr(cpl_wr.req_addr),
+    .wr_req_handle(cpl_wr.req_handle),
+    .wr_data_valid(cpl_wr.data_valid),
+    .wr_data_ready(cpl_wr.data_ready),
+    .wr_data(cpl_wr.data),
+    .wr_pending(csr.job_wr_pending),
+    .busy(busy),
+    .ended(ended),
+    .killed(killed),
+    .phase(u_job_table.phase_q),
+    .hold(u_job_table.hold_q),
+    .alloc_valid(alloc_valid),
+    .alloc_handle(alloc_handle),
+    .alloc_ring(alloc_ring),
+    .issue_valid(issue_valid),
+    .issue_ring(issue_ring),
+    .fetch_pending(desc_rd.req_valid),
+    .fetch_ring(u_desc_fetch.req_ring_q),
+    .cpl_done_valid(cpl_done_valid),
+    .cpl_done_handle(cpl_done_handle),
+    .end_queue_count(u_job_end.count_q)
+);

@@ -1,0 +1,1 @@
+dv/unit/regs_jobq/hk_regs_jobq_lint.sv

@@ -1,0 +1,413 @@
+module hk_jobq_formal
+  import hk_pkg::*;
+  import hk_jobq_pkg::*;
+#(
+    parameter int SLOTS = 4,
+    parameter int RINGS = 2,
+    localparam int SLOT_W = $clog2(SLOTS),
+    localparam int RING_SEL_W = $clog2(RINGS),
+    localparam int COUNT_W = $clog2(SLOTS + 1)
+) (
+    input logic                       clk,
+    // descriptor side
+    input logic                       alloc_req,
+    input logic      [RING_SEL_W-1:0] alloc_ring,
+    input logic                       final_req,
+    input logic      [    SLOT_W-1:0] final_handle,
+    input outcome_e                   final_outcome,
+    input proc_t                      final_proc,
+    input status_e                    final_status,
+    // first units
+    input logic                       bind_req,
+    input logic      [    SLOT_W-1:0] bind_handle,
+    input logic                       dispatch_req,
+    input logic      [    SLOT_W-1:0] dispatch_handle,
+    input logic                       enc_pop_req,
+    input logic      [    SLOT_W-1:0] enc_pop_handle,
+    input logic                       post_pop_req,
+    input logic      [    SLOT_W-1:0] post_pop_handle,
+    // unit events
+    input logic      [ NUM_UNITS-1:0] evt_req,
+    input evt_kind_e                  evt_kind       [NUM_UNITS],
+    input logic      [    SLOT_W-1:0] evt_handle     [NUM_UNITS],
+    input status_e                    evt_status     [NUM_UNITS],
+    // sweep
+    input logic                       sweep_req,
+    input logic      [    SLOT_W-1:0] sweep_handle,
+    input logic                       sweep_abort,
+    // record writes
+    input logic      [     RINGS-1:0] cq_blocked,
+    input logic                       wr_req_ready,
+    input logic                       wr_data_ready,
+    input logic                       wr_done_req,
+    input logic      [RING_SEL_W-1:0] wr_done_ring,
+    input logic                       wr_done_err,
+    input logic      [     SLOTS-1:0] wr_pending
+);
+
+  // reset for the first cycles
+  logic [1:0] start_q = '0;
+  logic       rst_n;
+
+  always_ff @(posedge clk) begin
+    if (start_q != 2'd3) begin
+      start_q <= start_q + 1'b1;
+    end
+  end
+
+  assign rst_n = start_q == 2'd3;
+
+  // design under proof
+  logic                        free_valid;
+  logic      [     SLOT_W-1:0] free_handle;
+  logic                        alloc_valid;
+  logic                        final_valid;
+  logic                        proc_hit;
+  logic                        bind_valid;
+  logic                        dispatch_valid;
+  logic                        enc_pop_valid;
+  logic                        post_pop_valid;
+  logic      [  NUM_UNITS-1:0] evt_valid;
+  logic      [END_SOURCES-1:0] end_valid;
+  logic      [     SLOT_W-1:0] end_handle        [END_SOURCES];
+  status_e                     end_status        [END_SOURCES];
+  logic      [   DETAIL_W-1:0] end_detail        [END_SOURCES];
+  logic                        end_crc_ok        [END_SOURCES];
+  logic                        end_nonconv       [END_SOURCES];
+  logic      [     ITER_W-1:0] end_half_iters    [END_SOURCES];
+  logic      [END_SOURCES-1:0] end_effective;
+  logic                        abort_kill_valid;
+  logic                        cpl_done_valid;
+  logic      [     SLOT_W-1:0] cpl_done_handle;
+  proc_t                       cpl_done_proc;
+  logic                        crc_pass;
+  logic      [      SLOTS-1:0] busy;
+  logic      [      SLOTS-1:0] ended;
+  logic      [      SLOTS-1:0] kill;
+  logic      [      SLOTS-1:0] posted;
+  logic      [      SLOTS-1:0] queued;
+  logic      [      SLOTS-1:0] completable;
+  logic      [ RING_SEL_W-1:0] ring_of           [      SLOTS];
+  logic      [      RINGS-1:0] ring_active;
+  logic      [      RINGS-1:0] ring_pending;
+  logic      [    COUNT_W-1:0] ring_jobs         [      RINGS];
+  logic      [    COUNT_W-1:0] ring_reserved     [      RINGS];
+  logic                        idle;
+  logic      [     SLOT_W-1:0] result_handle;
+  status_e                     result_status;
+  logic      [   DETAIL_W-1:0] result_detail;
+  logic                        result_crc_ok;
+  logic                        result_nonconv;
+  logic      [     ITER_W-1:0] result_half_iters;
+  logic      [ECC_COUNT_W-1:0] result_ecc;
+  logic                        ordered_valid;
+  logic      [     SLOT_W-1:0] ordered_handle;
+  logic                        wr_req_valid;
+  logic      [ AXI_ADDR_W-1:0] wr_req_addr;
+  logic      [     SLOT_W-1:0] wr_req_handle;
+  logic      [            3:0] wr_req_tag;
+  logic                        wr_data_valid;
+  logic      [ AXI_DATA_W-1:0] wr_data;
+  logic                        wr_done_valid;
+  logic      [      RINGS-1:0] ring_cpl_ok;
+  logic      [      RINGS-1:0] ring_cpl_err;
+  logic                        stat_valid;
+  logic      [ RING_SEL_W-1:0] stat_ring;
+  stat_rec_t                   stat;
+  logic      [ AXI_ADDR_W-1:0] cq_addr           [      RINGS];
+  cpl_info_t                   info;
+
+  // environment state, kept from the ports alone
+  logic      [      SLOTS-1:0] fetching_q;
+  logic      [  NUM_UNITS-1:0] hold_q            [      SLOTS];
+  logic      [      SLOTS-1:0] busy_q;
+  logic      [      SLOTS-1:0] kill_q;
+  logic      [      SLOTS-1:0] pending_q;
+  logic      [  NUM_UNITS-1:0] hold_prev_q       [      SLOTS];
+  logic      [            1:0] cpl_count_q       [      SLOTS];
+  logic      [      SLOTS-1:0] cpl_seen_q;
+  logic      [      RINGS-1:0] writing_q;
+  logic                        data_owed_q;
+
+  // inputs the environment may give
+  assign alloc_valid = rst_n && alloc_req && free_valid;
+  assign final_valid = rst_n && final_req && fetching_q[final_handle];
+  assign bind_valid = rst_n && bind_req && posted[bind_handle];
+  assign dispatch_valid = rst_n && dispatch_req && queued[dispatch_handle];
+  assign enc_pop_valid = rst_n && enc_pop_req;
+  assign post_pop_valid = rst_n && post_pop_req;
+  assign wr_done_valid = rst_n && wr_done_req && writing_q[wr_done_ring];
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      logic held;
+      held = hold_q[evt_handle[u]][u];
+      case (evt_kind[u])
+        EVT_TAKE:
+        evt_valid[u] = rst_n && evt_req[u] && hold_q[evt_handle[u]] != '0 && !kill[evt_handle[u]];
+        EVT_RELEASED: evt_valid[u] = rst_n && evt_req[u] && held && kill[evt_handle[u]];
+        EVT_PASS, EVT_DONE, EVT_ERROR, EVT_ECC_CORR:
+        evt_valid[u] = rst_n && evt_req[u] && held && !kill[evt_handle[u]];
+        default: evt_valid[u] = 1'b0;
+      endcase
+    end
+  end
+
+  // end sources in the order of the design
+  always_comb begin
+    end_valid = '0;
+    for (int i = 0; i < END_SOURCES; i++) begin
+      end_handle[i] = '0;
+      end_status[i] = ST_OK;
+      end_detail[i] = '0;
+      end_crc_ok[i] = 1'b0;
+      end_nonconv[i] = 1'b0;
+      end_half_iters[i] = '0;
+    end
+    end_valid[END_CHECK]  = final_valid && final_outcome == OUTCOME_END;
+    end_handle[END_CHECK] = final_handle;
+    end_status[END_CHECK] = final_status;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      end_valid[END_UNIT+u] = evt_valid[u] && (evt_kind[u] == EVT_ERROR || evt_kind[u] == EVT_DONE);
+      end_handle[END_UNIT+u] = evt_handle[u];
+      end_status[END_UNIT+u] = evt_kind[u] == EVT_DONE ? ST_OK : evt_status[u];
+    end
+    end_valid[END_SWEEP]  = rst_n && sweep_req && busy[sweep_handle];
+    end_handle[END_SWEEP] = sweep_handle;
+    end_status[END_SWEEP] = sweep_abort ? ST_ABORTED : ST_NO_BURST;
+  end
+
+  assign abort_kill_valid = end_valid[END_SWEEP] && sweep_abort;
+
+  logic [SLOT_W-1:0] evt_handle_flat[NUM_UNITS];
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) evt_handle_flat[u] = evt_handle[u];
+  end
+
+  hk_job_table #(
+      .SLOTS(SLOTS),
+      .RINGS(RINGS)
+  ) u_job_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_valid(free_valid),
+      .free_handle(free_handle),
+      .alloc_valid(alloc_valid),
+      .alloc_handle(free_handle),
+      .alloc_ring(alloc_ring),
+      .final_valid(final_valid),
+      .final_handle(final_handle),
+      .final_outcome(final_outcome),
+      .final_proc(final_proc),
+      .check_proc(final_proc),
+      .proc_hit(proc_hit),
+      .bind_valid(bind_valid),
+      .bind_handle(bind_handle),
+      .dispatch_valid(dispatch_valid),
+      .dispatch_handle(dispatch_handle),
+      .enc_pop_valid(enc_pop_valid),
+      .enc_pop_handle(enc_pop_handle),
+      .post_pop_valid(post_pop_valid),
+      .post_pop_handle(post_pop_handle),
+      .evt_valid(evt_valid),
+      .evt_kind(evt_kind),
+      .evt_handle(evt_handle_flat),
+      .end_effective(end_effective),
+      .end_handle(end_handle),
+      .end_status(end_status),
+      .end_detail(end_detail),
+      .end_crc_ok(end_crc_ok),
+      .end_nonconv(end_nonconv),
+      .end_half_iters(end_half_iters),
+      .abort_kill_valid(abort_kill_valid),
+      .abort_kill_handle(sweep_handle),
+      .cpl_done_valid(cpl_done_valid),
+      .cpl_done_handle(cpl_done_handle),
+      .cpl_done_proc(cpl_done_proc),
+      .wr_pending(wr_pending),
+      .busy(busy),
+      .ended(ended),
+      .kill(kill),
+      .posted(posted),
+      .queued(queued),
+      .completable(completable),
+      .ring_of(ring_of),
+      .ring_active(ring_active),
+      .ring_pending(ring_pending),
+      .ring_jobs(ring_jobs),
+      .ring_reserved(ring_reserved),
+      .idle(idle),
+      .result_handle(result_handle),
+      .result_status(result_status),
+      .result_detail(result_detail),
+      .result_crc_ok(result_crc_ok),
+      .result_nonconv(result_nonconv),
+      .result_half_iters(result_half_iters),
+      .result_ecc(result_ecc)
+  );
+
+  hk_job_end #(
+      .SLOTS(SLOTS)
+  ) u_job_end (
+      .clk(clk),
+      .rst_n(rst_n),
+      .src_valid(end_valid),
+      .src_handle(end_handle),
+      .busy(busy),
+      .ended(ended),
+      .effective(end_effective),
+      .ordered_valid(ordered_valid),
+      .ordered_handle(ordered_handle)
+  );
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) cq_addr[r] = AXI_ADDR_W'(r);
+    info = '0;
+  end
+
+  hk_cpl_writer #(
+      .SLOTS(SLOTS),
+      .RINGS(RINGS)
+  ) u_cpl_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ordered_valid(ordered_valid),
+      .ordered_handle(ordered_handle),
+      .ring_of(ring_of),
+      .completable(completable),
+      .cq_blocked(cq_blocked),
+      .cq_addr(cq_addr),
+      .cq_phase('0),
+      .info_valid(final_valid),
+      .info_handle(final_handle),
+      .info(info),
+      .result_handle(result_handle),
+      .result_status(result_status),
+      .result_detail(result_detail),
+      .result_crc_ok(result_crc_ok),
+      .result_nonconv(result_nonconv),
+      .result_half_iters(result_half_iters),
+      .result_ecc(result_ecc),
+      .wr_req_valid(wr_req_valid),
+      .wr_req_ready(wr_req_ready),
+      .wr_req_addr(wr_req_addr),
+      .wr_req_handle(wr_req_handle),
+      .wr_req_tag(wr_req_tag),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data(wr_data),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_tag(4'(wr_done_ring)),
+      .wr_done_err(wr_done_err),
+      .cpl_done_valid(cpl_done_valid),
+      .cpl_done_handle(cpl_done_handle),
+      .ring_cpl_ok(ring_cpl_ok),
+      .ring_cpl_err(ring_cpl_err),
+      .crc_pass(crc_pass),
+      .stat_valid(stat_valid),
+      .stat_ring(stat_ring),
+      .stat(stat)
+  );
+
+  // environment bookkeeping
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetching_q <= '0;
+      busy_q <= '0;
+      kill_q <= '0;
+      pending_q <= '0;
+      cpl_seen_q <= '0;
+      writing_q <= '0;
+      data_owed_q <= 1'b0;
+      for (int h = 0; h < SLOTS; h++) begin
+        hold_q[h] <= '0;
+        hold_prev_q[h] <= '0;
+        cpl_count_q[h] <= '0;
+      end
+    end else begin
+      busy_q <= busy;
+      kill_q <= kill;
+      pending_q <= wr_pending;
+      for (int h = 0; h < SLOTS; h++) begin
+        hold_prev_q[h] <= hold_q[h];
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (evt_valid[u] && evt_handle[u] == SLOT_W'(h)) begin
+            if (evt_kind[u] == EVT_TAKE) begin
+              hold_q[h][u] <= 1'b1;
+            end else if (evt_kind[u] == EVT_PASS || evt_kind[u] == EVT_DONE
+                || evt_kind[u] == EVT_RELEASED) begin
+              hold_q[h][u] <= 1'b0;
+            end
+          end
+        end
+        if (bind_valid && bind_handle == SLOT_W'(h)) begin
+          hold_q[h][UNIT_DEMAP] <= 1'b1;
+        end
+        if (dispatch_valid && dispatch_handle == SLOT_W'(h)) begin
+          hold_q[h][UNIT_ENC] <= 1'b1;
+        end
+      end
+      if (alloc_valid) begin
+        fetching_q[free_handle]  <= 1'b1;
+        cpl_count_q[free_handle] <= '0;
+        cpl_seen_q[free_handle]  <= 1'b0;
+      end
+      if (final_valid) begin
+        fetching_q[final_handle] <= 1'b0;
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        cpl_count_q[wr_req_handle] <= cpl_count_q[wr_req_handle] + 1'b1;
+        data_owed_q <= 1'b1;
+      end
+      if (wr_data_valid && wr_data_ready) begin
+        writing_q[wr_req_tag[RING_SEL_W-1:0]] <= 1'b1;
+        data_owed_q <= 1'b0;
+      end
+      if (wr_done_valid) begin
+        writing_q[wr_done_ring] <= 1'b0;
+        cpl_seen_q[cpl_done_handle] <= 1'b1;
+      end
+    end
+  end
+
+  // exactly one record per accepted descriptor, handles reused only when released
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < SLOTS; h++) begin
+        assert (cpl_count_q[h] <= 2'd1);
+        assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
+        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
+        assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
+        assert (busy[h] || hold_q[h] == '0);
+      end
+      assert (!(wr_req_valid && wr_req_ready) || cpl_count_q[wr_req_handle] == '0);
+      assert (!wr_req_valid || (busy[wr_req_handle] && ended[wr_req_handle]
+          && hold_q[wr_req_handle] == '0));
+      assert (!alloc_valid || (!busy[free_handle] && hold_q[free_handle] == '0));
+    end
+  end
+
+  // the proof reaches a written record and a released slot
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (busy_q[0] && !busy[0]);
+      cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
+      cover (alloc_valid && free_handle == '0 && cpl_seen_q[0]);
+    end
+  end
+
+  // a record request waits until the beat of the last one has gone
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!(data_owed_q && wr_req_valid));
+      assert (data_owed_q || !wr_data_valid);
+    end
+  end
+
+  logic unused;
+  assign unused = ^{proc_hit, ring_active, ring_pending, idle, wr_req_addr, wr_data, ring_cpl_ok,
+                    ring_cpl_err, stat_valid, stat_ring, stat, ring_jobs[0], ring_reserved[0],
+                    result_status, result_detail, result_crc_ok, result_nonconv, result_half_iters,
+                    result_ecc, wr_req_tag, cpl_done_proc, crc_pass};
+
+endmodule

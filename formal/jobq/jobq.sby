@@ -1,0 +1,44 @@
+# Job table, end order and completion writer with every input free under the unit protocol.
+# bmc: four slots and two rings to depth 24, which covers reset and a whole job from
+# allocation to release (the cover task releases a slot at step 14).
+# prove: unbounded PDR run at two slots and two rings, with cover_small showing that
+# configuration releases slots too.
+[tasks]
+bmc big
+cover big
+prove small
+cover_small small
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 24
+cover_small: mode cover
+cover_small: depth 24
+prove: mode prove
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+cover_small: smtbmc bitwuzla
+prove: abc pdr
+
+[script]
+big: read_slang --top hk_jobq_formal -G SLOTS=4 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_formal.sv
+small: read_slang --top hk_jobq_formal -G SLOTS=2 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_formal.sv
+prep -top hk_jobq_formal
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/hk_pkg.sv
+rtl/common/hk_ram_macro_pkg.sv
+rtl/common/hk_ram_1r1w_macro.sv
+rtl/common/hk_ram_1r1w.sv
+rtl/regs_jobq/hk_jobq_pkg.sv
+rtl/regs_jobq/hk_popcount.sv
+rtl/regs_jobq/hk_job_table.sv
+rtl/regs_jobq/hk_job_end.sv
+rtl/regs_jobq/hk_cpl_writer.sv
+formal/jobq/hk_jobq_formal.sv

@@ -1,0 +1,461 @@
+module hk_desc_check
+  import hk_pkg::*;
+  import hk_jobq_pkg::*;
+#(
+    parameter int NUM_MAP = 8,
+    parameter int KMAX = 8192
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // fetched descriptors
+    input  logic                                 done_valid,
+    output logic                                 done_ready,
+    input  fetch_done_t                          done_entry,
+    output logic                                 stage_read,
+    output logic        [FETCH_BUF_W+BEAT_W-1:0] stage_addr,
+    input  logic        [        AXI_DATA_W-1:0] stage_data,
+    output logic                                 buffer_release,
+    output logic        [       FETCH_BUF_W-1:0] buffer_released,
+    // decoded fields
+    output logic                                 ctx_write_valid,
+    output handle_t                              ctx_write_handle,
+    output job_ctx_t                             ctx_write,
+    // outcome
+    input  logic        [         JOB_SLOTS-1:0] ended,
+    output tag_t                                 dup_tag,
+    input  logic                                 dup_hit,
+    output proc_t                                check_proc,
+    input  logic                                 proc_hit,
+    output logic                                 final_valid,
+    output handle_t                              final_handle,
+    output outcome_e                             final_outcome,
+    output tag_t                                 final_tag,
+    output proc_t                                final_proc,
+    output logic                                 final_new_data,
+    output logic                                 end_valid,
+    output status_e                              end_status,
+    output logic        [          DETAIL_W-1:0] end_detail,
+    output logic                                 info_valid,
+    output cpl_info_t                            info
+);
+
+  // hk_pkg::floor_log2 counts bit 31 of a negative int as set, so the segment limit is
+  // computed here
+  function automatic int segment_max(int kmax, int num_map);
+    int limit;
+    limit = kmax;
+    for (int n = num_map; n > 1; n = n / 2) begin
+      limit = limit / 2;
+    end
+    return limit;
+  endfunction
+
+  localparam int L_MAX = segment_max(KMAX, NUM_MAP);
+  localparam int WIDE_W = 17;
+  localparam int PRODUCT_W = P_W + K_W;
+
+  typedef enum logic [1:0] {
+    READ_IDLE  = 2'd0,
+    READ_BEATS = 2'd1,
+    READ_TAIL  = 2'd2
+  } read_state_e;
+
+  // checks in the order they are reported
+  typedef enum logic [4:0] {
+    CHK_TYPE = 5'd0,
+    CHK_K = 5'd1,
+    CHK_P = 5'd2,
+    CHK_L = 5'd3,
+    CHK_WIN = 5'd4,
+    CHK_NU = 5'd5,
+    CHK_POLY = 5'd6,
+    CHK_ITER = 5'd7,
+    CHK_CRC = 5'd8,
+    CHK_QPP = 5'd9,
+    CHK_FILLER = 5'd10,
+    CHK_SCALE = 5'd11,
+    CHK_MOD = 5'd12,
+    CHK_E = 5'd13,
+    CHK_K0 = 5'd14,
+    CHK_PERM = 5'd15,
+    CHK_ADDR = 5'd16,
+    CHK_LABEL = 5'd17
+  } check_e;
+
+  localparam int CHECKS = 18;
+
+  read_state_e                  read_state_q;
+  logic        [    BEAT_W-1:0] read_beat_q;
+  logic                         capture_q;
+  logic        [    BEAT_W-1:0] capture_beat_q;
+  logic        [AXI_DATA_W-1:0] raw_q          [DESC_USED_BEATS];
+  logic        [          31:0] word           [DESC_USED_WORDS];
+  fetch_done_t                  a_entry_q;
+  logic                         a_valid_q;
+  logic                         pop;
+
+  // stage b
+  job_ctx_t                     parsed;
+  logic                         is_decode;
+  logic                         is_encode;
+  logic        [    WIDE_W-1:0] stream_wide;
+  logic        [    WIDE_W-1:0] rows_wide;
+  logic        [    WIDE_W-1:0] ncb_wide;
+  logic        [    WIDE_W-1:0] filler_need;
+  logic        [           4:0] e_digits;
+  logic        [      COLS-1:0] perm_seen;
+  logic        [          15:0] label_seen;
+  logic        [          15:0] label_mask;
+  logic        [    CHECKS-1:0] early_pass;
+  logic                         b_valid_q;
+  fetch_done_t                  b_entry_q;
+  job_ctx_t                     b_ctx_q;
+  logic                         b_decode_q;
+  logic                         b_encode_q;
+  logic        [    CHECKS-1:0] b_pass_q;
+  logic        [ PRODUCT_W-1:0] b_product_q;
+  logic        [    WIDE_W-1:0] b_ncb_q;
+  logic        [           4:0] b_digits_q;
+  logic        [       K_W-1:0] b_bits;
+
+  // stage c
+  logic        [    CHECKS-1:0] late_pass;
+  logic        [           2:0] digit_sum;
+  logic                         e_fits;
+  logic        [  DETAIL_W-1:0] code;
+  logic                         c_valid_q;
+  fetch_done_t                  c_entry_q;
+  logic                         c_decode_q;
+  logic                         c_encode_q;
+  tag_t                         c_tag_q;
+  proc_t                        c_proc_q;
+  logic                         c_new_data_q;
+  logic                         c_crc_used_q;
+  logic        [       K_W-1:0] c_bits_q;
+  logic        [  DETAIL_W-1:0] c_code_q;
+  logic                         unused_entry;
+
+  // staging reads, six beats hold every field
+  assign pop = read_state_q == READ_IDLE && done_valid;
+  assign done_ready = read_state_q == READ_IDLE;
+  assign stage_read = read_state_q == READ_BEATS;
+  assign stage_addr = {a_entry_q.buffer, read_beat_q};
+  assign buffer_release = (pop && done_entry.err)
+      || (stage_read && read_beat_q == BEAT_W'(DESC_USED_BEATS - 1));
+  assign buffer_released = pop ? done_entry.buffer : a_entry_q.buffer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_state_q <= READ_IDLE;
+      read_beat_q <= '0;
+      capture_q <= 1'b0;
+      capture_beat_q <= '0;
+      a_valid_q <= 1'b0;
+    end else begin
+      capture_q <= stage_read;
+      capture_beat_q <= read_beat_q;
+      a_valid_q <= (pop && done_entry.err)
+          || (capture_q && capture_beat_q == BEAT_W'(DESC_USED_BEATS - 1));
+      case (read_state_q)
+        READ_IDLE: begin
+          read_beat_q <= '0;
+          if (pop) begin
+            read_state_q <= done_entry.err ? READ_TAIL : READ_BEATS;
+          end
+        end
+        READ_BEATS: begin
+          read_beat_q <= read_beat_q + 1'b1;
+          if (read_beat_q == BEAT_W'(DESC_USED_BEATS - 1)) begin
+            read_state_q <= READ_TAIL;
+          end
+        end
+        default: begin
+          if (!capture_q) begin
+            read_state_q <= READ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      a_entry_q <= done_entry;
+    end
+    if (capture_q) begin
+      raw_q[capture_beat_q] <= stage_data;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < DESC_USED_WORDS; w++) begin
+      word[w] = raw_q[w/4][32*(w%4)+:32];
+    end
+  end
+
+  // field decode
+  always_comb begin
+    parsed = '0;
+    parsed.job_type = job_type_e'(word[0][7:0]);
+    parsed.term = word[0][8];
+    parsed.stop_crc = word[0][9];
+    parsed.stop_stab = word[0][10];
+    parsed.new_data = word[0][11];
+    parsed.tag = word[0][31:16];
+    parsed.ring = a_entry_q.ring;
+    parsed.ring_slot = a_entry_q.ring_slot;
+    parsed.k = word[1][13:0];
+    parsed.p = word[1][20:16];
+    parsed.l = word[2][13:0];
+    parsed.win = word[2][22:16];
+    parsed.nu = word[2][26:24];
+    parsed.fb = word[3][4:0];
+    parsed.ff = word[3][12:8];
+    parsed.crc_sel = crc_sel_e'(word[3][17:16]);
+    parsed.max_half = word[3][29:24];
+    parsed.crc_poly = word[4];
+    parsed.f1 = word[5][12:0];
+    parsed.f2 = word[5][28:16];
+    parsed.filler = word[6][13:0];
+    parsed.ext_scale = word[6][20:16];
+    parsed.llr_frac = word[6][25:24];
+    parsed.e = word[7][17:0];
+    parsed.k0 = word[8][15:0];
+    parsed.modulation = mod_e'(word[9][1:0]);
+    parsed.ring_ratio = word[9][15:8];
+    parsed.amp = word[9][27:16];
+    parsed.labels = {word[11], word[10]};
+    parsed.proc = word[12][PROC_W-1:0];
+    parsed.data_addr = {word[15][15:0], word[14]};
+    parsed.spill_addr = {word[17][15:0], word[16]};
+    for (int c = 0; c < COLS; c++) begin
+      parsed.col_perm[c] = word[18+c/6][5*(c%6)+:COL_W];
+    end
+
+    // derived sizes
+    case (word[9][1:0])
+      2'd0: parsed.qm = 3'd2;
+      2'd1: parsed.qm = 3'd3;
+      2'd2: parsed.qm = 3'd4;
+      default: parsed.qm = 3'd0;
+    endcase
+    is_decode = word[0][7:0] == JOB_DECODE;
+    is_encode = word[0][7:0] == JOB_ENCODE;
+    if (is_decode) begin
+      case (word[3][17:16])
+        CRC_16:  parsed.crc_len = 6'd16;
+        CRC_24:  parsed.crc_len = 6'd24;
+        CRC_32:  parsed.crc_len = 6'd32;
+        default: parsed.crc_len = 6'd0;
+      endcase
+    end
+    stream_wide = WIDE_W'(parsed.k);
+    if (parsed.term) begin
+      case (parsed.nu)
+        3'd2: stream_wide = stream_wide + WIDE_W'(tail_steps(2));
+        3'd3: stream_wide = stream_wide + WIDE_W'(tail_steps(3));
+        3'd4: stream_wide = stream_wide + WIDE_W'(tail_steps(4));
+        default: ;
+      endcase
+    end
+    rows_wide = ((stream_wide + WIDE_W'(255)) >> 8) << 3;
+    ncb_wide = (rows_wide << 6) + (rows_wide << 5);
+    parsed.stream_len = K_W'(stream_wide);
+    parsed.rows = 9'(rows_wide);
+    parsed.ncb = K0_W'(ncb_wide);
+  end
+
+  // E mod 3 from base-4 digits, because 4 = 1 mod 3
+  always_comb begin
+    e_digits = '0;
+    for (int d = 0; d < E_W / 2; d++) begin
+      e_digits = e_digits + 5'(parsed.e[2*d+:2]);
+    end
+  end
+
+  // permutation checks, one-hot or of the entries
+  always_comb begin
+    perm_seen = '0;
+    for (int c = 0; c < COLS; c++) begin
+      perm_seen[parsed.col_perm[c]] = 1'b1;
+    end
+    case (parsed.modulation)
+      MOD_QPSK: label_mask = 16'h000F;
+      MOD_8PSK: label_mask = 16'h00FF;
+      default:  label_mask = 16'hFFFF;
+    endcase
+    label_seen = '0;
+    for (int p = 0; p < 16; p++) begin
+      if (label_mask[p]) begin
+        label_seen[parsed.labels[p]] = 1'b1;
+      end
+    end
+  end
+
+  assign filler_need = WIDE_W'(parsed.filler) + WIDE_W'(parsed.crc_len) + WIDE_W'(8);
+
+  // checks that need no arithmetic across fields
+  always_comb begin
+    early_pass = '1;
+    early_pass[CHK_TYPE] = is_decode || is_encode;
+    early_pass[CHK_K] = parsed.k >= K_W'(64) && 32'(parsed.k) <= KMAX && parsed.k[2:0] == '0;
+    early_pass[CHK_P] = !is_decode || (parsed.p != '0 && 32'(parsed.p) <= NUM_MAP);
+    early_pass[CHK_L] = !is_decode || (parsed.l[2:0] == '0 && 32'(parsed.l) <= L_MAX);
+    early_pass[CHK_WIN] = !is_decode
+        || (parsed.win >= WIN_W'(32) && parsed.win <= WIN_W'(64) && parsed.win[2:0] == '0);
+    early_pass[CHK_NU] = parsed.nu >= 3'd2 && parsed.nu <= 3'd4;
+    case (parsed.nu)
+      3'd2: early_pass[CHK_POLY] = parsed.fb[4:3] == '0 && parsed.ff[4:3] == '0 && parsed.fb[2];
+      3'd3: early_pass[CHK_POLY] = !parsed.fb[4] && !parsed.ff[4] && parsed.fb[3];
+      default: early_pass[CHK_POLY] = parsed.fb[4];
+    endcase
+    early_pass[CHK_POLY] = early_pass[CHK_POLY] && parsed.fb[0];
+    early_pass[CHK_ITER] = !is_decode || parsed.max_half != '0;
+    early_pass[CHK_CRC] = !is_decode || parsed.crc_sel != CRC_NONE || !parsed.stop_crc;
+    early_pass[CHK_QPP] = parsed.f1[0] && !parsed.f2[0] && K_W'(parsed.f1) < parsed.k
+        && K_W'(parsed.f2) < parsed.k;
+    early_pass[CHK_FILLER] = parsed.filler[2:0] == '0 && filler_need <= WIDE_W'(parsed.k);
+    early_pass[CHK_SCALE] = !is_decode || parsed.ext_scale <= SCALE_W'(16);
+    early_pass[CHK_MOD] = word[9][1:0] != 2'd3;
+    early_pass[CHK_PERM] = perm_seen == '1;
+    early_pass[CHK_ADDR] = parsed.data_addr[3:0] == '0
+        && (!is_decode || parsed.spill_addr[3:0] == '0);
+    early_pass[CHK_LABEL] = label_seen == label_mask;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid_q) begin
+      b_entry_q <= a_entry_q;
+      b_ctx_q <= parsed;
+      b_decode_q <= is_decode;
+      b_encode_q <= is_encode;
+      b_pass_q <= early_pass;
+      b_product_q <= parsed.p * parsed.l;
+      b_ncb_q <= ncb_wide;
+      b_digits_q <= e_digits;
+    end
+  end
+
+  // stage b writes the context, which nobody reads before the job is posted
+  assign ctx_write_valid = b_valid_q && !b_entry_q.err;
+  assign ctx_write_handle = b_entry_q.handle;
+  assign ctx_write = b_ctx_q;
+
+  assign digit_sum = 3'(b_digits_q[1:0]) + 3'(b_digits_q[3:2]) + 3'(b_digits_q[4]);
+
+  always_comb begin
+    case (b_ctx_q.modulation)
+      MOD_QPSK: e_fits = !b_ctx_q.e[0];
+      MOD_8PSK: e_fits = digit_sum == 3'd0 || digit_sum == 3'd3 || digit_sum == 3'd6;
+      default:  e_fits = b_ctx_q.e[1:0] == '0;
+    endcase
+    late_pass = b_pass_q;
+    late_pass[CHK_L] = b_pass_q[CHK_L] && (!b_decode_q || b_product_q == PRODUCT_W'(b_ctx_q.k));
+    late_pass[CHK_E] = e_fits && E_W'(b_ctx_q.qm) <= b_ctx_q.e;
+    late_pass[CHK_K0] = WIDE_W'(b_ctx_q.k0) < b_ncb_q;
+  end
+
+  // first failing check
+  always_comb begin
+    code = '0;
+    for (int i = CHECKS - 1; i >= 0; i--) begin
+      if (!late_pass[i]) begin
+        case (check_e'(i))
+          CHK_TYPE: code = DETAIL_W'(INV_TYPE);
+          CHK_K: code = DETAIL_W'(INV_K);
+          CHK_P: code = DETAIL_W'(INV_P);
+          CHK_L: code = DETAIL_W'(INV_L);
+          CHK_WIN: code = DETAIL_W'(INV_WIN);
+          CHK_NU: code = DETAIL_W'(INV_NU);
+          CHK_POLY: code = DETAIL_W'(INV_POLY);
+          CHK_ITER: code = DETAIL_W'(INV_ITER);
+          CHK_CRC: code = DETAIL_W'(INV_CRC);
+          CHK_QPP: code = DETAIL_W'(INV_QPP);
+          CHK_FILLER: code = DETAIL_W'(INV_FILLER);
+          CHK_SCALE: code = DETAIL_W'(INV_SCALE);
+          CHK_MOD: code = DETAIL_W'(INV_MOD);
+          CHK_E: code = DETAIL_W'(INV_E);
+          CHK_K0: code = DETAIL_W'(INV_K0);
+          CHK_PERM: code = DETAIL_W'(INV_PERM);
+          CHK_ADDR: code = DETAIL_W'(INV_ADDR);
+          default: code = DETAIL_W'(INV_LABEL);
+        endcase
+      end
+    end
+  end
+
+  assign b_bits = b_ctx_q.k - b_ctx_q.filler;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= b_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid_q) begin
+      c_entry_q <= b_entry_q;
+      c_decode_q <= b_decode_q;
+      c_encode_q <= b_encode_q;
+      c_tag_q <= b_ctx_q.tag;
+      c_proc_q <= b_ctx_q.proc;
+      c_new_data_q <= b_ctx_q.new_data;
+      c_crc_used_q <= b_decode_q && b_ctx_q.crc_sel != CRC_NONE;
+      c_bits_q <= b_bits;
+      c_code_q <= code;
+    end
+  end
+
+  // the tag and process checks see every job posted in an earlier cycle
+  assign dup_tag = c_tag_q;
+  assign check_proc = c_proc_q;
+
+  always_comb begin
+    final_outcome = OUTCOME_DROP;
+    end_status = ST_OK;
+    end_detail = '0;
+    if (!ended[c_entry_q.handle]) begin
+      final_outcome = OUTCOME_END;
+      if (c_entry_q.err) begin
+        end_status = ST_FETCH_ERR;
+      end else if (c_code_q != '0) begin
+        end_status = ST_INVALID;
+        end_detail = c_code_q;
+      end else if (c_decode_q && dup_hit) begin
+        end_status = ST_DUP_TAG;
+      end else if (c_decode_q && proc_hit) begin
+        end_status = ST_PROC_BUSY;
+      end else begin
+        final_outcome = c_decode_q ? OUTCOME_POST : OUTCOME_QUEUE;
+      end
+    end
+  end
+
+  assign final_valid = c_valid_q;
+  assign final_handle = c_entry_q.handle;
+  assign final_tag = c_tag_q;
+  assign final_proc = c_proc_q;
+  assign final_new_data = c_new_data_q;
+  assign end_valid = c_valid_q && final_outcome == OUTCOME_END;
+
+  // a descriptor that could not be read reports no tag and no type
+  assign info_valid = c_valid_q;
+  assign info.tag = c_entry_q.err ? '0 : c_tag_q;
+  assign info.ring_slot = c_entry_q.ring_slot;
+  assign info.encode = !c_entry_q.err && c_encode_q;
+  assign info.crc_used = c_crc_used_q;
+  assign info.bits = c_bits_q;
+
+  assign unused_entry = ^{c_entry_q.buffer, c_entry_q.ring};
+
+endmodule
