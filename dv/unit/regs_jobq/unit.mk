@@ -10,6 +10,7 @@ JOBQ_SIM := $(BUILD_DIR)/jobq/obj/sim
 TESTS += $(addprefix jobq_,$(JOBQ_DIRECTED)) jobq_random
 
 # one build serves every test
+SHARED_SIMS += $(JOBQ_SIM)
 $(JOBQ_SIM): $(shell cat $(JOBQ_LISTS)) $(JOBQ_SOURCES) $(JOBQ_TB)/hk_jobq_tests.svh
 	@mkdir -p $(BUILD_DIR)/jobq
 	$(VERILATOR) $(VL_TEST_FLAGS) --timescale 1ns/1ps -I$(JOBQ_TB) --top-module hk_regs_jobq_tb \
