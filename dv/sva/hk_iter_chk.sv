@@ -1,0 +1,346 @@
+module hk_iter_chk #(
+    parameter  int NUM_MAP = 8,
+    parameter  int L_MAX   = 1024,
+    parameter  int EXT_W   = 7,
+    parameter  int HD_BUFS = 2,
+    localparam int BANK_W  = hk_iter_pkg::bank_w(NUM_MAP),
+    localparam int OFS_W   = $clog2(L_MAX),
+    localparam int BUF_W   = hk_iter_pkg::buf_w(HD_BUFS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // engines
+          hk_engine_if                   eng          [NUM_MAP],
+    input logic        [    NUM_MAP-1:0] engine_active,
+    input logic                          flush,
+    input logic                          hi_active,
+    input logic        [hk_pkg::K_W-1:0] seg_len,
+
+    // crossbars
+    input logic                           rd_valid,
+    input logic [NUM_MAP-1:0][BANK_W-1:0] rd_bank,
+    input logic                           wr_valid,
+    input logic [NUM_MAP-1:0][BANK_W-1:0] wr_bank,
+    input logic                           conflict_seen,
+    input logic                           dec2,
+
+    // hard decision buffers
+    input logic [NUM_MAP-1:0] hd_wr_valid,
+    input logic [  BUF_W-1:0] hd_wr_buf,
+    input logic [  BUF_W-1:0] cmp_buf,
+    input logic               cmp_en,
+    input logic [HD_BUFS-1:0] buf_dec,
+    input logic [HD_BUFS-1:0] buf_chk,
+    input logic [HD_BUFS-1:0] buf_out,
+
+    // extrinsic memories
+    input logic                          ext_wr_mem_b,
+    input logic [NUM_MAP-1:0]            ext_wr_valid,
+    input logic [NUM_MAP-1:0][OFS_W-1:0] ext_wr_ofs,
+    input logic [NUM_MAP-1:0][EXT_W-1:0] ext_wr_data,
+    input logic                          ext_rd_mem_b,
+    input logic [NUM_MAP-1:0]            ext_rd_valid,
+    input logic [NUM_MAP-1:0][OFS_W-1:0] ext_rd_ofs,
+    input logic [NUM_MAP-1:0][EXT_W-1:0] ext_rd_data,
+    input logic [NUM_MAP-1:0]            ext_single,
+    input logic [NUM_MAP-1:0]            ext_double,
+    input logic                          ext_injected,
+    input logic [NUM_MAP-1:0]            ext_inject_bank,
+
+    // channel sets
+    input logic ld_valid,
+    input logic ld_set,
+    input logic rd_set,
+    input logic chan_read,
+
+    // handshakes
+    input logic                                     evt_valid,
+    input logic                                     evt_ready,
+    input hk_pkg::job_evt_t                         evt,
+    input logic                                     start_valid,
+    input logic                                     start_ready,
+    input hk_pkg::handle_t                          start_handle,
+    input logic                                     chk_valid,
+    input logic                                     chk_ready,
+    input hk_pkg::handle_t                          chk_handle,
+    input logic                                     out_valid_hd,
+    input logic                                     out_ready,
+    input hk_pkg::handle_t                          out_handle,
+    input logic                                     ctx_req_valid,
+    input logic                                     ctx_req_ready,
+    input hk_pkg::handle_t                          ctx_req_handle,
+    input logic             [hk_pkg::JOB_SLOTS-1:0] kill
+);
+
+  import hk_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [NUM_MAP-1:0] en;
+  logic [NUM_MAP-1:0] hi_start;
+  logic [NUM_MAP-1:0] step_valid;
+  logic [NUM_MAP-1:0] out_valid;
+  logic [NUM_MAP-1:0] hi_done;
+  logic [NUM_MAP-1:0] xchg;
+
+  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_engine
+    assign en[engine] = eng[engine].en;
+    assign hi_start[engine] = eng[engine].hi_start;
+    assign step_valid[engine] = eng[engine].step_valid;
+    assign out_valid[engine] = eng[engine].out_valid;
+    assign hi_done[engine] = eng[engine].hi_done;
+    assign xchg[engine] = eng[engine].xchg;
+  end
+
+  function automatic logic duplicate(input logic [NUM_MAP-1:0] active,
+                                     input logic [NUM_MAP-1:0][BANK_W-1:0] bank);
+    for (int j = 0; j < NUM_MAP; j++) begin
+      for (int i = 0; i < j; i++) begin
+        if (active[i] && active[j] && bank[i] == bank[j]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // lockstep engines
+  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_lockstep
+    a_en_same :
+    assert property (engine_active[engine] |-> en[engine] == en[0]);
+    a_start_same :
+    assert property (engine_active[engine] |-> hi_start[engine] == hi_start[0]);
+    a_step_same :
+    assert property (engine_active[engine] |-> step_valid[engine] == step_valid[0]);
+    a_out_same :
+    assert property (engine_active[engine] && en[0] |-> out_valid[engine] == out_valid[0]);
+    a_done_same :
+    assert property (engine_active[engine] && en[0] |-> hi_done[engine] == hi_done[0]);
+    a_idle_quiet :
+    assert property (!engine_active[engine] |-> !en[engine] && !hi_start[engine] && !xchg[engine]);
+  end
+
+  // each half-iteration gives exactly L steps between hi_start and the next one
+  int unsigned steps_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      steps_q <= 0;
+    end else if (hi_start[0]) begin
+      steps_q <= 0;
+    end else if (step_valid[0]) begin
+      steps_q <= steps_q + 1;
+    end
+  end
+
+  a_steps_bound :
+  assert property (step_valid[0] |-> steps_q < 32'(seg_len));
+  a_steps_all :
+  assert property (hi_done[0] && hi_active |-> steps_q == 32'(seg_len));
+  a_step_in_hi :
+  assert property (step_valid[0] |-> hi_active);
+
+  // distinct banks every cycle, or the job has its interleaver error
+  a_read_banks :
+  assert property (rd_valid && duplicate(engine_active, rd_bank) |-> conflict_seen && dec2);
+  a_write_banks :
+  assert property (wr_valid && duplicate(engine_active, wr_bank) |-> conflict_seen && dec2);
+  a_natural_banks :
+  assert property (rd_valid && !dec2 |-> !duplicate(engine_active, rd_bank));
+
+  // hard decision buffers
+  a_hd_target :
+  assert property (|hd_wr_valid |-> buf_dec[hd_wr_buf] && !buf_chk[hd_wr_buf] && !buf_out[hd_wr_buf]);
+  a_hd_previous :
+  assert property (|hd_wr_valid && cmp_en |-> (buf_dec[cmp_buf] || buf_out[cmp_buf]) && cmp_buf != hd_wr_buf);
+  a_buffer_roles :
+  assert property (!(buf_dec & buf_out));
+
+  // extrinsic read path against a shadow of what was written
+  logic [  EXT_W-1:0]            shadow       [2][NUM_MAP][L_MAX];
+  logic                          written      [2][NUM_MAP][L_MAX];
+  logic                          corrupt      [2][NUM_MAP][L_MAX];
+  logic [NUM_MAP-1:0]            rd_valid_d1;
+  logic [NUM_MAP-1:0]            rd_valid_d2;
+  logic                          rd_mem_d1;
+  logic                          rd_mem_d2;
+  logic [NUM_MAP-1:0][OFS_W-1:0] rd_ofs_d1;
+  logic [NUM_MAP-1:0][OFS_W-1:0] rd_ofs_d2;
+  logic [NUM_MAP-1:0]            wr_valid_d1;
+  logic                          wr_mem_d1;
+  logic [NUM_MAP-1:0][OFS_W-1:0] wr_ofs_d1;
+  logic [NUM_MAP-1:0][EXT_W-1:0] wr_data_d1;
+  logic [NUM_MAP-1:0]            wr_inject_d1;
+
+  initial begin
+    for (int mem = 0; mem < 2; mem++) begin
+      for (int bank = 0; bank < NUM_MAP; bank++) begin
+        for (int ofs = 0; ofs < L_MAX; ofs++) begin
+          written[mem][bank][ofs] = 1'b0;
+          corrupt[mem][bank][ofs] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_valid_d1 <= ext_wr_valid & ~{NUM_MAP{flush}};
+    wr_mem_d1 <= ext_wr_mem_b;
+    wr_ofs_d1 <= ext_wr_ofs;
+    wr_data_d1 <= ext_wr_data;
+    wr_inject_d1 <= ext_inject_bank;
+    for (int bank = 0; bank < NUM_MAP; bank++) begin
+      if (wr_valid_d1[bank]) begin
+        shadow[wr_mem_d1][bank][wr_ofs_d1[bank]]  <= wr_data_d1[bank];
+        written[wr_mem_d1][bank][wr_ofs_d1[bank]] <= 1'b1;
+        corrupt[wr_mem_d1][bank][wr_ofs_d1[bank]] <= wr_inject_d1[bank];
+      end
+    end
+    rd_valid_d1 <= ext_rd_valid & ~{NUM_MAP{flush}};
+    rd_valid_d2 <= rd_valid_d1 & ~{NUM_MAP{flush}};
+    rd_mem_d1   <= ext_rd_mem_b;
+    rd_mem_d2   <= rd_mem_d1;
+    rd_ofs_d1   <= ext_rd_ofs;
+    rd_ofs_d2   <= rd_ofs_d1;
+  end
+
+  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_ext
+    a_read_written :
+    assert property (ext_rd_valid[bank] |-> written[ext_rd_mem_b][bank][ext_rd_ofs[bank]]);
+    a_read_data :
+    assert property (rd_valid_d2[bank] && !ext_double[bank]
+        |-> ext_rd_data[bank] == shadow[rd_mem_d2][bank][rd_ofs_d2[bank]]);
+    a_error_only_corrupt :
+    assert property (rd_valid_d2[bank] && (ext_single[bank] || ext_double[bank])
+        |-> corrupt[rd_mem_d2][bank][rd_ofs_d2[bank]]);
+    a_flags_need_read :
+    assert property (!rd_valid_d2[bank] |-> !ext_single[bank] && !ext_double[bank]);
+    a_one_port :
+    assert property (!(ext_rd_valid[bank] && ext_wr_valid[bank] && ext_rd_mem_b == ext_wr_mem_b));
+  end
+
+  a_inject_one :
+  assert property ($onehot0(ext_inject_bank));
+  a_inject_pulse :
+  assert property (ext_injected |=> !ext_injected);
+
+  // channel sets are loaded or decoded, never both
+  a_chan_sets :
+  assert property (ld_valid && chan_read |-> ld_set != rd_set);
+
+  // handshakes
+  a_evt_ready :
+  assert property (evt_valid |-> evt_ready);
+  a_take_in_handshake :
+  assert property (start_valid && start_ready
+      |-> evt_valid && evt.kind == EVT_TAKE && evt.handle == start_handle);
+  a_take_only_in_handshake :
+  assert property (evt_valid && evt.kind == EVT_TAKE |-> start_valid && start_ready);
+  a_chk_hold :
+  assert property (chk_valid && !chk_ready |=> chk_valid || kill[$past(chk_handle)]);
+  a_out_hold :
+  assert property (out_valid_hd && !out_ready |=> out_valid_hd || kill[$past(out_handle)]);
+  a_out_live :
+  assert property (out_valid_hd |-> !kill[out_handle]);
+  // job ownership: the unit holds a job from its take to its pass or release
+  localparam int RELEASE_LIMIT = 200;
+
+  logic        [JOB_SLOTS-1:0] held_q;
+  int unsigned                 kill_age_q[JOB_SLOTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (evt_valid && evt_ready) begin
+      case (evt.kind)
+        EVT_TAKE: held_q[evt.handle] <= 1'b1;
+        EVT_PASS, EVT_RELEASED: held_q[evt.handle] <= 1'b0;
+        default: ;
+      endcase
+    end
+    for (int handle = 0; handle < JOB_SLOTS; handle++) begin
+      kill_age_q[handle] <= (rst_n && kill[handle] && held_q[handle]) ? kill_age_q[handle] + 1 : 0;
+    end
+  end
+
+  a_take_free :
+  assert property (evt_valid && evt.kind == EVT_TAKE |-> !held_q[evt.handle]);
+  a_event_held :
+  assert property (evt_valid && evt.kind != EVT_TAKE |-> held_q[evt.handle]);
+  a_killed_quiet :
+  assert property (evt_valid && kill[evt.handle] |-> evt.kind == EVT_RELEASED);
+  a_release_killed :
+  assert property (evt_valid && evt.kind == EVT_RELEASED |-> kill[evt.handle]);
+
+  for (genvar handle = 0; handle < JOB_SLOTS; handle++) begin : g_release
+    a_release_time :
+    assert property (kill_age_q[handle] <= RELEASE_LIMIT);
+  end
+
+  a_ctx_hold :
+  assert property (ctx_req_valid && !ctx_req_ready |=> ctx_req_valid && ctx_req_handle == $past(
+      ctx_req_handle
+  ));
+
+endmodule
+
+bind hk_iter hk_iter_chk #(
+    .NUM_MAP(NUM_MAP),
+    .L_MAX  (L_MAX),
+    .EXT_W  (EXT_W),
+    .HD_BUFS(HD_BUFS)
+) u_hk_iter_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .eng(eng),
+    .engine_active(engine_active),
+    .flush(flush),
+    .hi_active(hi_active),
+    .seg_len(cfg_seg_len),
+    .rd_valid(r1_valid),
+    .rd_bank(r1_bank),
+    .wr_valid(w1_valid),
+    .wr_bank(w1_bank),
+    .conflict_seen(u_sched.conflict_q),
+    .dec2(cfg_dec),
+    .hd_wr_valid(bank_wr_valid),
+    .hd_wr_buf(hd_buf),
+    .cmp_buf(cmp_buf),
+    .cmp_en(cmp_en),
+    .buf_dec(u_stop.dec_q),
+    .buf_chk(u_stop.chk_q),
+    .buf_out(u_stop.out_q),
+    .ext_wr_mem_b(!cfg_dec),
+    .ext_wr_valid(bank_wr_valid),
+    .ext_wr_ofs(bank_wr_ofs),
+    .ext_wr_data(bank_wr_le),
+    .ext_rd_mem_b(r2_dec2),
+    .ext_rd_valid(u_ext.rd_valid),
+    .ext_rd_ofs(bank_rd_ofs),
+    .ext_rd_data(ext_rd_data),
+    .ext_single(ext_single),
+    .ext_double(ext_double),
+    .ext_injected(csr.ext_ecc_injected),
+    .ext_inject_bank(u_ext.inject_bank),
+    .ld_valid(u_chan.ld_valid_q),
+    .ld_set(u_chan.ld_set_q),
+    .rd_set(dec_set),
+    .chan_read(|bank_rd_valid),
+    .evt_valid(evt.valid),
+    .evt_ready(evt.ready),
+    .evt(evt.evt),
+    .start_valid(load.start_valid),
+    .start_ready(load.start_ready),
+    .start_handle(load.start_handle),
+    .chk_valid(hd.chk_valid),
+    .chk_ready(hd.chk_ready),
+    .chk_handle(hd.chk_handle),
+    .out_valid_hd(hd.out_valid),
+    .out_ready(hd.out_ready),
+    .out_handle(hd.out_handle),
+    .ctx_req_valid(ctx.req_valid),
+    .ctx_req_ready(ctx.req_ready),
+    .ctx_req_handle(ctx.req_handle),
+    .kill(kill.kill)
+);

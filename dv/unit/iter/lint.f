@@ -1,0 +1,1 @@
+dv/unit/iter/hk_iter_lint.sv

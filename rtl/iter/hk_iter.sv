@@ -1,0 +1,654 @@
+module hk_iter #(
+    parameter int NUM_MAP = 8,
+    parameter int KMAX = 8192,
+    parameter int LLR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    hk_load_if.dst    load,
+    hk_engine_if.iter eng [NUM_MAP],
+    hk_addr_if.iter   addr,
+    hk_hd_if.iter     hd,
+    hk_ctx_if.unit    ctx,
+    hk_evt_if.unit    evt,
+    hk_kill_if.unit   kill,
+    hk_csr_if.iter    csr
+);
+
+  import hk_pkg::*;
+  import hk_iter_pkg::*;
+
+  localparam int EXT_W = hk_pkg::ext_w(LLR_W);
+  localparam int MET_W = hk_pkg::met_w(LLR_W);
+  localparam int L_MAX = hk_iter_pkg::seg_max(KMAX, NUM_MAP);
+  localparam int HD_BUFS = hk_pkg::hd_bufs(NUM_MAP);
+  localparam int BANK_W = hk_iter_pkg::bank_w(NUM_MAP);
+  localparam int OFS_W = $clog2(L_MAX);
+  localparam int BYTE_W = $clog2(KMAX / 8);
+  localparam int BUF_W = hk_iter_pkg::buf_w(HD_BUFS);
+  localparam int LOAD_WORD_W = hk_iter_pkg::load_word_w(L_MAX);
+
+  // step data reaches the engines this many cycles after rd_adv
+  localparam int READ_STAGES = 5;
+  // hi_start leads the first step by this many cycles
+  localparam int START_LEAD = 1;
+
+  // load side
+  logic                                  ld_valid;
+  logic                                  ld_set;
+  logic                                  ld_tail;
+  logic     [            1:0]            ld_stream;
+  logic     [     BANK_W-1:0]            ld_bank;
+  logic     [LOAD_WORD_W-1:0]            ld_addr;
+  logic     [            7:0][LLR_W-1:0] ld_llr;
+  logic                                  tail_clear;
+  logic                                  tail_clear_set;
+  logic     [            1:0]            set_ready;
+  logic                                  set_older;
+  handle_t  [            1:0]            set_handle;
+  dec_cfg_t [            1:0]            set_cfg;
+  logic                                  dec_take;
+  logic                                  dec_take_set;
+  logic                                  dec_free;
+  logic                                  dec_set;
+  logic                                  take_valid;
+  handle_t                               take_handle;
+  logic     [            1:0]            set_rel_req;
+  logic     [            1:0]            set_rel_grant;
+
+  hk_iter_jobs #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX  (L_MAX),
+      .LLR_W  (LLR_W)
+  ) u_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(load),
+      .ctx(ctx),
+      .kill(kill.kill),
+      .ld_valid(ld_valid),
+      .ld_set(ld_set),
+      .ld_tail(ld_tail),
+      .ld_stream(ld_stream),
+      .ld_bank(ld_bank),
+      .ld_addr(ld_addr),
+      .ld_llr(ld_llr),
+      .tail_clear(tail_clear),
+      .tail_clear_set(tail_clear_set),
+      .set_ready(set_ready),
+      .set_older(set_older),
+      .set_handle(set_handle),
+      .set_cfg(set_cfg),
+      .dec_take(dec_take),
+      .dec_take_set(dec_take_set),
+      .dec_free(dec_free),
+      .dec_free_set(dec_set),
+      .take_valid(take_valid),
+      .take_handle(take_handle),
+      .rel_req(set_rel_req),
+      .rel_grant(set_rel_grant)
+  );
+
+  // scheduler
+  logic    [        1:0][TAIL_LLRS-1:0][LLR_W-1:0] tails;
+  logic                                            hi_active;
+  logic                                            flush;
+  logic                                            xchg_load;
+  logic                                            xchg;
+  logic    [NUM_MAP-1:0]                           engine_active;
+  logic    [        2:0]                           cfg_nu;
+  logic    [        4:0]                           cfg_fb;
+  logic    [        4:0]                           cfg_ff;
+  logic    [    K_W-1:0]                           cfg_seg_len;
+  logic    [  WIN_W-1:0]                           cfg_win;
+  logic                                            cfg_dec;
+  logic                                            cfg_uniform;
+  logic                                            cfg_term;
+  logic    [SCALE_W-1:0]                           cfg_ext_scale;
+  logic    [ MAX_NU-1:0][    LLR_W-1:0]            cfg_tail_ls;
+  logic    [ MAX_NU-1:0][    LLR_W-1:0]            cfg_tail_lp;
+  logic                                            rd_adv;
+  logic                                            rd_first;
+  logic    [  OFS_W-1:0]                           rd_step;
+  logic                                            la_zero;
+  logic                                            wr_busy;
+  logic                                            cmp_diff;
+  logic    [  BUF_W-1:0]                           hd_buf;
+  logic    [  BUF_W-1:0]                           cmp_buf;
+  logic                                            cmp_en;
+  logic                                            bound_load;
+  logic    [NUM_MAP-1:0][     BYTE_W:0]            bound;
+  logic                                            ecc_double_any;
+  logic                                            ecc_pending;
+  logic                                            ecc_clear;
+  logic                                            job_begin;
+  handle_t                                         job_handle;
+  logic                                            job_stop_crc;
+  logic                                            job_stop_stab;
+  logic                                            job_crc_on;
+  logic    [ ITER_W-1:0]                           job_max_half;
+  logic                                            job_drop;
+  logic                                            job_done;
+  logic                                            job_end;
+  logic                                            hi_begin;
+  logic    [ ITER_W-1:0]                           hi_number;
+  logic                                            hi_end;
+  logic                                            hi_stable;
+  logic                                            alloc_ok;
+  logic    [  BUF_W-1:0]                           alloc_buf;
+  logic                                            stop;
+  logic                                            error_req;
+  status_e                                         error_status;
+  logic                                            error_grant;
+  logic                                            dec_rel_req;
+  logic                                            dec_rel_grant;
+  logic                                            hi_done;
+
+  assign hi_done = eng[0].hi_done;
+
+  hk_iter_sched #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX(L_MAX),
+      .KMAX(KMAX),
+      .LLR_W(LLR_W),
+      .HD_BUFS(HD_BUFS)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill.kill),
+      .set_ready(set_ready),
+      .set_older(set_older),
+      .set_handle(set_handle),
+      .set_cfg(set_cfg),
+      .tails(tails),
+      .dec_take(dec_take),
+      .dec_take_set(dec_take_set),
+      .dec_free(dec_free),
+      .dec_set(dec_set),
+      .qpp_k(addr.cfg_k),
+      .qpp_p(addr.cfg_p),
+      .qpp_l(addr.cfg_l),
+      .qpp_win(addr.cfg_win),
+      .qpp_f1(addr.cfg_f1),
+      .qpp_f2(addr.cfg_f2),
+      .qpp_setup(addr.setup),
+      .qpp_setup_done(addr.setup_done),
+      .qpp_restart(addr.restart),
+      .qpp_interleaved(addr.interleaved),
+      .qpp_conflict(addr.conflict),
+      .hi_active(hi_active),
+      .flush(flush),
+      .xchg_load(xchg_load),
+      .xchg(xchg),
+      .engine_active(engine_active),
+      .cfg_nu(cfg_nu),
+      .cfg_fb(cfg_fb),
+      .cfg_ff(cfg_ff),
+      .cfg_seg_len(cfg_seg_len),
+      .cfg_win(cfg_win),
+      .cfg_dec(cfg_dec),
+      .cfg_uniform(cfg_uniform),
+      .cfg_term(cfg_term),
+      .cfg_ext_scale(cfg_ext_scale),
+      .cfg_tail_ls(cfg_tail_ls),
+      .cfg_tail_lp(cfg_tail_lp),
+      .hi_done(hi_done),
+      .rd_adv(rd_adv),
+      .rd_first(rd_first),
+      .rd_step(rd_step),
+      .la_zero(la_zero),
+      .wr_busy(wr_busy),
+      .cmp_diff(cmp_diff),
+      .hd_buf(hd_buf),
+      .cmp_buf(cmp_buf),
+      .cmp_en(cmp_en),
+      .bound_load(bound_load),
+      .bound(bound),
+      .ecc_double(ecc_double_any),
+      .ecc_pending(ecc_pending),
+      .ecc_clear(ecc_clear),
+      .job_begin(job_begin),
+      .job_handle(job_handle),
+      .job_stop_crc(job_stop_crc),
+      .job_stop_stab(job_stop_stab),
+      .job_crc_on(job_crc_on),
+      .job_max_half(job_max_half),
+      .job_drop(job_drop),
+      .job_done(job_done),
+      .job_end(job_end),
+      .hi_begin(hi_begin),
+      .hi_number(hi_number),
+      .hi_end(hi_end),
+      .hi_stable(hi_stable),
+      .alloc_ok(alloc_ok),
+      .alloc_buf(alloc_buf),
+      .stop(stop),
+      .error_req(error_req),
+      .error_status(error_status),
+      .error_grant(error_grant),
+      .rel_req(dec_rel_req),
+      .rel_grant(dec_rel_grant)
+  );
+
+  // read pipeline: capture, crossbar, memories, gather
+  logic                           r1_valid;
+  logic                           r1_first;
+  logic                           r1_dec2;
+  logic                           r1_la_zero;
+  logic [  OFS_W-1:0]             r1_step;
+  logic [NUM_MAP-1:0][BANK_W-1:0] r1_bank;
+  logic [NUM_MAP-1:0][ OFS_W-1:0] r1_ofs;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      r1_valid <= 1'b0;
+      r1_first <= 1'b0;
+    end else begin
+      r1_valid <= rd_adv;
+      r1_first <= rd_first;
+    end
+  end
+
+  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_rd_capture
+    always_ff @(posedge clk) begin
+      r1_bank[engine] <= BANK_W'(addr.rd_bank[engine]);
+      r1_ofs[engine]  <= OFS_W'(addr.rd_ofs[engine]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r1_step <= rd_step;
+    r1_dec2 <= cfg_dec;
+    r1_la_zero <= la_zero;
+  end
+
+  logic [NUM_MAP-1:0]            bank_rd_valid;
+  logic [NUM_MAP-1:0][OFS_W-1:0] bank_rd_ofs;
+
+  hk_iter_xbar #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .DATA_W (OFS_W)
+  ) u_rd_xbar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .src_valid({NUM_MAP{r1_valid}} & engine_active),
+      .src_bank(r1_bank),
+      .src_data(r1_ofs),
+      .dst_valid(bank_rd_valid),
+      .dst_data(bank_rd_ofs)
+  );
+
+  // stages behind the crossbar
+  logic [  READ_STAGES:2]                          rs_valid;
+  logic [  READ_STAGES:2]                          rs_first;
+  logic [READ_STAGES-1:2]                          rs_la_zero;
+  logic [READ_STAGES-1:2][NUM_MAP-1:0][BANK_W-1:0] rs_bank;
+  logic                                            r2_dec2;
+  logic [      OFS_W-1:0]                          r2_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rs_valid <= '0;
+      rs_first <= '0;
+    end else begin
+      rs_valid <= {rs_valid[READ_STAGES-1:2], r1_valid};
+      rs_first <= {rs_first[READ_STAGES-1:2], r1_first};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rs_la_zero <= {rs_la_zero[READ_STAGES-2:2], r1_la_zero};
+    rs_bank <= {rs_bank[READ_STAGES-2:2], r1_bank};
+    r2_dec2 <= r1_dec2;
+    r2_step <= r1_step;
+  end
+
+  logic [NUM_MAP-1:0][LLR_W-1:0] sys_llr;
+  logic [NUM_MAP-1:0][LLR_W-1:0] par_llr;
+
+  hk_iter_chan #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX  (L_MAX),
+      .LLR_W  (LLR_W)
+  ) u_chan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ld_valid(ld_valid),
+      .ld_set(ld_set),
+      .ld_tail(ld_tail),
+      .ld_stream(ld_stream),
+      .ld_bank(ld_bank),
+      .ld_addr(ld_addr),
+      .ld_llr(ld_llr),
+      .tail_clear(tail_clear),
+      .tail_clear_set(tail_clear_set),
+      .tails(tails),
+      .rd_set(dec_set),
+      .sys_valid(bank_rd_valid),
+      .sys_ofs(bank_rd_ofs),
+      .par_valid(rs_valid[2]),
+      .par_dec2(r2_dec2),
+      .par_ofs(r2_step),
+      .sys_llr(sys_llr),
+      .par_llr(par_llr)
+  );
+
+  // extrinsic memories, decoder 1 reads A and writes B
+  logic [NUM_MAP-1:0][    EXT_W-1:0] ext_rd_data;
+  logic [NUM_MAP-1:0]                ext_single;
+  logic [NUM_MAP-1:0]                ext_double;
+  logic [NUM_MAP-1:0]                bank_wr_valid;
+  logic [NUM_MAP-1:0][OFS_W+EXT_W:0] bank_wr_data;
+  logic [NUM_MAP-1:0][    OFS_W-1:0] bank_wr_ofs;
+  logic [NUM_MAP-1:0][    EXT_W-1:0] bank_wr_le;
+  logic [NUM_MAP-1:0]                bank_wr_hd;
+  logic                              ext_wr_busy;
+
+  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_bank_wr
+    assign bank_wr_ofs[bank] = bank_wr_data[bank][OFS_W+EXT_W:EXT_W+1];
+    assign bank_wr_le[bank]  = bank_wr_data[bank][EXT_W:1];
+    assign bank_wr_hd[bank]  = bank_wr_data[bank][0];
+  end
+
+  hk_iter_ext #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX  (L_MAX),
+      .EXT_W  (EXT_W)
+  ) u_ext (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .rd_mem_b(r2_dec2),
+      .rd_valid(bank_rd_valid & {NUM_MAP{!rs_la_zero[2]}}),
+      .rd_ofs(bank_rd_ofs),
+      .rd_data(ext_rd_data),
+      .rd_single(ext_single),
+      .rd_double(ext_double),
+      .wr_mem_b(!cfg_dec),
+      .wr_valid(bank_wr_valid),
+      .wr_ofs(bank_wr_ofs),
+      .wr_data(bank_wr_le),
+      .wr_busy(ext_wr_busy),
+      .inject_arm(csr.ecc_inject_arm),
+      .inject_mem(csr.ecc_inject_mem),
+      .inject_double(csr.ecc_inject_double),
+      .injected(csr.ext_ecc_injected)
+  );
+
+  assign ecc_double_any = |ext_double;
+
+  // gather into engine order
+  logic [NUM_MAP-1:0][LLR_W-1:0] step_ls;
+  logic [NUM_MAP-1:0][EXT_W-1:0] step_la;
+  logic [NUM_MAP-1:0][LLR_W-1:0] step_lp;
+  logic                          la_zero_q;
+
+  hk_iter_gather #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .DATA_W (LLR_W)
+  ) u_sys_gather (
+      .clk(clk),
+      .sel(rs_bank[4]),
+      .bank_data(sys_llr),
+      .engine_data(step_ls)
+  );
+
+  hk_iter_gather #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .DATA_W (EXT_W)
+  ) u_ext_gather (
+      .clk(clk),
+      .sel(rs_bank[4]),
+      .bank_data(ext_rd_data),
+      .engine_data(step_la)
+  );
+
+  always_ff @(posedge clk) begin
+    step_lp   <= par_llr;
+    la_zero_q <= rs_la_zero[4];
+  end
+
+  // write pipeline: capture, crossbar, memories
+  logic                              w1_valid;
+  logic [NUM_MAP-1:0][   BANK_W-1:0] w1_bank;
+  logic [NUM_MAP-1:0][OFS_W+EXT_W:0] w1_data;
+  logic                              wr_adv;
+
+  assign wr_adv = eng[0].out_valid && hi_active;
+  assign addr.wr_adv = wr_adv;
+  assign addr.rd_adv = rd_adv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      w1_valid <= 1'b0;
+    end else begin
+      w1_valid <= wr_adv;
+    end
+  end
+
+  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_wr_capture
+    always_ff @(posedge clk) begin
+      w1_bank[engine] <= BANK_W'(addr.wr_bank[engine]);
+      w1_data[engine] <= {OFS_W'(addr.wr_ofs[engine]), eng[engine].out_le, eng[engine].out_hd};
+    end
+  end
+
+  hk_iter_xbar #(
+      .NUM_MAP(NUM_MAP),
+      .BANK_W (BANK_W),
+      .DATA_W (OFS_W + EXT_W + 1)
+  ) u_wr_xbar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .src_valid({NUM_MAP{w1_valid}} & engine_active),
+      .src_bank(w1_bank),
+      .src_data(w1_data),
+      .dst_valid(bank_wr_valid),
+      .dst_data(bank_wr_data)
+  );
+
+  // hard decision buffers
+  logic             cmp_busy;
+  logic [BUF_W-1:0] chk_buf;
+  logic [BUF_W-1:0] lane_buf;
+
+  hk_iter_hd #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX(L_MAX),
+      .KMAX(KMAX),
+      .HD_BUFS(HD_BUFS)
+  ) u_hd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_buf(hd_buf),
+      .wr_valid(bank_wr_valid),
+      .wr_ofs(bank_wr_ofs),
+      .wr_bit(bank_wr_hd),
+      .cmp_en(cmp_en),
+      .cmp_buf(cmp_buf),
+      .cmp_busy(cmp_busy),
+      .cmp_diff(cmp_diff),
+      .bound_load(bound_load),
+      .bound_buf(alloc_buf),
+      .bound(bound),
+      .chk_buf(chk_buf),
+      .chk_rd_en(hd.chk_rd_en),
+      .chk_rd_addr(BYTE_W'(hd.chk_rd_addr)),
+      .chk_rd_data(hd.chk_rd_data),
+      .out_buf(lane_buf),
+      .out_rd_en(hd.out_rd_en),
+      .out_rd_addr(BYTE_W'(hd.out_rd_addr)),
+      .out_rd_data(hd.out_rd_data)
+  );
+
+  assign wr_busy = w1_valid || |bank_wr_valid || ext_wr_busy || cmp_busy;
+
+  // stop rules and lanes
+  logic                pass_req;
+  handle_t             pass_handle;
+  logic                pass_grant;
+  logic                out_rel_req;
+  handle_t             out_rel_handle;
+  logic                out_rel_grant;
+  logic    [BUF_W-1:0] hd_out_buf;
+
+  hk_iter_stop #(
+      .HD_BUFS(HD_BUFS)
+  ) u_stop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill.kill),
+      .job_begin(job_begin),
+      .job_handle(job_handle),
+      .stop_crc(job_stop_crc),
+      .stop_stab(job_stop_stab),
+      .crc_on(job_crc_on),
+      .max_half(job_max_half),
+      .job_drop(job_drop),
+      .job_done(job_done),
+      .job_end(job_end),
+      .hi_begin(hi_begin),
+      .hi_number(hi_number),
+      .hi_end(hi_end),
+      .hi_stable(hi_stable),
+      .alloc_ok(alloc_ok),
+      .alloc_buf(alloc_buf),
+      .stop(stop),
+      .chk_valid(hd.chk_valid),
+      .chk_buf(chk_buf),
+      .chk_handle(hd.chk_handle),
+      .chk_ready(hd.chk_ready),
+      .chk_done(hd.chk_done),
+      .chk_done_buf(BUF_W'(hd.chk_done_buf)),
+      .chk_pass(hd.chk_pass),
+      .out_valid(hd.out_valid),
+      .out_buf(hd_out_buf),
+      .out_handle(hd.out_handle),
+      .out_half_iters(hd.out_half_iters),
+      .out_nonconv(hd.out_nonconv),
+      .out_ready(hd.out_ready),
+      .out_release(hd.out_release),
+      .out_release_buf(BUF_W'(hd.out_release_buf)),
+      .lane_buf(lane_buf),
+      .pass_req(pass_req),
+      .pass_handle(pass_handle),
+      .pass_grant(pass_grant),
+      .rel_req(out_rel_req),
+      .rel_handle(out_rel_handle),
+      .rel_grant(out_rel_grant)
+  );
+
+  assign hd.chk_buf = chk_buf;
+  assign hd.out_buf = hd_out_buf;
+
+  // events and ecc counts
+  hk_iter_evt #(
+      .NUM_MAP(NUM_MAP)
+  ) u_evt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .evt(evt),
+      .kill(kill.kill),
+      .take_valid(take_valid),
+      .take_handle(take_handle),
+      .pass_req(pass_req),
+      .pass_handle(pass_handle),
+      .pass_grant(pass_grant),
+      .dec_rel_req(dec_rel_req),
+      .dec_handle(job_handle),
+      .dec_rel_grant(dec_rel_grant),
+      .out_rel_req(out_rel_req),
+      .out_rel_handle(out_rel_handle),
+      .out_rel_grant(out_rel_grant),
+      .set_rel_req(set_rel_req),
+      .set_handle(set_handle),
+      .set_rel_grant(set_rel_grant),
+      .error_req(error_req),
+      .error_status(error_status),
+      .error_grant(error_grant),
+      .ecc_single(ext_single),
+      .ecc_double(ext_double),
+      .ecc_clear(ecc_clear),
+      .ecc_pending(ecc_pending),
+      .csr_corr(csr.ext_ecc_corr),
+      .csr_uncorr(csr.ext_ecc_uncorr)
+  );
+
+  // segment boundary metrics
+  logic [NUM_MAP-1:0][MAX_STATES-1:0][MET_W-1:0] alpha_in_q;
+  logic [NUM_MAP-1:0][MAX_STATES-1:0][MET_W-1:0] beta_in_q;
+
+  if (NUM_MAP == 1) begin : g_single
+    logic unused_exchange;
+
+    assign unused_exchange = ^{xchg_load, eng[0].alpha_out, eng[0].beta_out};
+  end
+
+  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_neighbour
+    if (engine == 0) begin : g_first
+      assign alpha_in_q[engine] = '0;
+    end else begin : g_alpha
+      always_ff @(posedge clk) begin
+        if (xchg_load) begin
+          alpha_in_q[engine] <= eng[engine-1].alpha_out;
+        end
+      end
+    end
+    if (engine == NUM_MAP - 1) begin : g_last
+      assign beta_in_q[engine] = '0;
+    end else begin : g_beta
+      always_ff @(posedge clk) begin
+        if (xchg_load) begin
+          beta_in_q[engine] <= eng[engine+1].beta_out;
+        end
+      end
+    end
+  end
+
+  // engine ports
+  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_engine
+    logic last;
+    logic unused_out;
+
+    // outputs are placed by the replayed write addresses, and engine 0 paces all
+    assign unused_out = ^{eng[engine].out_step, eng[engine].out_valid, eng[engine].hi_done};
+
+    if (engine == NUM_MAP - 1) begin : g_top
+      assign last = engine_active[engine];
+    end else begin : g_mid
+      assign last = engine_active[engine] && !engine_active[engine+1];
+    end
+
+    assign eng[engine].cfg_nu = cfg_nu;
+    assign eng[engine].cfg_fb = cfg_fb;
+    assign eng[engine].cfg_ff = cfg_ff;
+    assign eng[engine].cfg_seg_len = cfg_seg_len;
+    assign eng[engine].cfg_win = cfg_win;
+    assign eng[engine].cfg_dec = cfg_dec;
+    assign eng[engine].cfg_uniform = cfg_uniform;
+    assign eng[engine].cfg_first = engine == 0;
+    assign eng[engine].cfg_last = last;
+    assign eng[engine].cfg_term = cfg_term;
+    assign eng[engine].cfg_ext_scale = cfg_ext_scale;
+    assign eng[engine].cfg_tail_ls = cfg_tail_ls;
+    assign eng[engine].cfg_tail_lp = cfg_tail_lp;
+    assign eng[engine].hi_start = rs_first[READ_STAGES-START_LEAD] && hi_active
+        && engine_active[engine];
+    assign eng[engine].en = hi_active && engine_active[engine];
+    assign eng[engine].flush = flush;
+    assign eng[engine].xchg = xchg && engine_active[engine];
+    assign eng[engine].step_valid = rs_valid[READ_STAGES] && hi_active && engine_active[engine];
+    assign eng[engine].step_ls = step_ls[engine];
+    assign eng[engine].step_la = la_zero_q ? '0 : step_la[engine];
+    assign eng[engine].step_lp = step_lp[engine];
+    assign eng[engine].alpha_in = alpha_in_q[engine];
+    assign eng[engine].beta_in = beta_in_q[engine];
+  end
+
+endmodule

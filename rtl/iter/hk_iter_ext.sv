@@ -1,0 +1,185 @@
+module hk_iter_ext #(
+    parameter  int NUM_MAP = 8,
+    parameter  int L_MAX   = 1024,
+    parameter  int EXT_W   = 7,
+    localparam int OFS_W   = $clog2(L_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // reads, memory B when rd_mem_b else A
+    input  logic                          rd_mem_b,
+    input  logic [NUM_MAP-1:0]            rd_valid,
+    input  logic [NUM_MAP-1:0][OFS_W-1:0] rd_ofs,
+    output logic [NUM_MAP-1:0][EXT_W-1:0] rd_data,
+    output logic [NUM_MAP-1:0]            rd_single,
+    output logic [NUM_MAP-1:0]            rd_double,
+
+    // writes
+    input  logic                          wr_mem_b,
+    input  logic [NUM_MAP-1:0]            wr_valid,
+    input  logic [NUM_MAP-1:0][OFS_W-1:0] wr_ofs,
+    input  logic [NUM_MAP-1:0][EXT_W-1:0] wr_data,
+    output logic                          wr_busy,
+
+    // error injection
+    input  logic             inject_arm,
+    input  hk_pkg::ecc_mem_e inject_mem,
+    input  logic             inject_double,
+    output logic             injected
+);
+
+  import hk_pkg::*;
+
+  localparam int CHECK_W = hk_secded_pkg::secded_check_w(EXT_W);
+  localparam int CODE_W = EXT_W + CHECK_W;
+
+  // encode stage
+  logic [NUM_MAP-1:0][CODE_W-1:0] code;
+  logic [NUM_MAP-1:0][CODE_W-1:0] code_injected;
+  logic [NUM_MAP-1:0]             inject_bank;
+  logic                           inject_match;
+  logic                           inject_used_q;
+
+  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_enc
+    hk_secded_enc #(
+        .DATA_W(EXT_W)
+    ) u_enc (
+        .data(wr_data[bank]),
+        .code(code[bank])
+    );
+  end
+
+  // the lowest bank written in the cycle takes the injected error
+  assign inject_match = inject_arm && !inject_used_q && !flush
+      && inject_mem == (wr_mem_b ? ECC_MEM_EXT_B : ECC_MEM_EXT_A);
+
+  always_comb begin
+    inject_bank = '0;
+    for (int bank = NUM_MAP - 1; bank >= 0; bank--) begin
+      if (wr_valid[bank]) begin
+        inject_bank = '0;
+        inject_bank[bank] = inject_match;
+      end
+    end
+  end
+
+  always_comb begin
+    code_injected = code;
+    for (int bank = 0; bank < NUM_MAP; bank++) begin
+      if (inject_bank[bank]) begin
+        code_injected[bank][0] = !code[bank][0];
+        code_injected[bank][1] = code[bank][1] ^ inject_double;
+      end
+    end
+  end
+
+  // arm is cleared by the register block one cycle after the pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      injected <= 1'b0;
+      inject_used_q <= 1'b0;
+    end else begin
+      injected <= |inject_bank;
+      if (|inject_bank) begin
+        inject_used_q <= 1'b1;
+      end else if (!inject_arm) begin
+        inject_used_q <= 1'b0;
+      end
+    end
+  end
+
+  logic [NUM_MAP-1:0]             wr_valid_q;
+  logic                           wr_mem_b_q;
+  logic [NUM_MAP-1:0][ OFS_W-1:0] wr_ofs_q;
+  logic [NUM_MAP-1:0][CODE_W-1:0] wr_code_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      wr_valid_q <= '0;
+    end else begin
+      wr_valid_q <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_mem_b_q <= wr_mem_b;
+    wr_ofs_q   <= wr_ofs;
+    wr_code_q  <= code_injected;
+  end
+
+  assign wr_busy = |wr_valid_q;
+
+  // banks, write has the port when both ask
+  logic [        1:0][NUM_MAP-1:0][CODE_W-1:0] rdata;
+  logic [NUM_MAP-1:0]                          rd_valid_q;
+  logic                                        rd_mem_b_q;
+
+  for (genvar mem = 0; mem < 2; mem++) begin : g_mem
+    for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_bank
+      logic             write;
+      logic             read;
+      logic [OFS_W-1:0] addr;
+
+      assign write = wr_valid_q[bank] && wr_mem_b_q == 1'(mem);
+      assign read  = rd_valid[bank] && rd_mem_b == 1'(mem);
+      assign addr  = write ? wr_ofs_q[bank] : rd_ofs[bank];
+
+      hk_ram_sp #(
+          .DEPTH(L_MAX),
+          .WIDTH(CODE_W)
+      ) u_ram (
+          .clk(clk),
+          .en(write || read),
+          .we(write),
+          .addr(addr),
+          .wdata(wr_code_q[bank]),
+          .rdata(rdata[mem][bank])
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rd_valid_q <= '0;
+    end else begin
+      rd_valid_q <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_mem_b_q <= rd_mem_b;
+  end
+
+  // decode stage
+  logic [NUM_MAP-1:0][EXT_W-1:0] data;
+  logic [NUM_MAP-1:0]            single_err;
+  logic [NUM_MAP-1:0]            double_err;
+
+  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_dec
+    hk_secded_dec #(
+        .DATA_W(EXT_W)
+    ) u_dec (
+        .code(rdata[rd_mem_b_q][bank]),
+        .data(data[bank]),
+        .single_err(single_err[bank]),
+        .double_err(double_err[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rd_single <= '0;
+      rd_double <= '0;
+    end else begin
+      rd_single <= rd_valid_q & single_err;
+      rd_double <= rd_valid_q & double_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_data <= data;
+  end
+
+endmodule
