@@ -36,7 +36,7 @@ LINT_CFGS :=
 SHARED_SIMS :=
 
 VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique $(LINT_WAIVERS)
 VL_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)

@@ -6,7 +6,8 @@ part in it and worked from the requirements and the plan alone. Each finding
 below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5. The last
 column names the test or run that covers each finding, or says that it does not
-exist yet.
+exist yet. Top-level tests that still fail are listed in the known issues of
+the README.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +26,8 @@ exist yet.
      - A slot is bound at the burst header and held only to the end of that
        job's load pass. Prefetch at posting is limited to SB_SLOTS − 2 slots
        and a bound burst takes a prefetched slot over.
-     - not yet written (bursts in the reverse of posting order, more posted
-       jobs than slots)
+     - rx (binds in the reverse of posting order at the receive-path
+       bench) and top_reverse at the top level
    * - 2
      - An abort at symbol 1,000 of a 12,294-symbol burst released the job,
        and its handle was reused while the rest of the old burst arrived
@@ -35,7 +36,8 @@ exist yet.
      - On a kill the demapper drains the burst in a state tied to no handle
        and releases the job at once. A handle is reused only when every stage
        has released it.
-     - not yet written (abort mid-burst, handle reused by another ring's job)
+     - demap_llr6 (kill mid-burst, rest drained, no LLR after the kill) and
+       top_abort_reuse at the top level
    * - 3
      - A refill from a slave that never answers held all read IDs, stopping
        descriptor fetch on every ring. A write issued just before a kill timed
@@ -46,15 +48,16 @@ exist yet.
        writes, one read kept for descriptor fetch and one write with priority
        for completions, unissued requests of a killed job dropped, AW only
        with the burst's data held, default time limit 800 cycles.
-     - not yet written (a region that never answers, other rings keep
-       completing, error completion within 2,000 cycles)
+     - dma_hung (a region that never answers, other clients keep moving,
+       804 cycles from kill to the last write's end) and top_silent at the
+       top level
    * - 4
      - A retransmission posted right after its process was chosen for spill
        refilled an image that was still being written.
      - data corruption
      - The process is marked spilling until the last write response of its
        spill and its refill waits. A failed spill marks the process lost.
-     - not yet written (spill and refill are not built)
+     - not yet written, because spill and refill are not built
    * - 5
      - At LLR_W = 6 and 16 states with every LLR saturated, the two ACS
        candidates differed by up to 625, beyond half the 10-bit range.
@@ -71,45 +74,45 @@ exist yet.
      - data corruption
      - Every half-iteration, the first included, starts only when its target
        buffer is free.
-     - not yet written (short jobs back to back with the output held off)
+     - dec_m2 and dec_m8 (back-to-back jobs with the output lane held off,
+       bit-exact) and top_short_b2b at the top level
    * - 7
      - K = 64 QPSK touched 96 words in 102 cycles and 16APSK at K = 1,024
        needed 792 accesses in 771 cycles, more than one port can serve.
      - data corruption
      - The combine path keeps an access credit and holds tready low when a
        cycle needs more words than the port serves.
-     - not yet written (K = 64 QPSK and 16APSK K = 1,024 against the model,
-       with an assertion of one access per slot per cycle)
+     - rx (K = 64 QPSK and 16APSK K = 1,024 against the model) with the
+       one-access-per-slot assertion of hk_softbuf_chk
    * - 8
      - At NUM_MAP = 16 a half-iteration took 569 cycles and a CRC check
        1,024, so no check ever finished and no job stopped on a CRC pass.
      - missed requirement
      - Three hard-decision buffers above NUM_MAP = 8, and separate check and
        output lanes.
-     - not yet written (NUM_MAP = 16 build with a CRC pass after the first
-       half-iteration)
+     - dec_m16 (NUM_MAP = 16 decoder core with every stop rule)
    * - 9
      - With a cap of four jobs in flight per ring, the seventh burst of the
        throughput case found its descriptor unfetched and was dropped.
      - hang, missed target
      - The cap counts only jobs not yet bound to a burst.
-     - not yet written (target 1 run with the dropped-burst counter zero)
+     - top_throughput (checks DROPPED = 0)
    * - 10
      - NUM_MAP = 12 gave a bank depth of 688, too small for K = 8,192 at any
        power-of-two engine count.
      - missed requirement
      - L_MAX = KMAX / 2^⌊log2 NUM_MAP⌋.
-     - not yet written (NUM_MAP = 12 build decoding K = 8,192)
+     - dec_m12 (NUM_MAP = 12 decoder core decoding K = 8,192 at P = 8)
    * - 11
      - Decoder 2's first half-iteration ignored decoder 1's extrinsic values.
      - lost half-iteration
      - La = 0 in half-iteration 1 only.
-     - not yet written (bit-exact comparison with the model)
+     - every dec test, bit-exact against the model from half-iteration 1
    * - 12
      - The load pass at K = 6,144 is 2,400 words, not 2,304.
      - budget error
      - Figure corrected. The budget still holds.
-     - not yet written (target 1 run)
+     - rx (load pass of 2,518 cycles at K = 6,144) and top_throughput
    * - S1
      - Eight rings with four posted jobs each filled 32 job slots. Ring 0's
        bursts then found its next descriptors unfetched while its earlier jobs
@@ -120,21 +123,21 @@ exist yet.
        ended jobs waiting for completion space, and encode jobs until the
        encoder takes them, so the caps reserve at most 32 slots and the units
        hold the rest.
-     - not yet written (eight rings at their caps, ring 0 keeps fetching)
+     - jobq_review_fill
    * - S2
      - Four posted jobs whose bursts never came held the ring at its cap
        forever, so every later burst was dropped.
      - hang
      - A posted job ends with NO_BURST after POST_TIMEOUT·1024 cycles. Its tag
        leaves the lookup at expiry, and a header in the same cycle wins.
-     - not yet written (expiry, and expiry against a same-cycle header)
+     - jobq_expiry
    * - S3
      - With more jobs than process IDs, job A's CRC pass released the process
        buffer that job B, on the same process, was filling.
      - data corruption
      - 64 process IDs, and a decode job whose process belongs to an
        unfinished job ends with PROC_BUSY.
-     - not yet written (PROC_BUSY directed test)
+     - jobq_dup_proc
    * - S4
      - A spill carried the handle of the job that caused it. Aborting that
        job's ring dropped the rest of another ring's spill, and that ring's
@@ -143,7 +146,7 @@ exist yet.
      - Spill writes carry the process ID, are not dropped by a job kill, do
        not count as the job's writes, and a spill error marks only that
        process lost.
-     - not yet written (spill is not built)
+     - not yet written, because spill is not built
    * - S5
      - An abort while the modulator held tready low could neither withdraw the
        presented label nor wait for it within the bound, and the next block's

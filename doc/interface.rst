@@ -572,7 +572,9 @@ data of different IDs may interleave. ``m_axi_rready`` and ``m_axi_bready`` are
 high whenever the block is out of reset. Write data of a transaction is sent
 only after its address has been issued or in the same cycle, and
 ``m_axi_awvalid`` is raised only when the whole burst's data is held in the
-block, so the W channel never waits on the block.
+block. While write data is owed for an issued address, ``m_axi_wvalid`` is low
+for at most four consecutive cycles, and the beats of one burst follow each
+other without gaps.
 
 One live read is kept for descriptor fetch and one live write for completion
 records, and completion writes go first when several writes are ready. One job

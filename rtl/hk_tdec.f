@@ -11,3 +11,4 @@
 -f rtl/iter/iter.f
 -f rtl/crc_out/crc_out.f
 -f rtl/enc/enc.f
+rtl/top/hk_tdec.sv

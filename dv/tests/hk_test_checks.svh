@@ -1,0 +1,437 @@
+// Breaks a valid decode configuration so that exactly one check (or the
+// earlier of two) fails, and gives the code it is meant to hit. Cases that the
+// build cannot express give -1.
+function int hk_top_tests::invalid_case(hk_job_cfg cfg, int index);
+  case (index)
+    0: begin
+      cfg.job_type = 0;
+      return INV_TYPE;
+    end
+    1: begin
+      cfg.job_type = 7;
+      return INV_TYPE;
+    end
+    2: begin
+      cfg.k = 56;
+      return INV_K;
+    end
+    3: begin
+      cfg.k = 260;
+      return INV_K;
+    end
+    4: begin
+      cfg.k = env.kmax + 8;
+      return INV_K;
+    end
+    5: begin
+      cfg.p = 0;
+      return INV_P;
+    end
+    6: begin
+      if (env.num_map >= 31) return -1;
+      cfg.p = env.num_map + 1;
+      return INV_P;
+    end
+    7: begin
+      cfg.l = cfg.k / 2;
+      return INV_L;
+    end
+    8: begin
+      if (env.num_map < 2) return -1;
+      cfg.k = 72;
+      cfg.p = 2;
+      cfg.l = 36;
+      return INV_L;
+    end
+    9: begin
+      if (env.num_map < 2) return -1;
+      cfg.k = env.kmax;
+      cfg.p = 1;
+      cfg.l = env.kmax;
+      return INV_L;
+    end
+    10: begin
+      cfg.win = 24;
+      return INV_WIN;
+    end
+    11: begin
+      cfg.win = 72;
+      return INV_WIN;
+    end
+    12: begin
+      cfg.win = 36;
+      return INV_WIN;
+    end
+    13: begin
+      cfg.nu = 1;
+      return INV_NU;
+    end
+    14: begin
+      cfg.nu = 5;
+      return INV_NU;
+    end
+    15: begin
+      cfg.fb = 'b1010;
+      return INV_POLY;
+    end
+    16: begin
+      cfg.fb = 'b0011;
+      return INV_POLY;
+    end
+    17: begin
+      cfg.ff = 'b10000;
+      return INV_POLY;
+    end
+    18: begin
+      cfg.max_half = 0;
+      return INV_ITER;
+    end
+    19: begin
+      cfg.crc_sel  = 0;
+      cfg.stop_crc = 1;
+      return INV_CRC;
+    end
+    20: begin
+      cfg.f1 = 2;
+      return INV_QPP;
+    end
+    21: begin
+      cfg.f1 = cfg.k + 1;
+      return INV_QPP;
+    end
+    22: begin
+      cfg.f2 = 3;
+      return INV_QPP;
+    end
+    23: begin
+      cfg.f2 = cfg.k;
+      return INV_QPP;
+    end
+    24: begin
+      cfg.filler = 4;
+      return INV_FILLER;
+    end
+    25: begin
+      cfg.filler = cfg.k - cfg.crc_len();
+      return INV_FILLER;
+    end
+    26: begin
+      cfg.scale = 17;
+      return INV_SCALE;
+    end
+    27: begin
+      cfg.scale = 31;
+      return INV_SCALE;
+    end
+    28: begin
+      cfg.e = 7;
+      return INV_E;
+    end
+    29: begin
+      cfg.e = 0;
+      return INV_E;
+    end
+    30: begin
+      cfg.k0 = cfg.ncb();
+      return INV_K0;
+    end
+    31: begin
+      cfg.k0 = 'hffff;
+      return INV_K0;
+    end
+    32: begin
+      cfg.modulation = 3;
+      return INV_MOD;
+    end
+    33: begin
+      cfg.modulation = 3;
+      cfg.e = 7;
+      return INV_MOD;
+    end
+    34: begin
+      cfg.perm[6] = cfg.perm[5];
+      return INV_PERM;
+    end
+    35: begin
+      cfg.data_addr = cfg.data_addr + 8;
+      return INV_ADDR;
+    end
+    36: begin
+      cfg.spill_addr = cfg.spill_addr + 4;
+      return INV_ADDR;
+    end
+    37: begin
+      cfg.labels[1] = cfg.labels[0];
+      return INV_LABEL;
+    end
+    38: begin
+      cfg.labels[2] = 5;
+      return INV_LABEL;
+    end
+    39: begin
+      cfg.modulation = 2;
+      cfg.e = 4 * (cfg.e / 4);
+      cfg.random_labels();
+      cfg.labels[15] = cfg.labels[0];
+      return INV_LABEL;
+    end
+    // two faults, the earlier check wins
+    40: begin
+      cfg.k   = 260;
+      cfg.win = 24;
+      return INV_K;
+    end
+    41: begin
+      cfg.win = 24;
+      cfg.labels[1] = cfg.labels[0];
+      return INV_WIN;
+    end
+    42: begin
+      cfg.f1 = 2;
+      cfg.perm[1] = cfg.perm[0];
+      return INV_QPP;
+    end
+    43: begin
+      cfg.e  = 0;
+      cfg.k0 = cfg.ncb();
+      return INV_E;
+    end
+    // encode jobs
+    44: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.k = 56;
+      return INV_K;
+    end
+    45: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.nu = 5;
+      return INV_NU;
+    end
+    46: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.fb = 'b1010;
+      return INV_POLY;
+    end
+    47: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.f2 = 3;
+      return INV_QPP;
+    end
+    48: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.filler   = 4;
+      return INV_FILLER;
+    end
+    49: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.e = 3;
+      return INV_E;
+    end
+    50: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.k0 = cfg.ncb();
+      return INV_K0;
+    end
+    51: begin
+      cfg.job_type   = JOB_ENCODE;
+      cfg.modulation = 3;
+      return INV_MOD;
+    end
+    52: begin
+      cfg.job_type = JOB_ENCODE;
+      cfg.perm[0]  = cfg.perm[31];
+      return INV_PERM;
+    end
+    53: begin
+      cfg.job_type  = JOB_ENCODE;
+      cfg.data_addr = cfg.data_addr + 1;
+      return INV_ADDR;
+    end
+    54: begin
+      cfg.job_type  = JOB_ENCODE;
+      cfg.labels[3] = cfg.labels[0];
+      return INV_LABEL;
+    end
+    default: return -2;
+  endcase
+endfunction
+
+task hk_top_tests::invalid();
+  hk_job_cfg base;
+  hk_tb_job batch[$];
+  hk_tb_job first;
+  hk_tb_job duplicate;
+  hk_tb_job duplicates[$];
+  hk_tb_job again;
+  hk_tb_job held;
+  hk_job_cfg cfg;
+  hk_tb_burst burst;
+  int index;
+
+  env.power_up();
+  env.source.gap_pct = 10;
+  env.setup_ring(0, 64, 64);
+  env.setup_ring(1, 64, 64);
+  base  = env.decode_cfg(256, 1, 3, 0, 0.5);
+
+  // every validation code, on both rings
+  index = 0;
+  forever begin
+    hk_tb_job job;
+    int code;
+    int model_code;
+    cfg = base.copy();
+    env.place(cfg);
+    code = invalid_case(cfg, index);
+    if (code == -2) break;
+    if (code >= 0) begin
+      model_code = cfg.check(env.kmax, env.num_map);
+      if (model_code != code) begin
+        hk_tb_log::error(
+            $sformatf("bench case %0d: the model gives code %0d, not %0d", index, model_code, code
+            ));
+      end
+      job = env.early_job(cfg, ST_INVALID);
+      env.submit(job, index % 2);
+      batch.push_back(job);
+    end
+    index++;
+  end
+  env.wait_jobs(batch, 100000, "invalid descriptors");
+
+  // a second posting of a tag ends DUP_TAG, on the other ring too
+  first = env.decode_job(base.copy(), env.esn0_for(base, 3.0));
+  first.auto_burst = 1'b0;
+  env.submit(first, 0);
+  batch.push_back(first);
+  env.wait_fetched(first);
+  for (int r = 0; r < 2; r++) begin
+    cfg = base.copy();
+    env.place(cfg);
+    cfg.tag   = first.cfg.tag;
+    duplicate = env.early_job(cfg, ST_DUP_TAG);
+    env.submit(duplicate, r);
+    batch.push_back(duplicate);
+    duplicates.push_back(duplicate);
+  end
+  env.wait_jobs(duplicates, 20000, "duplicate tags");
+  hk_tb_log::check(!first.done, "the first job of a duplicated tag ended");
+
+  // a stray burst, a bare header and a header without TUSER are dropped and
+  // counted, and leave the posted job alone
+  env.send_stray(env.stray_burst(first.cfg.tag ^ 'h8000, 40));
+  env.send_stray(env.stray_burst(first.cfg.tag ^ 'h4000, 0));
+  burst = env.stray_burst(first.cfg.tag, first.burst.sym_i.size());
+  burst.header_user = 1'b0;
+  env.send_stray(burst);
+  env.wait_source();
+  env.wait_cycles(50);
+  env.apb.read_check(REG_DROPPED, 32'(env.dropped_expected), '1, "DROPPED after stray bursts");
+  hk_tb_log::check(!first.done, "a dropped burst ended a posted job");
+
+  env.source.push(first.burst);
+  env.wait_jobs(batch, 40000, "job after the stray bursts");
+
+  // the tag may be posted again once its job is bound
+  cfg = base.copy();
+  env.place(cfg);
+  again = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
+  held = env.decode_job(base.copy(), env.esn0_for(base, 3.0));
+  held.auto_burst = 1'b0;
+  env.submit(held, 1);
+  env.wait_fetched(held);
+  env.source.push(held.burst);
+  while (held.burst.header_cycle == 0) env.wait_cycles(1);
+  env.wait_cycles(16);
+  again.cfg.tag = held.cfg.tag;
+  again.burst.tag = held.cfg.tag & 'hffff;
+  again.expected.tag = held.cfg.tag & 'hffff;
+  env.submit(again, 0);
+  batch.push_back(held);
+  batch.push_back(again);
+  env.wait_jobs(batch, 60000, "reposted tag");
+  env.finish();
+endtask
+
+task hk_top_tests::job_errors();
+  hk_job_cfg base;
+  hk_job_cfg cfg;
+  hk_tb_job batch[$];
+  hk_tb_job owner;
+  hk_tb_job busy;
+  hk_tb_job single[$];
+  hk_tb_job job;
+  hk_tb_job expiring;
+  hk_axi_region failing;
+  longint unsigned posted_at;
+
+  env.power_up();
+  env.setup_ring(0, 16, 16);
+  env.setup_ring(1, 16, 16);
+  env.setup_ring(2, 8, 8);
+  base = env.decode_cfg(256, 1, 3, 0, 0.5);
+
+  // a process ID held by an unfinished job
+  owner = env.decode_job(base.copy(), env.esn0_for(base, 3.0));
+  owner.auto_burst = 1'b0;
+  env.submit(owner, 0);
+  batch.push_back(owner);
+  env.wait_fetched(owner);
+  cfg = base.copy();
+  env.place(cfg);
+  cfg.proc = owner.cfg.proc;
+  busy = env.early_job(cfg, ST_PROC_BUSY);
+  env.submit(busy, 1);
+  batch.push_back(busy);
+  single.push_back(busy);
+  env.wait_jobs(single, 20000, "PROC_BUSY job");
+  env.source.push(owner.burst);
+
+  // bursts one symbol short and five symbols long
+  job = env.decode_job(base.copy(), env.esn0_for(base, 3.0), 1'b0, -1);
+  env.submit(job, 0);
+  batch.push_back(job);
+  job = env.decode_job(base.copy(), env.esn0_for(base, 3.0), 1'b0, 5);
+  env.submit(job, 1);
+  batch.push_back(job);
+  env.wait_jobs(batch, 60000, "burst length jobs");
+
+  // a descriptor read that fails, then the ring goes on
+  failing = new(env.rings[2].base, 64'(DESC_BYTES * env.rings[2].size), REGION_SLVERR);
+  env.slave.add_region(failing);
+  cfg = base.copy();
+  env.place(cfg);
+  job = new(cfg);
+  job.expected.status = ST_FETCH_ERR;
+  env.submit(job, 2);
+  batch.push_back(job);
+  env.wait_jobs(batch, 20000, "FETCH_ERR job");
+  hk_tb_log::check(job.fetch_failed, "the failed descriptor read had no error response");
+  env.slave.regions.delete();
+  job = env.decode_job(base.copy(), env.esn0_for(base, 3.0));
+  env.submit(job, 2);
+  batch.push_back(job);
+  env.wait_jobs(batch, 40000, "job after FETCH_ERR");
+
+  // posting time limit of 1,024 cycles
+  env.apb.write(REG_POST_TIMEOUT, 32'h1);
+  expiring = env.decode_job(base.copy(), env.esn0_for(base, 3.0));
+  expiring.auto_burst = 1'b0;
+  expiring.expected = env.model.record(expiring.cfg, 0, ST_NO_BURST);
+  env.submit(expiring, 0);
+  batch.push_back(expiring);
+  env.wait_jobs(batch, 8000, "NO_BURST job");
+  posted_at = expiring.fetch_cycle;
+  hk_tb_log::check(
+      expiring.done_cycle >= posted_at + 1024 &&
+                   expiring.done_cycle <= posted_at + 1024 + 2048 + 2000,
+      $sformatf(
+      "NO_BURST record %0d cycles after the descriptor read", expiring.done_cycle - posted_at));
+
+  // the expired tag matches nothing
+  env.send_stray(env.stray_burst(expiring.cfg.tag & 'hffff, expiring.burst.sym_i.size()));
+  env.wait_source();
+  env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+  env.wait_cycles(50);
+  env.finish();
+endtask
