@@ -13,11 +13,7 @@ module hk_softbuf
           hk_sbrd_if.dst     sbrd,
           hk_evt_if.unit     evt,
           hk_kill_if.unit    kill,
-          hk_csr_if.softbuf  csr,
-
-    // a crc pass releases the process image
-    input logic  release_valid,
-    input proc_t release_proc
+          hk_csr_if.softbuf  csr
 );
 
   logic [ SB_SLOTS-1:0] slot_clear;
@@ -86,8 +82,8 @@ module hk_softbuf
       .post_handle(post.handle),
       .post_proc(post.proc),
       .post_new_data(post.new_data),
-      .release_valid(release_valid),
-      .release_proc(release_proc),
+      .release_valid(post.rel_valid),
+      .release_proc(post.rel_proc),
       .end_valid(sbrd.end_valid),
       .end_handle(sbrd.end_handle),
       .end_slot(sbrd.end_slot),

@@ -251,9 +251,7 @@ module hk_tdec
       .sbrd(sbrd),
       .evt(events[UNIT_SOFTBUF]),
       .kill(kill_vec),
-      .csr(csr),
-      .release_valid(post.rel_valid),
-      .release_proc(post.rel_proc)
+      .csr(csr)
   );
 
   // the soft buffer takes what it needs from the posting notice

@@ -122,6 +122,8 @@ module hk_rx_lint
   assign post_bus.handle = post_handle;
   assign post_bus.proc = post_proc;
   assign post_bus.new_data = post_new_data;
+  assign post_bus.rel_valid = release_valid;
+  assign post_bus.rel_proc = release_proc;
 
   assign start_valid = load_bus.start_valid;
   assign load_bus.start_ready = start_ready;
@@ -201,9 +203,7 @@ module hk_rx_lint
       .sbrd(sbrd_bus),
       .evt(sb_evt_bus),
       .kill(kill_bus),
-      .csr(csr_bus),
-      .release_valid(release_valid),
-      .release_proc(release_proc)
+      .csr(csr_bus)
   );
 
 endmodule

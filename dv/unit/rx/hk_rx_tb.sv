@@ -44,6 +44,9 @@ module hk_rx_tb;
   logic  release_valid;
   proc_t release_proc;
 
+  assign post_bus.rel_valid = release_valid;
+  assign post_bus.rel_proc  = release_proc;
+
   hk_ratematch #(
       .LLR_W (LLR_W),
       .KMAX  (KMAX),
@@ -73,9 +76,7 @@ module hk_rx_tb;
       .sbrd(sbrd_bus),
       .evt(sb_evt_bus),
       .kill(kill_bus),
-      .csr(csr_bus),
-      .release_valid(release_valid),
-      .release_proc(release_proc)
+      .csr(csr_bus)
   );
 
   // test state

@@ -39,9 +39,7 @@ module hk_sb_tb;
       .sbrd(sbrd_bus),
       .evt(evt_bus),
       .kill(kill_bus),
-      .csr(csr_bus),
-      .release_valid(1'b0),
-      .release_proc('0)
+      .csr(csr_bus)
   );
 
   // reference images of the two slots under test
@@ -61,6 +59,8 @@ module hk_sb_tb;
   assign post_bus.handle = '0;
   assign post_bus.proc = '0;
   assign post_bus.new_data = 1'b0;
+  assign post_bus.rel_valid = 1'b0;
+  assign post_bus.rel_proc = '0;
   assign csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
   assign csr_bus.ecc_inject_double = 1'b0;
   assign csr_bus.ecc_inject_arm = 1'b0;

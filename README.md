@@ -50,7 +50,7 @@ are specified in `doc/interface.rst`. The microarchitecture is described in
 | Half-iteration scheduler, extrinsic memories with SECDED, stop rules | built, tested in the decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16 |
 | CRC check and output lanes, output packing, per-ring statistics | built, unit-tested |
 | Forward-link encoder and label stream | built, unit-tested |
-| One QPSK decode job end to end at the top level, bit-exact | passes at NUM_MAP = 2, KMAX = 2,048, LLR_W = 5 (`top_small_directed`) |
+| Decode jobs end to end at the top level, bit-exact | `top_small_directed` (one QPSK job) and `top_small_random` (random jobs with backpressure) pass at NUM_MAP = 2, KMAX = 2,048, LLR_W = 5 |
 | The other top-level tests | not yet passing, see Known issues |
 
 Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
@@ -103,7 +103,7 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Spill and refill of soft buffer images | not built; when every slot holds an image, the least recently used image is dropped and its process becomes empty, and SPILL_ADDR is not recorded |
-| Top-level tests other than `top_small_directed` and `top_regs` | listed in `dv/known_failures.tsv`; their first run stopped on a W-channel check that was tighter than the specification now states, and they have not passed since |
+| Top-level tests other than `top_small_directed`, `top_small_random` and `top_regs` | listed in `dv/known_failures.tsv`; their first run stopped on a W-channel check that was tighter than the specification now states, and they have not passed since |
 | Target 1 throughput, target 3 recovery | not measured, because `top_throughput` and the recovery tests do not pass yet |
 | RTL against the model on 200 of the target 2 frames | not run |
 | Layout (`make pnr`) and full-size synthesis (`make synth`) | not run |
