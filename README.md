@@ -50,8 +50,7 @@ are specified in `doc/interface.rst`. The microarchitecture is described in
 | Half-iteration scheduler, extrinsic memories with SECDED, stop rules | built, tested in the decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16 |
 | CRC check and output lanes, output packing, per-ring statistics | built, unit-tested |
 | Forward-link encoder and label stream | built, unit-tested |
-| Decode jobs end to end at the top level, bit-exact | `top_small_directed` (one QPSK job) and `top_small_random` (random jobs with backpressure) pass at NUM_MAP = 2, KMAX = 2,048, LLR_W = 5 |
-| The other top-level tests | not yet passing, see Known issues |
+| Decode and encode jobs end to end at the top level, bit-exact against the model | every top-level test passes except `top_random` at the default build, see Known issues |
 
 Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
 8,192) and LLR_W (5 to 8, default 6).
@@ -89,11 +88,14 @@ and does not fail the run. Every such test is also listed below.
 | Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each | `model-target2` |
 | 8PSK combining at K = 6,144 | one symbol per cycle | 6,148 symbols in 6,148 cycles | `test` (rx) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
+| Throughput (target 1): 8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back jobs, default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
+| Recovery (target 3) after an AXI write time-out | error completion within 2,000 cycles | AXI_ERR record 17 cycles after the write timed out | `test` (top_silent) |
+| Abort done after a ring abort with jobs in every state | within 2,000 cycles | 570 and 609 cycles | `test` (jobq_abort) |
 
 The accuracy figure was measured on the bit-exact model, not on the RTL; the
 comparison of the RTL with the model on 200 of those frames is not yet run.
-Throughput (target 1) and recovery (target 3) are not yet measured, because
-decoding does not yet run end to end at the top level.
+Recovery after an uncorrectable ECC error and after a tag mismatch is not yet
+measured at the top level.
 
 ## Known issues
 
@@ -103,8 +105,8 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Spill and refill of soft buffer images | not built; when every slot holds an image, the least recently used image is dropped and its process becomes empty, and SPILL_ADDR is not recorded |
-| Top-level tests other than `top_small_directed`, `top_small_random` and `top_regs` | listed in `dv/known_failures.tsv`; their first run stopped on a W-channel check that was tighter than the specification now states, and they have not passed since |
-| Target 1 throughput, target 3 recovery | not measured, because `top_throughput` and the recovery tests do not pass yet |
+| `top_random` at the default build | fails at cycle 1,000 on the assertion `a_read_addr_range` of the RAM in the hk_qpp window buffer, started from random initial state; listed in `dv/known_failures.tsv` |
+| Target 3 after an ECC error or a tag mismatch | not measured at the top level |
 | RTL against the model on 200 of the target 2 frames | not run |
 | Layout (`make pnr`) and full-size synthesis (`make synth`) | not run |
 | Coverage target | not built |
