@@ -111,7 +111,6 @@ weakness, with its reason.
 | Layout (`make pnr`) and full-size synthesis (`make synth`) | not run |
 | Coverage target | not built |
 | Formal proofs in CI | the interleaver and one-completion proofs run by hand (`make formal-<name>`, `sby -f formal/jobq/jobq.sby`), not in CI |
-| Mutant 20 (hk_crc_out) | survives: the context router delivers a response only to a lane that waits for one, so the mutated condition is never reached; the equivalence holds only over reachable states and has no eqy proof |
-| Mutants of hk_regs_jobq and hk_iter | drawn, first run in CI with this landing |
+| Mutants 20 (hk_crc_out), 26 (hk_regs_jobq) and 28 (hk_iter) | survive and are listed in `dv/known_failures.tsv`: each changes a value that is never observed in a reachable state (a context response to a lane that is not waiting, CRC_OK of a validation failure, the reset value of a register written before it is read); each needs a sequential equivalence proof or a test, and two waivers are already used (mutants 3 and 10) |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
