@@ -153,30 +153,45 @@ module hk_dec_tb
     int trace_halves;
   endclass
 
-  hk_model_pkg::hk_rng                 rng;
-  string                               mode;
-  int                                  errors;
-  int                                  checks;
-  int                                  jobs_done;
-  int                                  jobs_killed;
-  int                                  jobs_errored;
-  int                                  half_total;
-  int                                  nonconv_total;
-  int                                  crc_stops;
-  int                                  ecc_events;
-  int                                  csr_corr;
-  int                                  csr_uncorr;
-  int                                  csr_injected;
-  dec_job                              by_handle         [JOB_SLOTS];
-  bit                                  handle_busy       [JOB_SLOTS];
-  dec_job                              load_queue        [        $];
-  dec_job                              all_jobs          [        $];
-  logic                [JOB_SLOTS-1:0] kill_q;
-  int                                  out_hold_percent;
-  int                                  out_hold_max;
-  int                                  noise_sigma;
-  int                                  load_idle_percent;
-  int                                  noise_amp;
+  hk_model_pkg::hk_rng rng;
+  string               mode;
+  int                  errors;
+  int                  checks;
+  int                  jobs_done;
+  int                  jobs_killed;
+  int                  jobs_errored;
+
+  // cycle watchdog: some job must end within every stretch of STALL_LIMIT cycles,
+  // so a bench task blocked on a handshake cannot wait for ever
+  localparam longint STALL_LIMIT = 2_000_000;
+  longint progress_cycle;
+  int     progress_count;
+
+  always @(posedge clk) begin
+    if (!rst_n || jobs_done + jobs_killed + jobs_errored != progress_count) begin
+      progress_count <= jobs_done + jobs_killed + jobs_errored;
+      progress_cycle <= cycle;
+    end else if (cycle - progress_cycle > STALL_LIMIT) begin
+      $fatal(1, "FAIL hk_dec_tb: no job ended in %0d cycles", STALL_LIMIT);
+    end
+  end
+  int                     half_total;
+  int                     nonconv_total;
+  int                     crc_stops;
+  int                     ecc_events;
+  int                     csr_corr;
+  int                     csr_uncorr;
+  int                     csr_injected;
+  dec_job                 by_handle         [JOB_SLOTS];
+  bit                     handle_busy       [JOB_SLOTS];
+  dec_job                 load_queue        [        $];
+  dec_job                 all_jobs          [        $];
+  logic   [JOB_SLOTS-1:0] kill_q;
+  int                     out_hold_percent;
+  int                     out_hold_max;
+  int                     noise_sigma;
+  int                     load_idle_percent;
+  int                     noise_amp;
 
   function automatic void fail(string message);
     errors++;

@@ -105,7 +105,7 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Spill and refill of soft buffer images | not built; when every slot holds an image, the least recently used image is dropped and its process becomes empty, and SPILL_ADDR is not recorded |
-| `top_random` at the default build | fails at cycle 1,000 on the assertion `a_read_addr_range` of the RAM in the hk_qpp window buffer, started from random initial state; listed in `dv/known_failures.tsv` |
+| `top_random` at the default build | fails at cycle 1,000 on the assertion `a_read_addr_range` of the RAM in the hk_qpp window buffer: hk_qpp_wrbuf does not gate its RAM enables with `rst_n`, so from random initial state it accesses the RAM during reset; listed in `dv/known_failures.tsv` |
 | Target 3 after an ECC error or a tag mismatch | not measured at the top level |
 | RTL against the model on 200 of the target 2 frames | not run |
 | Layout (`make pnr`) and full-size synthesis (`make synth`) | not run |
