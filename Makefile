@@ -18,7 +18,7 @@ MAKEFLAGS += --keep-going
 
 BUILD_DIR ?= build
 JOBS ?= 2
-# tests or configs run side by side; a test may share a build with another only when this is 1
+# tests or configs run side by side; a build that several tests share must be listed in SHARED_SIMS
 RUN_JOBS ?= 1
 SEED ?= 1
 VERILATOR ?= verilator

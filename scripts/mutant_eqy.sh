@@ -9,14 +9,13 @@ top=$2
 work=$3
 root=$(pwd)
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
-IFS=$'\t' read -r _ unit file line _ old new _ <<<"$row"
+IFS=$'\t' read -r _ unit file _ <<<"$row"
 
 rm -rf "$work"
 mkdir -p "$work"
 cp "$file" "$work/gold.sv"
-indent=$(sed -n "${line}p" "$file" | sed -E 's/^([[:space:]]*).*/\1/')
-NEW_LINE="$indent$new" LINE_NO=$line perl -pe 'if ($. == $ENV{LINE_NO}) { $_ = $ENV{NEW_LINE} . "\n" }' \
-  "$file" >"$work/gate.sv"
+cp "$file" "$work/gate.sv"
+scripts/mutant_apply.sh "$id" "$work/gate.sv"
 
 # every other file of the unit, and the shared packages and primitives
 sources=$(cat rtl/pkg/pkg.f rtl/common/common.f "rtl/$unit/$unit.f" | grep -v -x "$file" |

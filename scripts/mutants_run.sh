@@ -20,23 +20,18 @@ ids=("$@")
 [ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
 
 run_one() {
-  local id=$1 row unit file line old new test copy result
+  local id=$1 row unit file line test copy result
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
-  IFS=$'\t' read -r _ unit file line _ old new test <<<"$row"
+  IFS=$'\t' read -r _ unit file line _ _ _ test <<<"$row"
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv scripts "$copy"/
   [ -d formal ] && cp -r formal "$copy"/
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
-  if [ "$current" != "$old" ]; then
+  if ! scripts/mutant_apply.sh "$id" "$copy/$file"; then
     echo "GONE mutant $id ($file:$line no longer holds the old text)"
     return
   fi
-  local indent
-  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^([[:space:]]*).*/\1/')
-  NEW_LINE="$indent$new" LINE_NO=$line perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = $ENV{NEW_LINE} . "\n" }' "$copy/$file"
   (cd "$copy" && timeout "$limit" make --no-print-directory BUILD_DIR=build "run-$test" >mutant.log 2>&1)
   local rc=$?
   if [ $rc -eq 124 ]; then
