@@ -98,3 +98,492 @@ task hk_top_tests::silent();
                    ));
   env.finish();
 endtask
+
+// address ranges that fail or answer late
+localparam longint unsigned FAIL_AREA = 64'h0066_0000_0000;
+localparam longint unsigned SLOW_AREA = 64'h0055_0000_0000;
+localparam longint unsigned FAIL_SIZE = 64'h0010_0000;
+
+// Short decode jobs on one ring, two at a time, so that the ring is seen to
+// go on while a job of another ring fails.
+class hk_ring_feeder;
+
+  hk_tb_env env;
+  int ring;
+  bit paused;
+  bit stopped;
+  int reserved_proc = -1;
+  hk_tb_job jobs[$];
+
+  function new(hk_tb_env env, int ring);
+    this.env  = env;
+    this.ring = ring;
+  endfunction
+
+  function int pending();
+    int count;
+    count = 0;
+    foreach (jobs[i]) if (!jobs[i].done) count++;
+    return count;
+  endfunction
+
+  function bit busy();
+    return pending() != 0;
+  endfunction
+
+  function int done_after(longint unsigned cycle, int first = 0);
+    int count;
+    count = 0;
+    for (int i = first; i < jobs.size(); i++) begin
+      if (jobs[i].done && jobs[i].done_cycle > cycle) count++;
+    end
+    return count;
+  endfunction
+
+  task run();
+    while (!stopped) begin
+      hk_job_cfg cfg;
+      hk_tb_job  job;
+      if (paused || pending() >= 2) begin
+        env.wait_cycles(16);
+        continue;
+      end
+      cfg = env.decode_cfg(256, 1 << floor_log2(env.num_map < 8 ? env.num_map : 8), 3, 0, 0.5);
+      do env.place(cfg); while (cfg.proc == reserved_proc);
+      job = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
+      jobs.push_back(job);
+      env.submit(job, ring);
+    end
+  endtask
+
+endclass
+
+// first error response to a read of one address range
+class hk_read_error_watch;
+
+  virtual hk_axi_bus_if vif;
+  longint unsigned base;
+  longint unsigned size;
+  longint unsigned first_cycle;
+
+  local longint unsigned addr_of[int];
+
+  function new(virtual hk_axi_bus_if vif, longint unsigned base, longint unsigned size);
+    this.vif  = vif;
+    this.base = base;
+    this.size = size;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) continue;
+      if (vif.arvalid && vif.arready) addr_of[int'(vif.arid)] = longint'(vif.araddr);
+      if (vif.rvalid && vif.rready && vif.rresp != RESP_OKAY && first_cycle == 0 && addr_of.exists(
+              int'(vif.rid)
+          )) begin
+        longint unsigned addr;
+        addr = addr_of[int'(vif.rid)];
+        if (addr >= base && addr < base + size) first_cycle = hk_tb_log::cycle;
+      end
+    end
+  endtask
+
+endclass
+
+// cycles from an event to the job's error record, against the recovery bound
+function void hk_top_tests::recovery_measure(string what, longint unsigned event_cycle,
+                                             hk_tb_job job, ref longint worst);
+  longint cycles;
+  if (event_cycle == 0 || !job.done) begin
+    hk_tb_log::error($sformatf(
+                     "%s: %s", what, event_cycle == 0 ? "the event was not seen" : "no record"));
+    worst = longint'(RECOVERY_LIMIT) + 1;
+    return;
+  end
+  if (first_event == 0 || event_cycle < first_event) first_event = event_cycle;
+  cycles = longint'(job.done_cycle) - longint'(event_cycle);
+  hk_tb_log::note($sformatf(
+                  "%s: status %0d record %0d cycles after the event at %0d",
+                  what,
+                  job.seen.status,
+                  cycles,
+                  event_cycle
+                  ));
+  hk_tb_log::check(
+      cycles <= RECOVERY_LIMIT, $sformatf(
+      "%s: error record %0d cycles after the event, limit %0d", what, cycles, RECOVERY_LIMIT));
+  if (cycles > worst) worst = cycles;
+endfunction
+
+// an encode job whose payload read fails, and a descriptor read that fails
+task hk_top_tests::recover_read(region_kind_e kind, ref longint worst);
+  hk_job_cfg cfg;
+  hk_tb_job payload_job;
+  hk_tb_job fetch_job;
+  hk_tb_job batch[$];
+  hk_axi_region payload_region;
+  hk_axi_region desc_region;
+  hk_read_error_watch payload_watch;
+  hk_read_error_watch desc_watch;
+  byte unsigned payload[$];
+  longint unsigned desc_bytes;
+
+  payload_region = new(FAIL_AREA, FAIL_SIZE, kind);
+  env.slave.add_region(payload_region);
+  desc_bytes  = longint'(DESC_BYTES * env.rings[2].size);
+  desc_region = new(env.rings[2].base, desc_bytes, kind);
+  env.slave.add_region(desc_region);
+  payload_watch = new(env.bus, FAIL_AREA, FAIL_SIZE);
+  desc_watch = new(env.bus, env.rings[2].base, desc_bytes);
+  fork
+    payload_watch.run();
+    desc_watch.run();
+  join_none
+
+  cfg = env.decode_cfg(1024, 1, 3, 0, 1.0 / 3.0);
+  cfg.job_type = JOB_ENCODE;
+  env.place(cfg);
+  cfg.data_addr = longint'(FAIL_AREA + 64'(16 * $urandom_range(255)));
+  repeat ((cfg.k - cfg.filler) / 8) payload.push_back(8'($urandom));
+  payload_job = env.encode_job(cfg, payload);
+  payload_job.expected = env.model.record(cfg, 0, ST_AXI_ERR);
+  payload_job.expect_labels = 1'b0;
+  env.submit(payload_job, 0);
+  batch.push_back(payload_job);
+
+  // a descriptor that cannot be read gives a record with tag 0
+  cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+  env.place(cfg);
+  fetch_job = new(cfg);
+  fetch_job.expected.status = ST_FETCH_ERR;
+  env.submit(fetch_job, 2);
+  batch.push_back(fetch_job);
+
+  env.wait_jobs(batch, 40000, "jobs with failing reads");
+  hk_tb_log::check(fetch_job.fetch_failed, "the descriptor read had no error response");
+  recovery_measure("payload read", payload_watch.first_cycle, payload_job, worst);
+  recovery_measure("descriptor read", desc_watch.first_cycle, fetch_job, worst);
+  env.slave.regions.delete();
+endtask
+
+// the block's output goes to a region that never answers
+task hk_top_tests::recover_write_timeout(ref longint worst);
+  hk_job_cfg cfg;
+  hk_tb_job stuck;
+  hk_tb_job batch[$];
+  hk_axi_region never;
+  bit [31:0] limit;
+
+  env.monitor.live_limits = 1'b0;
+  env.check_idle = 1'b0;
+  never = new(env.SILENT_AREA, 64'h10_0000, REGION_SILENT);
+  env.slave.add_region(never);
+  env.apb.read(REG_DMA_TIMEOUT, limit);
+
+  cfg = env.decode_cfg(1024, engines(), 3, 0, 1.0 / 3.0);
+  env.place(cfg);
+  cfg.data_addr = longint'(env.SILENT_AREA + 64'(16 * $urandom_range(255)));
+  stuck = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
+  stuck.expected = env.model.record(cfg, 0, ST_AXI_ERR);
+  env.submit(stuck, 0);
+  batch.push_back(stuck);
+  env.wait_jobs(batch, 100000, "job writing to a silent region");
+
+  hk_tb_log::check(stuck.window.writes > 0, "no write reached the silent region");
+  recovery_measure("output write time-out", stuck.window.first_write_cycle + longint'(limit[15:0]),
+                   stuck, worst);
+endtask
+
+// A double-bit error is written with the job's first soft buffer word, which
+// can be read no earlier than the cycle after the header, or with its first
+// extrinsic word, which waits for the end of the burst.
+task hk_top_tests::recover_ecc(int mem, hk_ring_feeder feeder, ref longint worst);
+  hk_job_cfg cfg;
+  hk_tb_job job;
+  hk_tb_job batch[$];
+  bit payload[$];
+  longint unsigned event_cycle;
+
+  wait_quiet(feeder);
+  cfg = ecc_cfg(64);
+  env.place(cfg);
+  random_payload(cfg, payload);
+  job = coded_job(cfg, payload, 2.0);
+  job.expected = env.model.record(cfg, 0, ST_ECC_ERR);
+  if (mem == ECC_MEM_SOFT_BUFFER) env.model.invalidate(cfg.proc);
+  else env.model.image_held[cfg.proc] = 1;
+
+  arm_ecc(mem, 1'b1);
+  env.submit(job, 0);
+  batch.push_back(job);
+  while (job.burst.header_cycle == 0 && !job.done) env.wait_cycles(1);
+  feeder.paused = 1'b0;
+  env.wait_jobs(batch, 40000, "job with a double-bit error");
+
+  event_cycle = mem == ECC_MEM_SOFT_BUFFER ? job.burst.header_cycle + 1 : job.burst.end_cycle;
+  recovery_measure($sformatf("double-bit error in the %s", ecc_mem_name(mem)), event_cycle, job,
+                   worst);
+endtask
+
+// A burst with a wrong tag is dropped, and the job it was meant for ends
+// with NO_BURST when its posting limit expires. The figure is taken from the
+// limit, counted from the descriptor read, so it includes the expiry granule.
+task hk_top_tests::recover_tag_mismatch(ref longint worst);
+  hk_tb_job batch[$];
+  int stray_tag;
+
+  env.apb.write(REG_POST_TIMEOUT, 32'h1);
+  for (int n = 0; n < 6; n++) begin
+    hk_job_cfg cfg;
+    hk_tb_job  job;
+    cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+    job = env.decode_job(cfg, env.esn0_for(cfg, 3.0));
+    job.auto_burst = 1'b0;
+    job.expected = env.model.record(cfg, 0, ST_NO_BURST);
+    env.submit(job, 0);
+    batch.push_back(job);
+    env.wait_fetched(job);
+    stray_tag = (cfg.tag ^ 'h8000) & 'hffff;
+    while (env.tag_in_use(stray_tag)) stray_tag = (stray_tag + 1) & 'hffff;
+    env.send_stray(env.stray_burst(stray_tag, 16));
+    env.wait_cycles(int'($urandom_range(700, 100)));
+  end
+  env.wait_jobs(batch, 20000, "jobs whose bursts carried another tag");
+  foreach (batch[n]) begin
+    recovery_measure($sformatf("posting limit of job %0d", n), batch[n].fetch_cycle + 1024,
+                     batch[n], worst);
+  end
+  env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+endtask
+
+function string hk_top_tests::job_stage(hk_tb_job job);
+  if (job.done) return "ended";
+  if (!job.fetch_issued) return "waiting for fetch";
+  if (!job.fetched) return "being fetched";
+  if (!job.is_decode())
+    return job.labels_seen.size() > 0 || env.sink.current.size() > 0 ?
+      "sending labels" : "encoding";
+  if (job.window != null && job.window.writes > 0) return "writing output";
+  if (job.burst.header_cycle == 0) return "posted";
+  if (!job.burst.done) return "burst arriving";
+  return "burst received";
+endfunction
+
+// Ring 0 is aborted with a job in every stage it has: being fetched, posted,
+// burst arriving, loaded, decoding, writing its block, and an encode job
+// sending labels. The first job decodes long and then writes its block into
+// a region that answers late, which holds the moment open: the second job,
+// loaded meanwhile, is decoding then, the third is loading, and the burst of
+// the fourth is let go at that point.
+task hk_top_tests::recover_abort(ref longint worst);
+  hk_job_cfg cfg;
+  hk_tb_job jobs[$];
+  hk_tb_job fetching;
+  hk_tb_job output_job;
+  hk_tb_job arriving;
+  hk_tb_job encode;
+  hk_cpl_rec ok_expected[$];
+  hk_axi_region slow_desc;
+  hk_axi_region slow_data;
+  hk_tb_ring ring;
+  byte unsigned payload[$];
+  longint unsigned abort_cycle;
+  bit [31:0] tail;
+  bit [31:0] value;
+  int waited;
+  int sizes[4] = '{2048, 512, 512, 1024};
+  int halves[4] = '{24, 24, 6, 6};
+
+  ring = env.rings[0];
+  slow_desc = new(ring.base, longint'(DESC_BYTES * ring.size), REGION_LATE, 300, 500);
+  env.slave.add_region(slow_desc);
+  slow_data = new(SLOW_AREA, FAIL_SIZE, REGION_LATE, 600, 700);
+  env.slave.add_region(slow_data);
+  env.sink.ready_pct = 10;
+  ring.hold_cq = 1'b1;
+
+  foreach (sizes[n]) begin
+    hk_tb_job job;
+    cfg = env.decode_cfg(sizes[n], engines(), 3, 0, 1.0 / 3.0);
+    cfg.stop_crc = 0;
+    cfg.max_half = halves[n];
+    env.place(cfg);
+    if (n == 0) cfg.data_addr = longint'(SLOW_AREA + 64'(16 * $urandom_range(255)));
+    job = env.decode_job(cfg, env.esn0_for(cfg, 2.0), 1'b1);
+    jobs.push_back(job);
+  end
+  output_job = jobs[0];
+  arriving = jobs[3];
+  arriving.auto_burst = 1'b0;
+
+  cfg = env.decode_cfg(1024, 1, 3, 0, 1.0 / 3.0);
+  cfg.job_type = JOB_ENCODE;
+  env.place(cfg);
+  repeat ((cfg.k - cfg.filler) / 8) payload.push_back(8'($urandom));
+  encode = env.encode_job(cfg, payload);
+  jobs.push_back(encode);
+
+  cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+  jobs.push_back(env.decode_job(cfg, env.esn0_for(cfg, 2.0)));
+  jobs[jobs.size()-1].auto_burst = 1'b0;
+
+  foreach (jobs[n]) begin
+    ok_expected.push_back(jobs[n].expected);
+    env.submit(jobs[n], 0);
+  end
+
+  // the block of the first job is being written, then one more descriptor is fetched
+  waited = 0;
+  while (!(output_job.window.writes > 0 || output_job.done) && waited < 100000) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  env.source.push(arriving.burst);
+  cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+  fetching = env.decode_job(cfg, env.esn0_for(cfg, 2.0));
+  fetching.auto_burst = 1'b0;
+  ok_expected.push_back(fetching.expected);
+  env.submit(fetching, 0);
+  jobs.push_back(fetching);
+  waited = 0;
+  while (!(fetching.fetch_issued && arriving.burst.symbols_sent >= 64) && waited < 500) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+
+  foreach (jobs[n]) hk_tb_log::note($sformatf("%s: %s", jobs[n].name(), job_stage(jobs[n])));
+  env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
+  abort_cycle = hk_tb_log::cycle;
+  foreach (jobs[n]) begin
+    for (int i = 0; i < env.waiting.size(); i++) begin
+      if (env.waiting[i] == jobs[n]) begin
+        env.waiting.delete(i);
+        break;
+      end
+    end
+  end
+
+  // every record of the ring is in the queue before software looks
+  waited = 0;
+  do begin
+    env.wait_cycles(32);
+    waited += 32;
+    env.apb.read(ring.reg_addr(RING_CQ_TAIL), tail);
+  end while ((int'(tail[15:0]) - ring.cq_head + ring.cq_size) % ring.cq_size < jobs.size() &&
+             waited < 20000);
+
+  // A job whose block is written may keep OK, and a job killed while its
+  // descriptor was read may give tag 0; anything else ends ABORTED.
+  for (
+      int entry = ring.cq_head; entry != int'(tail[15:0]); entry = (entry + 1) % ring.cq_size
+  ) begin
+    byte_q bytes;
+    hk_cpl_rec rec;
+    hk_tb_job job;
+    longint unsigned addr;
+    addr = ring.cq_base + longint'(CPL_BYTES * entry);
+    for (int b = 0; b < CPL_BYTES; b++) bytes.push_back(env.mem.read_byte(addr + longint'(b)));
+    rec = new();
+    rec.parse_bytes(bytes);
+    if (!ring.slots.exists(rec.ring_slot)) continue;
+    job = ring.slots[rec.ring_slot];
+    if (rec.status == ST_OK && job == output_job) begin
+      job.expected = ok_expected[0];
+    end else begin
+      job.expected = env.model.record(job.cfg, job.slot, ST_ABORTED);
+      if (job == fetching && rec.tag == 0) job.expected.tag = 0;
+    end
+    if (job.is_decode() && job.burst.header_cycle != 0 && rec.status != ST_OK) begin
+      env.model.invalidate(job.cfg.proc);
+    end
+  end
+  ring.hold_cq = 1'b0;
+  env.wait_jobs(jobs, 20000, "jobs of the aborted ring");
+
+  foreach (jobs[n]) begin
+    if (jobs[n].done && jobs[n].done_cycle > abort_cycle) begin
+      recovery_measure($sformatf("abort, %s", jobs[n].name()), abort_cycle, jobs[n], worst);
+    end
+  end
+
+  // a killed encode job that presented no label sends nothing
+  if (env.sink.expected.size() > 0 && env.sink.expected[0] == encode &&
+      env.sink.current.size() == 0) begin
+    env.wait_cycles(100);
+    if (env.sink.expected.size() > 0 && env.sink.expected[0] == encode &&
+        env.sink.current.size() == 0) begin
+      void'(env.sink.expected.pop_front());
+    end
+  end
+
+  // a burst whose header comes after the abort matches no job
+  env.wait_source();
+  foreach (jobs[n]) begin
+    if (jobs[n].is_decode() && jobs[n].burst.header_cycle > abort_cycle) env.dropped_expected++;
+  end
+
+  env.apb.read(ring.reg_addr(RING_STATUS), value);
+  hk_tb_log::check(value[0] == 1'b1, $sformatf(
+                   "ring 0 RING_STATUS reads %08h after the abort", value));
+  env.apb.write(ring.reg_addr(RING_STATUS), 32'h1);
+  env.sink.ready_pct = 100;
+  env.slave.regions.delete();
+endtask
+
+// Target 3, one event per test: the error record within RECOVERY_LIMIT
+// cycles, while ring 1 keeps completing short jobs.
+task hk_top_tests::recover(string event_name);
+  hk_ring_feeder feeder;
+  longint worst;
+  int waited;
+
+  env.power_up();
+  env.setup_ring(0, 16, 16);
+  env.setup_ring(1, 16, 16);
+  env.setup_ring(2, 8, 8);
+  feeder = new(env, 1);
+  fork
+    feeder.run();
+  join_none
+  while (feeder.jobs.size() < 2) env.wait_cycles(16);
+  env.wait_cycles(500);
+
+  worst = -1;
+  first_event = 0;
+  case (event_name)
+    "read_slverr": recover_read(REGION_SLVERR, worst);
+    "read_decerr": recover_read(REGION_DECERR, worst);
+    "write_timeout": recover_write_timeout(worst);
+    "ecc_sb": recover_ecc(ECC_MEM_SOFT_BUFFER, feeder, worst);
+    "ecc_ext": begin
+      recover_ecc(ECC_MEM_EXTRINSIC_A, feeder, worst);
+      recover_ecc(ECC_MEM_EXTRINSIC_B, feeder, worst);
+    end
+    "tag_mismatch": recover_tag_mismatch(worst);
+    "abort": recover_abort(worst);
+    default: $fatal(1, "no recovery event named %s", event_name);
+  endcase
+  $display("RECOVERY %s %0d", event_name, worst);
+
+  // the other ring completes jobs after the failure, without a reset
+  waited = 0;
+  while (feeder.done_after(
+      first_event
+  ) == 0 && waited < 50000) begin
+    env.wait_cycles(16);
+    waited += 16;
+  end
+  hk_tb_log::check(first_event != 0 && feeder.done_after(first_event) > 0, $sformatf(
+                   "ring %0d completed no job after the %s", feeder.ring, event_name));
+  hk_tb_log::note($sformatf(
+                  "ring %0d: %0d jobs completed after the first event",
+                  feeder.ring,
+                  feeder.done_after(
+                      first_event
+                  )
+                  ));
+  feeder.stopped = 1'b1;
+  wait_quiet(feeder);
+  env.finish();
+endtask

@@ -60,6 +60,22 @@ package hk_top_tests_pkg;
   // decoded bits per clock of target 1
   localparam real THROUGHPUT_TARGET = 0.58;
 
+  // target 3, cycles from a failure to its error record
+  localparam int RECOVERY_LIMIT = 2000;
+
+  // ECC_INJECT fields, and the order in which the four ECC counters are read
+  localparam int ECC_MEM_SOFT_BUFFER = 0;
+  localparam int ECC_MEM_EXTRINSIC_A = 1;
+  localparam int ECC_MEM_EXTRINSIC_B = 2;
+  localparam int ECC_INJECT_DOUBLE = 32'h4;
+  localparam int ECC_INJECT_ARM = 32'h100;
+  localparam int COUNT_SB_CORR = 0;
+  localparam int COUNT_SB_UNCORR = 1;
+  localparam int COUNT_EXT_CORR = 2;
+  localparam int COUNT_EXT_UNCORR = 3;
+
+  typedef class hk_ring_feeder;
+
   class hk_top_tests;
 
     hk_tb_env env;
@@ -83,6 +99,15 @@ package hk_top_tests_pkg;
         "short_b2b": short_b2b();
         "throughput": throughput();
         "encode": encode_loop();
+        "ecc": ecc();
+        "recover_read_slverr": recover("read_slverr");
+        "recover_read_decerr": recover("read_decerr");
+        "recover_write_timeout": recover("write_timeout");
+        "recover_ecc_sb": recover("ecc_sb");
+        "recover_ecc_ext": recover("ecc_ext");
+        "recover_tag_mismatch": recover("tag_mismatch");
+        "recover_abort": recover("abort");
+        "accuracy": accuracy();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -109,11 +134,36 @@ package hk_top_tests_pkg;
     extern task short_b2b();
     extern task throughput();
     extern task encode_loop();
+    extern task ecc();
+    extern task recover(string event_name);
+    extern task accuracy();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
     extern task check_reset_values();
     extern task ring_registers(int ring);
+
+    // ECC and recovery
+    longint unsigned first_event;
+    extern function string ecc_mem_name(int mem);
+    extern function hk_job_cfg ecc_cfg(int k);
+    extern function hk_tb_job coded_job(hk_job_cfg cfg, bit payload[$], real ebn0_db);
+    extern function void random_payload(hk_job_cfg cfg, output bit payload[$]);
+    extern task read_ecc_counts(output longint unsigned counts[4]);
+    extern task arm_ecc(int mem, bit double_bit);
+    extern task wait_quiet(hk_ring_feeder feeder, int limit = 200000);
+    extern task held_record(hk_tb_job job, int limit, output hk_cpl_rec rec);
+    extern task ecc_single(int mem);
+    extern task ecc_double(int mem, hk_ring_feeder feeder);
+    extern function void recovery_measure(string what, longint unsigned event_cycle, hk_tb_job job,
+                                          ref longint worst);
+    extern task recover_read(region_kind_e kind, ref longint worst);
+    extern task recover_write_timeout(ref longint worst);
+    extern task recover_ecc(int mem, hk_ring_feeder feeder, ref longint worst);
+    extern task recover_tag_mismatch(ref longint worst);
+    extern function string job_stage(hk_tb_job job);
+    extern task recover_abort(ref longint worst);
+    extern function hk_job_cfg target2_cfg();
 
   endclass
 
@@ -125,5 +175,7 @@ package hk_top_tests_pkg;
   `include "hk_test_recovery.svh"
   `include "hk_test_throughput.svh"
   `include "hk_test_encode.svh"
+  `include "hk_test_ecc.svh"
+  `include "hk_test_accuracy.svh"
 
 endpackage

@@ -16,6 +16,8 @@ TOP_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/mode
 
 TOP_DIRECTED := directed reset regs invalid job_errors cq_full abort_reuse silent reverse short_b2b \
   throughput encode
+TOP_DIRECTED += ecc $(addprefix recover_,read_slverr read_decerr write_timeout ecc_sb ecc_ext \
+  tag_mismatch abort)
 TOP_RANDOM := random
 
 TOP_SMALL := directed random
@@ -62,3 +64,13 @@ LINT_PARAMS_top_default := -GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6
 LINT_TOP_top_small := hk_tdec
 LINT_FILES_top_small := $(TOP_RTL_LIST)
 LINT_PARAMS_top_small := $(TOP_SMALL_PARAMS)
+
+# Target 2 through the RTL, outside CI: the first ACCURACY_FRAMES frames of the
+# bit-exact FER run at the float model's 1 % point, which model-target2 finds
+ACCURACY_FRAMES ?= 200
+ACCURACY_EBN0_MDB ?= 700
+
+.PHONY: accuracy-rtl
+accuracy-rtl: $(TOP_SIM)
+	time $(TOP_SIM) +verilator+seed+1 +verilator+rand+reset+2 +TEST=accuracy +SEED=1 \
+	  +FRAMES=$(ACCURACY_FRAMES) +EBN0_MDB=$(ACCURACY_EBN0_MDB) +FRAME_SEED=1 +WATCHDOG=5000000
