@@ -384,6 +384,8 @@ task hk_top_tests::recover_abort(ref longint worst);
   hk_tb_job arriving;
   hk_tb_job encode;
   hk_cpl_rec ok_expected[$];
+  bit writing[$];
+  int index;
   hk_axi_region slow_desc;
   hk_axi_region slow_data;
   hk_tb_ring ring;
@@ -414,8 +416,8 @@ task hk_top_tests::recover_abort(ref longint worst);
     jobs.push_back(job);
   end
   output_job = jobs[0];
-  arriving = jobs[3];
-  arriving.auto_burst = 1'b0;
+  arriving   = jobs[3];
+  foreach (jobs[n]) jobs[n].auto_burst = 1'b0;
 
   cfg = env.decode_cfg(1024, 1, 3, 0, 1.0 / 3.0);
   cfg.job_type = JOB_ENCODE;
@@ -432,6 +434,10 @@ task hk_top_tests::recover_abort(ref longint worst);
     ok_expected.push_back(jobs[n].expected);
     env.submit(jobs[n], 0);
   end
+
+  // descriptor reads may answer out of order, so the bursts go in job order
+  for (int n = 0; n < 3; n++) env.wait_fetched(jobs[n]);
+  for (int n = 0; n < 3; n++) env.source.push(jobs[n].burst);
 
   // the block of the first job is being written, then one more descriptor is fetched
   waited = 0;
@@ -452,7 +458,10 @@ task hk_top_tests::recover_abort(ref longint worst);
     waited++;
   end
 
-  foreach (jobs[n]) hk_tb_log::note($sformatf("%s: %s", jobs[n].name(), job_stage(jobs[n])));
+  foreach (jobs[n]) begin
+    hk_tb_log::note($sformatf("%s: %s", jobs[n].name(), job_stage(jobs[n])));
+    writing.push_back(jobs[n].window != null && jobs[n].window.writes > 0);
+  end
   env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
   abort_cycle = hk_tb_log::cycle;
   foreach (jobs[n]) begin
@@ -473,8 +482,9 @@ task hk_top_tests::recover_abort(ref longint worst);
   end while ((int'(tail[15:0]) - ring.cq_head + ring.cq_size) % ring.cq_size < jobs.size() &&
              waited < 20000);
 
-  // A job whose block is written may keep OK, and a job killed while its
-  // descriptor was read may give tag 0; anything else ends ABORTED.
+  // A job that was writing its block may have ended and keep OK, and a job
+  // killed while its descriptor was read may give tag 0. Anything else ends
+  // ABORTED.
   for (
       int entry = ring.cq_head; entry != int'(tail[15:0]); entry = (entry + 1) % ring.cq_size
   ) begin
@@ -487,12 +497,17 @@ task hk_top_tests::recover_abort(ref longint worst);
     rec = new();
     rec.parse_bytes(bytes);
     if (!ring.slots.exists(rec.ring_slot)) continue;
-    job = ring.slots[rec.ring_slot];
-    if (rec.status == ST_OK && job == output_job) begin
-      job.expected = ok_expected[0];
+    job   = ring.slots[rec.ring_slot];
+    index = -1;
+    foreach (jobs[n]) if (jobs[n] == job) index = n;
+    if (rec.status == ST_OK && index >= 0 && writing[index]) begin
+      job.expected = ok_expected[index];
     end else begin
       job.expected = env.model.record(job.cfg, job.slot, ST_ABORTED);
-      if (job == fetching && rec.tag == 0) job.expected.tag = 0;
+      if (job == fetching && rec.tag == 0) begin
+        job.expected.tag = 0;
+        hk_tb_log::note($sformatf("%s: killed while being fetched, record with tag 0", job.name()));
+      end
     end
     if (job.is_decode() && job.burst.header_cycle != 0 && rec.status != ST_OK) begin
       env.model.invalidate(job.cfg.proc);
