@@ -60,6 +60,8 @@ package hk_top_tests_pkg;
   // decoded bits per clock of target 1
   localparam real THROUGHPUT_TARGET = 0.58;
 
+  typedef class hk_write_watch;
+
   class hk_top_tests;
 
     hk_tb_env env;
@@ -83,6 +85,12 @@ package hk_top_tests_pkg;
         "short_b2b": short_b2b();
         "throughput": throughput();
         "encode": encode_loop();
+        "short": short_blocks();
+        "crc_first": crc_first();
+        "puncture": puncture();
+        "saturate": saturate();
+        "abort_writes": abort_writes();
+        "kmax": kmax_blocks();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -109,11 +117,25 @@ package hk_top_tests_pkg;
     extern task short_b2b();
     extern task throughput();
     extern task encode_loop();
+    extern task short_blocks();
+    extern task crc_first();
+    extern task puncture();
+    extern task saturate();
+    extern task abort_writes();
+    extern task kmax_blocks();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
     extern task check_reset_values();
     extern task ring_registers(int ring);
+    extern function int nonnull_in_stream(hk_job_cfg cfg, int stream);
+    extern function int segment_limit();
+    extern function int largest_segment(int parts);
+    extern function int fewest_engines(int k);
+    extern function hk_tb_job labelled_job(hk_job_cfg cfg, bit payload[$], real esn0_db);
+    extern function hk_job_cfg retransmission(hk_job_cfg first);
+    extern function void check_metric_range(hk_tb_job job);
+    extern task run_jobs(hk_job_cfg cfgs[$], real ebn0[$], int limit, string what);
 
   endclass
 
@@ -125,5 +147,6 @@ package hk_top_tests_pkg;
   `include "hk_test_recovery.svh"
   `include "hk_test_throughput.svh"
   `include "hk_test_encode.svh"
+  `include "hk_test_corners.svh"
 
 endpackage

@@ -62,3 +62,36 @@ LINT_PARAMS_top_default := -GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6
 LINT_TOP_top_small := hk_tdec
 LINT_FILES_top_small := $(TOP_RTL_LIST)
 LINT_PARAMS_top_small := $(TOP_SMALL_PARAMS)
+
+# corner cases at the default build
+TOP_CORNERS := short crc_first puncture saturate abort_writes
+TESTS += $(addprefix top_,$(TOP_CORNERS))
+$(foreach test,$(TOP_CORNERS),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),1)))
+
+# builds across the parameter ranges, each with the directed and random tests
+# and the corner cases that need its parameters
+TOP_BUILDS := map1 map3 map12 map16
+TOP_PARAMS_map1 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=8
+TOP_PARAMS_map3 := -GNUM_MAP=3 -GKMAX=4096 -GLLR_W=7
+TOP_PARAMS_map12 := -GNUM_MAP=12 -GKMAX=2048 -GLLR_W=6
+TOP_PARAMS_map16 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=5
+TOP_TESTS_map1 := directed random saturate
+TOP_TESTS_map3 := directed random kmax
+TOP_TESTS_map12 := directed random kmax
+TOP_TESTS_map16 := directed random short crc_first saturate
+
+define top_variant
+TESTS += $$(addprefix top_$(1)_,$$(TOP_TESTS_$(1)))
+SHARED_SIMS += $$(BUILD_DIR)/top_$(1)/obj/sim
+$$(BUILD_DIR)/top_$(1)/obj/sim: $$(TOP_SOURCES)
+	$$(call top_build,top_$(1),$$(TOP_PARAMS_$(1)))
+
+LINT_CFGS += top_$(1)
+LINT_TOP_top_$(1) := hk_tdec
+LINT_FILES_top_$(1) := $$(TOP_RTL_LIST)
+LINT_PARAMS_top_$(1) := $$(TOP_PARAMS_$(1))
+endef
+
+$(foreach build,$(TOP_BUILDS),$(eval $(call top_variant,$(build))))
+$(foreach build,$(TOP_BUILDS),$(foreach test,$(TOP_TESTS_$(build)),\
+  $(eval $(call top_test,top_$(build)_$(test),$(BUILD_DIR)/top_$(build)/obj/sim,$(test),1))))
