@@ -55,7 +55,7 @@ module hk_qpp_wrbuf #(
   endfunction
 
   // record side
-  assign rec_en = rec_valid && rec_count_q < seg_len;
+  assign rec_en = rst_n && rec_valid && rec_count_q < seg_len;
   assign rec_window_end = COUNT_W'(rec_pos_q) == win_len - 1'b1 || rec_count_q == seg_len - 1'b1;
 
   always_ff @(posedge clk) begin
@@ -82,7 +82,8 @@ module hk_qpp_wrbuf #(
   assign pop = wr_adv && queue_count_q != '0;
   assign queue_after_pop = queue_count_q + 2'(read_pending_q) - 2'(pop);
   assign replay_room = queue_after_pop < 2'd2;
-  assign replay_read = replay_room && replay_count_q < seg_len && replay_windows_q < rec_windows_q;
+  assign replay_read = rst_n && replay_room && replay_count_q < seg_len &&
+      replay_windows_q < rec_windows_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin

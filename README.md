@@ -50,7 +50,7 @@ are specified in `doc/interface.rst`. The microarchitecture is described in
 | Half-iteration scheduler, extrinsic memories with SECDED, stop rules | built, tested in the decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16 |
 | CRC check and output lanes, output packing, per-ring statistics | built, unit-tested |
 | Forward-link encoder and label stream | built, unit-tested |
-| Decode and encode jobs end to end at the top level, bit-exact against the model | every top-level test passes except `top_random` at the default build, see Known issues |
+| Decode and encode jobs end to end at the top level, bit-exact against the model | every top-level test passes |
 
 Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
 8,192) and LLR_W (5 to 8, default 6).
@@ -105,7 +105,6 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Spill and refill of soft buffer images | not built; when every slot holds an image, the least recently used image is dropped and its process becomes empty, and SPILL_ADDR is not recorded |
-| `top_random` at the default build | fails at cycle 1,000 on the assertion `a_read_addr_range` of the RAM in the hk_qpp window buffer: hk_qpp_wrbuf does not gate its RAM enables with `rst_n`, so from random initial state it accesses the RAM during reset; listed in `dv/known_failures.tsv` |
 | Target 3 after an ECC error or a tag mismatch | not measured at the top level |
 | RTL against the model on 200 of the target 2 frames | not run |
 | Layout (`make pnr`) and full-size synthesis (`make synth`) | not run |
