@@ -4,6 +4,7 @@ module hk_ram_1r1w_chk #(
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input logic              clk,
+    input logic              rst_n,
     input logic              re,
     input logic [ADDR_W-1:0] raddr,
     input logic [ WIDTH-1:0] rdata,
@@ -36,6 +37,10 @@ module hk_ram_1r1w_chk #(
     end
   end
 
+  // the logic behind the RAM is unknown until reset has been seen, so no access is allowed in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !re && !we);
+
   a_read_addr_range :
   assert property (@(posedge clk) re |-> 32'(raddr) < DEPTH);
 
@@ -53,6 +58,7 @@ bind hk_ram_1r1w hk_ram_1r1w_chk #(
     .WIDTH(WIDTH)
 ) u_hk_ram_1r1w_chk (
     .clk(clk),
+    .rst_n(rst_n),
     .re(re),
     .raddr(raddr),
     .rdata(rdata),

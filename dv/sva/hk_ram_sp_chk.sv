@@ -4,6 +4,7 @@ module hk_ram_sp_chk #(
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input logic              clk,
+    input logic              rst_n,
     input logic              en,
     input logic              we,
     input logic [ADDR_W-1:0] addr,
@@ -35,6 +36,10 @@ module hk_ram_sp_chk #(
     end
   end
 
+  // the logic behind the RAM is unknown until reset has been seen, so no access is allowed in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !en);
+
   a_addr_range :
   assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
 
@@ -49,6 +54,7 @@ bind hk_ram_sp hk_ram_sp_chk #(
     .WIDTH(WIDTH)
 ) u_hk_ram_sp_chk (
     .clk(clk),
+    .rst_n(rst_n),
     .en(en),
     .we(we),
     .addr(addr),

@@ -128,6 +128,7 @@ module hk_fifo #(
         .WIDTH(WIDTH)
     ) u_ram (
         .clk(clk),
+        .rst_n(rst_n),
         .re(read),
         .raddr(read_ptr_q),
         .rdata(out_data),

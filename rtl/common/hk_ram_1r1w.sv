@@ -4,6 +4,7 @@ module hk_ram_1r1w #(
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata,
@@ -15,8 +16,12 @@ module hk_ram_1r1w #(
   // a read of the address being written in the same cycle returns the old word
   if (hk_ram_macro_pkg::use_flops(DEPTH, WIDTH)) begin : g_flop
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem          [DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic             unused_reset;
+
+    // only the bound checker reads the reset here
+    assign unused_reset = rst_n;
 
     always_ff @(posedge clk) begin
       if (we) begin
@@ -96,7 +101,11 @@ module hk_ram_1r1w #(
 
     // read select and hold
     always_ff @(posedge clk) begin
-      read_q <= re;
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= re;
+      end
       if (re) begin
         read_row_q <= read_row;
       end

@@ -4,6 +4,7 @@ module hk_ram_sp #(
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -13,8 +14,12 @@ module hk_ram_sp #(
 
   if (hk_ram_macro_pkg::use_flops(DEPTH, WIDTH)) begin : g_flop
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem          [DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic             unused_reset;
+
+    // only the bound checker reads the reset here
+    assign unused_reset = rst_n;
 
     always_ff @(posedge clk) begin
       if (en && we) begin
@@ -85,7 +90,11 @@ module hk_ram_sp #(
 
     // read select and hold
     always_ff @(posedge clk) begin
-      read_q <= en && !we;
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= en && !we;
+      end
       if (en && !we) begin
         row_q <= row;
       end

@@ -268,10 +268,11 @@ module hk_dma_wr_intake
       .WIDTH(WORD_W)
   ) u_buffer (
       .clk(clk),
-      .re(read_valid),
+      .rst_n(rst_n),
+      .re(rst_n && read_valid),
       .raddr({read_buf, read_beat}),
       .rdata(read_data),
-      .we(keep),
+      .we(rst_n && keep),
       .waddr({write_buf, write_beat}),
       .wdata({data_strb, data})
   );

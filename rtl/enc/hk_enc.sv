@@ -324,10 +324,11 @@ module hk_enc
       .WIDTH(CODE_W)
   ) u_code (
       .clk(clk),
-      .re(code_re),
+      .rst_n(rst_n),
+      .re(rst_n && code_re),
       .raddr(code_raddr),
       .rdata(code_rdata),
-      .we(code_we),
+      .we(rst_n && code_we),
       .waddr(code_waddr),
       .wdata(code_wdata)
   );

@@ -124,6 +124,7 @@ module hk_enc_payload
       .WIDTH(AXI_DATA_W)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .re(re),
       .raddr(raddr),
       .rdata(rdata),

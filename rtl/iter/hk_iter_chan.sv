@@ -118,7 +118,8 @@ module hk_iter_chan #(
             .WIDTH(DATA_W)
         ) u_ram (
             .clk(clk),
-            .en(write || read),
+            .rst_n(rst_n),
+            .en(rst_n && (write || read)),
             .we(write),
             .addr(addr),
             .wdata(ld_data_q),

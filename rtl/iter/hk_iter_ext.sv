@@ -131,7 +131,8 @@ module hk_iter_ext #(
           .WIDTH(CODE_W)
       ) u_ram (
           .clk(clk),
-          .en(write || read),
+          .rst_n(rst_n),
+          .en(rst_n && (write || read)),
           .we(write),
           .addr(addr),
           .wdata(wr_code_q[bank]),

@@ -193,10 +193,11 @@ module hk_map
       .WIDTH(INPUT_BUFFER_W)
   ) u_input_buffer (
       .clk  (clk),
-      .re   (input_buffer_read),
+      .rst_n(rst_n),
+      .re   (rst_n && input_buffer_read),
       .raddr(input_buffer_addr),
       .rdata(input_buffer_rdata),
-      .we   (eng.en && f2_valid_q),
+      .we   (rst_n && eng.en && f2_valid_q),
       .waddr({f2_token_q.bank, f2_token_q.offset}),
       .wdata({f2_apriori_q, f2_lp_q})
   );
@@ -211,10 +212,11 @@ module hk_map
       .WIDTH(VECTOR_W)
   ) u_alpha_buffer (
       .clk  (clk),
-      .re   (alpha_read),
+      .rst_n(rst_n),
+      .re   (rst_n && alpha_read),
       .raddr(alpha_read_addr),
       .rdata(alpha_rdata),
-      .we   (eng.en && f3_valid_q),
+      .we   (rst_n && eng.en && f3_valid_q),
       .waddr({f3_token_q.bank, f3_token_q.offset}),
       .wdata(fwd_metric_used)
   );
@@ -355,6 +357,7 @@ module hk_map
       .L_MAX(L_MAX)
   ) u_seed (
       .clk               (clk),
+      .rst_n             (rst_n),
       .dec               (dec_q),
       .uniform           (uniform_q),
       .first             (first_q),

@@ -6,6 +6,7 @@ module hk_map_seed
     parameter int L_MAX = 1024
 ) (
     input logic clk,
+    input logic rst_n,
 
     // half-iteration settings
     input logic dec,
@@ -89,7 +90,7 @@ module hk_map_seed
   // beta at the start of window w seeds window w - 1, beta_in seeds the last window
   assign window_capture = bwd_capture && !bwd_capture_tail && bwd_capture_window != '0;
   assign store_write = window_capture || xchg;
-  assign store_access = store_write || seed_read;
+  assign store_access = rst_n && (store_write || seed_read);
 
   always_comb begin
     if (xchg) begin
@@ -115,6 +116,7 @@ module hk_map_seed
       .WIDTH(VECTOR_W)
   ) u_store (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (store_access),
       .we   (store_write),
       .addr (store_addr),

@@ -115,6 +115,7 @@ module hk_qpp_wrbuf #(
       .WIDTH(DATA_W)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .re(replay_read),
       .raddr(ADDR_W'({replay_slot_q, replay_pos_q})),
       .rdata(ram_rdata),

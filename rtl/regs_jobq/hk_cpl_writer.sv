@@ -200,10 +200,11 @@ module hk_cpl_writer
       .WIDTH($bits(cpl_info_t))
   ) u_info_ram (
       .clk(clk),
-      .re(state_q == WRITE_IDLE && found),
+      .rst_n(rst_n),
+      .re(rst_n && state_q == WRITE_IDLE && found),
       .raddr(head_q[pick]),
       .rdata(info_rd),
-      .we(info_valid),
+      .we(rst_n && info_valid),
       .waddr(info_handle),
       .wdata(info)
   );

@@ -64,10 +64,11 @@ module hk_ctx_port
       .WIDTH($bits(job_ctx_t))
   ) u_ctx_ram (
       .clk(clk),
-      .re(read),
+      .rst_n(rst_n),
+      .re(rst_n && read),
       .raddr(req_handle[grant_index]),
       .rdata(rsp_ctx),
-      .we(write_valid),
+      .we(rst_n && write_valid),
       .waddr(write_handle),
       .wdata(write_ctx)
   );

@@ -189,10 +189,11 @@ module hk_desc_fetch
       .WIDTH(AXI_DATA_W)
   ) u_stage_ram (
       .clk(clk),
-      .re(stage_read),
+      .rst_n(rst_n),
+      .re(rst_n && stage_read),
       .raddr(stage_addr),
       .rdata(stage_data),
-      .we(rd_data_valid),
+      .we(rst_n && rd_data_valid),
       .waddr(rd_data_ofs[STAGE_ADDR_W-1:0]),
       .wdata(rd_data)
   );

@@ -22,6 +22,7 @@ module hk_softbuf_bank #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en(en),
       .we(we),
       .addr(addr),

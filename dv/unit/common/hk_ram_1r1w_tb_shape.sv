@@ -10,6 +10,10 @@ module hk_ram_1r1w_tb_shape #(
 );
 
   localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
+  localparam int RESET_CYCLES = 4;
+  localparam int MID_RESET = CYCLES / 2;
+
+  logic              rst_n;
 
   logic              re;
   logic [ADDR_W-1:0] raddr;
@@ -23,6 +27,7 @@ module hk_ram_1r1w_tb_shape #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .re(re),
       .raddr(raddr),
       .rdata(rdata),
@@ -55,12 +60,20 @@ module hk_ram_1r1w_tb_shape #(
     return ADDR_W'($urandom_range(DEPTH - 1));
   endfunction
 
+  // the contents and the last read word must survive the reset in mid-run
+  always @(negedge clk) begin
+    rst_n <= !(cycle < RESET_CYCLES || cycle >= MID_RESET && cycle < MID_RESET + RESET_CYCLES);
+  end
+
   // traffic: a write sweep, then random reads and writes, often on the same word
   always @(negedge clk) begin
-    if (cycle < DEPTH) begin
+    if (cycle < RESET_CYCLES || cycle >= MID_RESET && cycle < MID_RESET + RESET_CYCLES) begin
+      re <= 1'b0;
+      we <= 1'b0;
+    end else if (cycle < RESET_CYCLES + DEPTH) begin
       re <= 1'b0;
       we <= 1'b1;
-      waddr <= ADDR_W'(cycle);
+      waddr <= ADDR_W'(cycle - RESET_CYCLES);
     end else begin
       re <= $urandom_range(99) < 70;
       we <= $urandom_range(99) < 60;
@@ -110,6 +123,7 @@ module hk_ram_1r1w_tb_shape #(
     errors = 0;
     checks = 0;
     cycle = 0;
+    rst_n = 1'b0;
     collisions = 0;
     known = 1'b0;
     hot_base = 0;

@@ -10,6 +10,10 @@ module hk_ram_sp_tb_shape #(
 );
 
   localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
+  localparam int RESET_CYCLES = 4;
+  localparam int MID_RESET = CYCLES / 2;
+
+  logic              rst_n;
 
   logic              en;
   logic              we;
@@ -22,6 +26,7 @@ module hk_ram_sp_tb_shape #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en(en),
       .we(we),
       .addr(addr),
@@ -45,12 +50,19 @@ module hk_ram_sp_tb_shape #(
     return word;
   endfunction
 
+  // the contents and the last read word must survive the reset in mid-run
+  always @(negedge clk) begin
+    rst_n <= !(cycle < RESET_CYCLES || cycle >= MID_RESET && cycle < MID_RESET + RESET_CYCLES);
+  end
+
   // traffic: a write sweep, then random reads and writes, some near a moving hot spot
   always @(negedge clk) begin
-    if (cycle < DEPTH) begin
+    if (cycle < RESET_CYCLES || cycle >= MID_RESET && cycle < MID_RESET + RESET_CYCLES) begin
+      en <= 1'b0;
+    end else if (cycle < RESET_CYCLES + DEPTH) begin
       en   <= 1'b1;
       we   <= 1'b1;
-      addr <= ADDR_W'(cycle);
+      addr <= ADDR_W'(cycle - RESET_CYCLES);
     end else begin
       en <= $urandom_range(99) < 80;
       we <= $urandom_range(99) < 40;
@@ -96,6 +108,7 @@ module hk_ram_sp_tb_shape #(
     errors = 0;
     checks = 0;
     cycle = 0;
+    rst_n = 1'b0;
     known = 1'b0;
     hot_base = 0;
     en = 1'b0;
