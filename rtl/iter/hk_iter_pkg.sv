@@ -56,6 +56,11 @@ package hk_iter_pkg;
     return (bufs > 2) ? 2 : 1;
   endfunction
 
+  // one wrap-around step, for an index below twice the size
+  function automatic int wrap_index(input int index, input int size);
+    return (index >= size) ? index - size : index;
+  endfunction
+
   // the load word address also carries the tail index
   function automatic int load_word_w(input int lmax);
     return ($clog2(lmax / 8) > 4) ? $clog2(lmax / 8) : 4;

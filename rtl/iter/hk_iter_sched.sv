@@ -437,8 +437,8 @@ module hk_iter_sched #(
       cfg_ext_scale <= cfg_q.ext_scale;
       for (int i = 0; i < MAX_NU; i++) begin
         if (h_q[0]) begin
-          cfg_tail_ls[i] <= tails[set_q][(2*32'(cfg_q.nu)+2*i)%TAIL_LLRS];
-          cfg_tail_lp[i] <= tails[set_q][(2*32'(cfg_q.nu)+2*i+1)%TAIL_LLRS];
+          cfg_tail_ls[i] <= tails[set_q][wrap_index(2*32'(cfg_q.nu)+2*i, TAIL_LLRS)];
+          cfg_tail_lp[i] <= tails[set_q][wrap_index(2*32'(cfg_q.nu)+2*i+1, TAIL_LLRS)];
         end else begin
           cfg_tail_ls[i] <= tails[set_q][2*i];
           cfg_tail_lp[i] <= tails[set_q][2*i+1];

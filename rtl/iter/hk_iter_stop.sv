@@ -100,8 +100,8 @@ module hk_iter_stop #(
     alloc_ok = |free;
     alloc_buf = rot_q;
     for (int step = HD_BUFS - 1; step >= 0; step--) begin
-      if (free[(32'(rot_q)+step)%HD_BUFS]) begin
-        alloc_buf = BUF_W'((32'(rot_q) + step) % HD_BUFS);
+      if (free[wrap_index(32'(rot_q)+step, HD_BUFS)]) begin
+        alloc_buf = BUF_W'(wrap_index(32'(rot_q) + step, HD_BUFS));
       end
     end
   end
@@ -230,7 +230,7 @@ module hk_iter_stop #(
         crc_q[alloc_buf] <= CRC_NOT_NEEDED;
         h_run_q <= hi_number;
         run_buf_q <= alloc_buf;
-        rot_q <= BUF_W'((32'(alloc_buf) + 1) % HD_BUFS);
+        rot_q <= (alloc_buf == BUF_W'(HD_BUFS - 1)) ? '0 : alloc_buf + 1'b1;
       end
       if (hi_end) begin
         fin_q[run_buf_q] <= 1'b1;
