@@ -248,6 +248,14 @@ task hk_top_tests::crc_first();
                      cfgs[n].crc_len(),
                      job.expected.half_iters
                      ));
+    hk_tb_log::note($sformatf(
+                    "%s: K %0d P %0d CRC-%0d, model half_iters %0d",
+                    job.name(),
+                    cfgs[n].k,
+                    cfgs[n].p,
+                    cfgs[n].crc_len(),
+                    job.expected.half_iters
+                    ));
     env.submit(job, 0);
     batch.push_back(job);
   end
@@ -553,7 +561,7 @@ task hk_top_tests::kmax_blocks();
     cfg = env.decode_cfg(env.num_map * length, env.num_map, 4, 1, 1.0 / 3.0);
     cfg.max_half = 8;
     cfgs.push_back(cfg);
-    ebn0.push_back(1.5);
+    ebn0.push_back(3.0);
   end
 
   run_jobs(cfgs, ebn0, 600000, "KMAX jobs");

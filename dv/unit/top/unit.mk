@@ -80,11 +80,15 @@ TOP_TESTS_map3 := directed random kmax
 TOP_TESTS_map12 := directed random kmax
 TOP_TESTS_map16 := directed random short crc_first saturate
 
+# The variants compile their C++ without optimisation, because their runs are
+# short. At -Os their compile alone took more CPU time than compile and runs at -O0.
+TOP_VARIANT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0
+
 define top_variant
 TESTS += $$(addprefix top_$(1)_,$$(TOP_TESTS_$(1)))
 SHARED_SIMS += $$(BUILD_DIR)/top_$(1)/obj/sim
 $$(BUILD_DIR)/top_$(1)/obj/sim: $$(TOP_SOURCES)
-	$$(call top_build,top_$(1),$$(TOP_PARAMS_$(1)))
+	$$(call top_build,top_$(1),$$(TOP_PARAMS_$(1)) $$(TOP_VARIANT_CFLAGS))
 
 LINT_CFGS += top_$(1)
 LINT_TOP_top_$(1) := hk_tdec
