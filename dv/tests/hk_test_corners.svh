@@ -107,14 +107,16 @@ function hk_job_cfg hk_top_tests::retransmission(hk_job_cfg first);
 endfunction
 
 function void hk_top_tests::check_metric_range(hk_tb_job job);
-  hk_tb_log::check(env.model.turbo.max_acs_gap < env.model.turbo.met_half_range() &&
-                   env.model.turbo.max_spread < env.model.turbo.met_half_range(), $sformatf(
-                   "%s: model ACS gap %0d and spread %0d, half range %0d",
-                   job.name(),
-                   env.model.turbo.max_acs_gap,
-                   env.model.turbo.max_spread,
-                   env.model.turbo.met_half_range()
-                   ));
+  hk_tb_log::check(
+      env.model.turbo.max_acs_gap < env.model.turbo.met_half_range() &&
+                   env.model.turbo.max_spread < env.model.turbo.met_half_range(),
+      $sformatf(
+      "%s: model ACS gap %0d and spread %0d, half range %0d",
+      job.name(),
+      env.model.turbo.max_acs_gap,
+      env.model.turbo.max_spread,
+      env.model.turbo.met_half_range()
+      ));
 endfunction
 
 task hk_top_tests::run_jobs(hk_job_cfg cfgs[$], real ebn0[$], int limit, string what);
@@ -214,11 +216,11 @@ endtask
 // The CRC passes after decoder 1 and the job stops there. A retransmission
 // on the released process must start from zeros.
 task hk_top_tests::crc_first();
-  hk_tb_job batch[$];
-  hk_tb_job job;
-  hk_tb_job again;
+  hk_tb_job  batch [$];
+  hk_tb_job  job;
+  hk_tb_job  again;
   hk_job_cfg cfg;
-  hk_job_cfg cfgs[$];
+  hk_job_cfg cfgs  [$];
   hk_job_cfg later;
 
   env.power_up();
@@ -241,13 +243,14 @@ task hk_top_tests::crc_first();
     cfgs[n].stop_crc = 1;
     cfgs[n].max_half = 16;
     job = env.decode_job(cfgs[n], env.esn0_for(cfgs[n], 12.0));
-    hk_tb_log::check(job.expected.status == ST_OK && job.expected.half_iters == 1 &&
-                     job.expected.crc_ok, $sformatf(
-                     "%s: the model does not stop after half-iteration 1 (CRC-%0d, %0d half-iterations)",
-                     job.name(),
-                     cfgs[n].crc_len(),
-                     job.expected.half_iters
-                     ));
+    hk_tb_log::check(
+        job.expected.status == ST_OK && job.expected.half_iters == 1 && job.expected.crc_ok,
+        $sformatf(
+        "%s: the model stops after %0d half-iterations with CRC-%0d",
+        job.name(),
+        job.expected.half_iters,
+        cfgs[n].crc_len()
+        ));
     hk_tb_log::note($sformatf(
                     "%s: K %0d P %0d CRC-%0d, model half_iters %0d",
                     job.name(),
@@ -300,8 +303,8 @@ task hk_top_tests::puncture();
 
   env.power_up();
   env.setup_ring(0, 16, 16);
-  k = env.kmax < 2048 ? env.kmax : 2048;
-  p = engines();
+  k   = env.kmax < 2048 ? env.kmax : 2048;
+  p   = engines();
 
   // rate 1/2 from K0 = 0
   cfg = env.decode_cfg(k, p, 3, 0, 0.5);
@@ -323,8 +326,8 @@ task hk_top_tests::puncture();
     cfg = env.decode_cfg(k, p, nu, nu == 2 ? 0 : 1, 0.5);
     cfg.random_perm();
     cfg.k0 = 64 * cfg.rows();
-    cfg.e = nonnull_in_stream(cfg, 2) + nonnull_in_stream(cfg, 0);
-    cfg.e = cfg.e / cfg.qm() * cfg.qm();
+    cfg.e  = nonnull_in_stream(cfg, 2) + nonnull_in_stream(cfg, 0);
+    cfg.e  = cfg.e / cfg.qm() * cfg.qm();
     cfgs.push_back(cfg);
     ebn0.push_back(5.0);
   end
@@ -332,7 +335,7 @@ task hk_top_tests::puncture();
   foreach (cfgs[n]) begin
     int pos[$];
     env.model.code.positions(cfgs[n], pos);
-    first = 0;
+    first  = 0;
     second = 0;
     foreach (pos[i]) begin
       if (pos[i] >= 32 * cfgs[n].rows() && pos[i] < 64 * cfgs[n].rows()) first++;
@@ -342,8 +345,8 @@ task hk_top_tests::puncture();
       hk_tb_log::check(second == 0 && first > 0, $sformatf(
                        "case %0d sends %0d bits of v2", n, second));
     end else begin
-      hk_tb_log::check(first == 0 && second > 0, $sformatf(
-                       "case %0d sends %0d bits of v1", n, first));
+      hk_tb_log::check(first == 0 && second > 0, $sformatf("case %0d sends %0d bits of v1", n, first
+                       ));
     end
   end
 
@@ -445,7 +448,7 @@ task hk_top_tests::abort_writes();
 
   env.power_up();
   env.slave_cfg.aw_ready_pct = 100;
-  env.slave_cfg.w_ready_pct = 100;
+  env.slave_cfg.w_ready_pct  = 100;
   env.setup_ring(0, 4, 4);
   env.setup_ring(1, 16, 16);
 
@@ -459,8 +462,13 @@ task hk_top_tests::abort_writes();
   // B responses 400 to 600 cycles after the last data beat, inside DMA_TIMEOUT
   held = new(longint'(cfg.data_addr), out_bytes, REGION_LATE, 400, 600);
   env.slave.add_region(held);
-  watch = new(env.bus, longint'(cfg.data_addr), out_bytes, env.rings[0].cq_window.base,
-              env.rings[0].cq_window.size);
+  watch = new(
+      env.bus,
+      longint'(cfg.data_addr),
+      out_bytes,
+      env.rings[0].cq_window.base,
+      env.rings[0].cq_window.size
+  );
   fork
     watch.run();
   join_none
@@ -492,7 +500,7 @@ task hk_top_tests::abort_writes();
   end
 
   env.apb.write(env.rings[0].reg_addr(RING_CTRL), 32'((env.rings[0].cap << 8) | 2));
-  abort_cycle = hk_tb_log::cycle;
+  abort_cycle   = hk_tb_log::cycle;
   open_at_abort = watch.open.size();
   hk_tb_log::note($sformatf(
                   "abort with %0d of %0d output writes open", open_at_abort, watch.data_writes));
@@ -506,7 +514,8 @@ task hk_top_tests::abort_writes();
   done_cycle = hk_tb_log::cycle;
   hk_tb_log::check(value[0] == 1'b1, $sformatf(
                    "ring 0 RING_STATUS reads %08h after the abort", value));
-  hk_tb_log::note($sformatf("ABORT_DONE read %0d cycles after the abort", done_cycle - abort_cycle));
+  hk_tb_log::note($sformatf("ABORT_DONE read %0d cycles after the abort", done_cycle - abort_cycle
+                  ));
   hk_tb_log::check(done_cycle <= abort_cycle + 2000, $sformatf(
                    "ABORT_DONE read %0d cycles after the abort", done_cycle - abort_cycle));
   env.apb.write(env.rings[0].reg_addr(RING_STATUS), 32'h1);
@@ -521,16 +530,15 @@ task hk_top_tests::abort_writes();
                   ));
   hk_tb_log::check(watch.data_responses == watch.data_writes, $sformatf(
                    "%0d of %0d output writes answered", watch.data_responses, watch.data_writes));
-  hk_tb_log::check(watch.early_records == 0 &&
-                   watch.first_record_address > watch.last_data_response, $sformatf(
-                   "record write at %0d, last output response at %0d",
-                   watch.first_record_address,
-                   watch.last_data_response
-                   ));
-  hk_tb_log::check(watch.last_data_address <= abort_cycle + 200, $sformatf(
-                   "output write issued %0d cycles after the abort",
-                   watch.last_data_address - abort_cycle
-                   ));
+  hk_tb_log::check(
+      watch.early_records == 0 && watch.first_record_address > watch.last_data_response, $sformatf(
+      "record write at %0d, last output response at %0d",
+      watch.first_record_address,
+      watch.last_data_response
+      ));
+  hk_tb_log::check(
+      watch.last_data_address <= abort_cycle + 200, $sformatf(
+      "output write issued %0d cycles after the abort", watch.last_data_address - abort_cycle));
   foreach (others[n]) begin
     hk_tb_log::check(others[n].done && others[n].seen.status == ST_OK, $sformatf(
                      "%s did not complete", others[n].name()));

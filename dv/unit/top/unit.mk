@@ -76,7 +76,7 @@ TOP_PARAMS_map3 := -GNUM_MAP=3 -GKMAX=4096 -GLLR_W=7
 TOP_PARAMS_map12 := -GNUM_MAP=12 -GKMAX=2048 -GLLR_W=6
 TOP_PARAMS_map16 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=5
 TOP_TESTS_map1 := directed random saturate
-TOP_TESTS_map3 := directed random kmax
+TOP_TESTS_map3 := directed random kmax saturate
 TOP_TESTS_map12 := directed random kmax
 TOP_TESTS_map16 := directed random short crc_first saturate
 
