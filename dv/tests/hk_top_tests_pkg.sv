@@ -75,6 +75,7 @@ package hk_top_tests_pkg;
   localparam int COUNT_EXT_UNCORR = 3;
 
   typedef class hk_ring_feeder;
+  typedef class hk_write_watch;
 
   class hk_top_tests;
 
@@ -108,6 +109,12 @@ package hk_top_tests_pkg;
         "recover_tag_mismatch": recover("tag_mismatch");
         "recover_abort": recover("abort");
         "accuracy": accuracy();
+        "short": short_blocks();
+        "crc_first": crc_first();
+        "puncture": puncture();
+        "saturate": saturate();
+        "abort_writes": abort_writes();
+        "kmax": kmax_blocks();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -137,11 +144,25 @@ package hk_top_tests_pkg;
     extern task ecc();
     extern task recover(string event_name);
     extern task accuracy();
+    extern task short_blocks();
+    extern task crc_first();
+    extern task puncture();
+    extern task saturate();
+    extern task abort_writes();
+    extern task kmax_blocks();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
     extern task check_reset_values();
     extern task ring_registers(int ring);
+    extern function int nonnull_in_stream(hk_job_cfg cfg, int stream);
+    extern function int segment_limit();
+    extern function int largest_segment(int parts);
+    extern function int fewest_engines(int k);
+    extern function hk_tb_job labelled_job(hk_job_cfg cfg, bit payload[$], real esn0_db);
+    extern function hk_job_cfg retransmission(hk_job_cfg first);
+    extern function void check_metric_range(hk_tb_job job);
+    extern task run_jobs(hk_job_cfg cfgs[$], real ebn0[$], int limit, string what);
 
     // ECC and recovery
     longint unsigned first_event;
@@ -177,5 +198,6 @@ package hk_top_tests_pkg;
   `include "hk_test_encode.svh"
   `include "hk_test_ecc.svh"
   `include "hk_test_accuracy.svh"
+  `include "hk_test_corners.svh"
 
 endpackage
