@@ -87,21 +87,20 @@ class hk_job_model;
     end
     proc = cfg.proc;
 
-    // a lost image ends a retransmission when its burst binds
+    // a lost image ends a retransmission when its burst binds, and the
+    // process then has no image
     if (cfg.new_data == 0 && image_lost[proc]) begin
       cpl = record(cfg, ring_slot, ST_BUF_LOST);
       image_lost[proc] = 0;
-      image_held[proc] = 0;
-      image_known[proc] = 0;
+      invalidate(proc);
       return 1;
     end
     if (cfg.new_data != 0) image_lost[proc] = 0;
 
-    // part of a short burst may have been combined
+    // part of a short burst may have been combined, so the image is invalidated
     if (i_in.size() != cfg.e / cfg.qm()) begin
       cpl = record(cfg, ring_slot, ST_BURST_LEN);
-      image_held[proc] = 1;
-      image_known[proc] = 0;
+      invalidate(proc);
       return 1;
     end
 

@@ -887,7 +887,16 @@ module hk_model_tb;
     end
     expect_true(cpl.status == ST_BURST_LEN && cpl.half_iters == 0 && !cpl.crc_ok, cpl.sprint());
     cfg.new_data = 0;
-    expect_true(!jobs.decode_job(cfg, 1, i_in, q_in, 9, cpl), "image unknown after short burst");
+    begin
+      int after_short[$];
+      expect_true(jobs.decode_job(cfg, 1, i_in, q_in, 9, cpl) && cpl.status == ST_OK,
+                  "retransmission after a short burst");
+      after_short  = jobs.image[cfg.proc];
+      cfg.new_data = 1;
+      void'(jobs.decode_job(cfg, 1, i_in, q_in, 9, cpl));
+      expect_true(jobs.image[cfg.proc] == after_short,
+                  "a short burst invalidates the image, so the next job starts from zeros");
+    end
 
     // invalid descriptor
     cfg.new_data = 1;
