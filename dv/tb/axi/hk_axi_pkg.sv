@@ -15,7 +15,9 @@ package hk_axi_pkg;
     REGION_SLVERR,
     REGION_DECERR,
     REGION_SILENT,
-    REGION_LATE
+    REGION_LATE,
+    REGION_SLOW_B,
+    REGION_READ_SLVERR
   } region_kind_e;
 
   // xorshift64*, so that a run depends on its seed only
@@ -135,6 +137,8 @@ package hk_axi_pkg;
     region_kind_e kind;
     bit data_done;
     int order;
+    bit write;
+    int b_delay;
   endclass
 
   class hk_axi_slave;
@@ -154,6 +158,8 @@ package hk_axi_pkg;
     int decerr;
     int silent;
     int late;
+    int slow_b;
+    int read_slverr;
     int interleaved;
     int reordered;
     int max_reads_open;
@@ -233,10 +239,11 @@ package hk_axi_pkg;
       last_read_id   = -1;
     endfunction
 
-    local function hk_axi_txn start(int id, longint unsigned addr, int beats);
+    local function hk_axi_txn start(int id, longint unsigned addr, int beats, bit write);
       hk_axi_txn txn;
       hk_axi_region region;
       txn = new();
+      txn.write = write;
       txn.id = id;
       txn.addr = addr;
       txn.beats = beats;
@@ -248,6 +255,8 @@ package hk_axi_pkg;
       txn.kind = region == null ? REGION_OKAY : region.kind;
       if (txn.kind == REGION_LATE) begin
         txn.ready_cycle = cycle + longint'(rng.range(region.delay_min, region.delay_max));
+      end else if (txn.kind == REGION_SLOW_B && write) begin
+        txn.b_delay = rng.range(region.delay_min, region.delay_max);
       end else begin
         txn.ready_cycle = cycle + longint'(rng.range(cfg.latency_min, cfg.latency_max));
       end
@@ -256,6 +265,8 @@ package hk_axi_pkg;
         REGION_DECERR: decerr++;
         REGION_SILENT: silent++;
         REGION_LATE: late++;
+        REGION_SLOW_B: if (write) slow_b++;
+        REGION_READ_SLVERR: if (!write) read_slverr++;
         default: ;
       endcase
       return txn;
@@ -265,6 +276,7 @@ package hk_axi_pkg;
       case (txn.kind)
         REGION_SLVERR: return RESP_SLVERR;
         REGION_DECERR: return RESP_DECERR;
+        REGION_READ_SLVERR: return txn.write ? RESP_OKAY : RESP_SLVERR;
         default: return RESP_OKAY;
       endcase
     endfunction
@@ -315,7 +327,7 @@ package hk_axi_pkg;
       // address channels
       if (vif.arvalid && vif.arready) begin
         hk_axi_txn txn;
-        txn = start(int'(vif.arid), longint'(vif.araddr), int'(vif.arlen) + 1);
+        txn = start(int'(vif.arid), longint'(vif.araddr), int'(vif.arlen) + 1, 1'b0);
         txn.data_done = 1'b1;
         reads_open.push_back(txn);
         reads++;
@@ -325,7 +337,7 @@ package hk_axi_pkg;
       end
       if (vif.awvalid && vif.awready) begin
         hk_axi_txn txn;
-        txn = start(int'(vif.awid), longint'(vif.awaddr), int'(vif.awlen) + 1);
+        txn = start(int'(vif.awid), longint'(vif.awaddr), int'(vif.awlen) + 1, 1'b1);
         writes_open.push_back(txn);
         writes++;
         if (writes_open.size() > max_writes_open) begin
@@ -349,7 +361,7 @@ package hk_axi_pkg;
         end else begin
           longint unsigned addr;
           addr = txn.addr + longint'(BEAT_BYTES * txn.sent);
-          if (txn.kind == REGION_OKAY || txn.kind == REGION_LATE) begin
+          if (resp_of(txn) == RESP_OKAY && txn.kind != REGION_SILENT) begin
             mem.write_beat(addr, vif.wdata, vif.wstrb);
           end
           txn.sent++;
@@ -361,6 +373,8 @@ package hk_axi_pkg;
             txn.data_done = 1'b1;
             if (txn.kind == REGION_LATE) begin
               txn.ready_cycle = cycle + (txn.ready_cycle - txn.accept_cycle);
+            end else if (txn.kind == REGION_SLOW_B) begin
+              txn.ready_cycle = cycle + longint'(txn.b_delay);
             end else begin
               txn.ready_cycle = cycle + longint'(rng.range(cfg.latency_min, cfg.latency_max));
             end
