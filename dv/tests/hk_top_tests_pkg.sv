@@ -83,6 +83,12 @@ package hk_top_tests_pkg;
         "short_b2b": short_b2b();
         "throughput": throughput();
         "encode": encode_loop();
+        "retx": retx_combining();
+        "spill": spill_refill();
+        "spill_race": spill_race();
+        "refill_ecc": refill_ecc();
+        "spill_err": spill_error();
+        "refill_err": refill_error();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -109,6 +115,12 @@ package hk_top_tests_pkg;
     extern task short_b2b();
     extern task throughput();
     extern task encode_loop();
+    extern task retx_combining();
+    extern task spill_refill();
+    extern task spill_race();
+    extern task refill_ecc();
+    extern task spill_error();
+    extern task refill_error();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
@@ -125,5 +137,6 @@ package hk_top_tests_pkg;
   `include "hk_test_recovery.svh"
   `include "hk_test_throughput.svh"
   `include "hk_test_encode.svh"
+  `include "hk_test_spill.svh"
 
 endpackage

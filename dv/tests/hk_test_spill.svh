@@ -1,0 +1,937 @@
+// spill area of one process, as seen on the bus
+class hk_spill_area;
+
+  int proc;
+  longint unsigned base;
+  longint unsigned size;
+
+  int writes;
+  int writes_open;
+  int write_errors;
+  int reads;
+  int read_errors;
+  int early_reads;
+  longint unsigned first_write_cycle;
+  longint unsigned last_response_cycle;
+  longint unsigned first_read_cycle;
+  longint unsigned response_before_read;
+  longint unsigned first_read_error_cycle;
+
+  longint unsigned beats_written[$];
+  longint unsigned beat_read_cycle[longint unsigned];
+
+  function new(int proc, longint unsigned base, longint unsigned size);
+    this.proc = proc;
+    this.base = base;
+    this.size = size;
+  endfunction
+
+  function bit holds(longint unsigned addr);
+    return addr >= base && addr < base + size;
+  endfunction
+
+  // every write issued so far has answered without error
+  function bit spilled();
+    return writes > 0 && writes_open == 0 && write_errors == 0;
+  endfunction
+
+endclass
+
+class hk_spill_write;
+  hk_spill_area area;
+  longint unsigned addr;
+  int beats;
+  int sent;
+endclass
+
+// Follows every transfer to the spill areas. A read of an area while a write
+// to it is open is the refill race of design review finding 4.
+class hk_spill_watch;
+
+  virtual hk_axi_bus_if vif;
+  hk_spill_area areas[NUM_PROC];
+  bit may_spill[NUM_PROC];
+
+  local hk_spill_area write_area[int];
+  local hk_spill_area read_area[int];
+  local longint unsigned read_next[int];
+  local hk_spill_write owed[$];
+
+  function new(virtual hk_axi_bus_if vif, int kmax);
+    this.vif = vif;
+    foreach (areas[proc]) begin
+      areas[proc] = new(
+          proc,
+          hk_tb_env::SPILL_AREA + hk_tb_env::SPILL_STRIDE * longint'(proc),
+          longint'(2 * ncb_max(
+              kmax
+          ))
+      );
+      may_spill[proc] = 1'b0;
+    end
+  endfunction
+
+  function hk_spill_area find(longint unsigned addr);
+    longint unsigned index;
+    if (addr < hk_tb_env::SPILL_AREA) return null;
+    index = (addr - hk_tb_env::SPILL_AREA) / hk_tb_env::SPILL_STRIDE;
+    if (index >= NUM_PROC || !areas[index].holds(addr)) return null;
+    return areas[index];
+  endfunction
+
+  function int writes_open();
+    int open;
+    open = 0;
+    foreach (areas[proc]) open += areas[proc].writes_open;
+    return open;
+  endfunction
+
+  function int areas_written();
+    int count;
+    count = 0;
+    foreach (areas[proc]) if (areas[proc].writes > 0) count++;
+    return count;
+  endfunction
+
+  function int areas_read();
+    int count;
+    count = 0;
+    foreach (areas[proc]) if (areas[proc].reads > 0) count++;
+    return count;
+  endfunction
+
+  // completed spills of the processes given, earliest first
+  function void spilled(int procs[$], output int found[$]);
+    int order[$];
+    found = {};
+    foreach (procs[n]) if (areas[procs[n]].spilled()) order.push_back(procs[n]);
+    order.sort(proc) with (areas[proc].first_write_cycle);
+    found = order;
+  endfunction
+
+  function void clear();
+    write_area.delete();
+    read_area.delete();
+    read_next.delete();
+    owed.delete();
+    foreach (areas[proc]) begin
+      areas[proc].writes_open = 0;
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) clear();
+      else sample ();
+    end
+  endtask
+
+  local function void sample ();
+    if (vif.arvalid && vif.arready) address_read();
+    if (vif.awvalid && vif.awready) address_write();
+    if (vif.wvalid && vif.wready) data_write();
+    if (vif.rvalid && vif.rready) data_read();
+    if (vif.bvalid && vif.bready) response_write();
+  endfunction
+
+  local function void address_write();
+    hk_spill_write write;
+    write = new();
+    write.addr = longint'(vif.awaddr);
+    write.beats = int'(vif.awlen) + 1;
+    write.area = find(write.addr);
+    owed.push_back(write);
+    if (write.area == null) return;
+
+    if (!may_spill[write.area.proc]) begin
+      hk_tb_log::error($sformatf(
+                       "spill write to %h in the area of process %0d, which holds no image",
+                       write.addr,
+                       write.area.proc
+                       ));
+    end
+    if (write.area.writes == 0) write.area.first_write_cycle = hk_tb_log::cycle;
+    write.area.writes++;
+    write.area.writes_open++;
+    write_area[int'(vif.awid)] = write.area;
+  endfunction
+
+  local function void data_write();
+    hk_spill_write   write;
+    longint unsigned beat_addr;
+    if (owed.size() == 0) return;
+    write = owed[0];
+    beat_addr = write.addr + longint'(16 * write.sent);
+    if (write.area != null && vif.wstrb != 0) write.area.beats_written.push_back(beat_addr);
+    write.sent++;
+    if (write.sent == write.beats) void'(owed.pop_front());
+  endfunction
+
+  local function void response_write();
+    hk_spill_area area;
+    int id;
+    id = int'(vif.bid);
+    if (!write_area.exists(id)) return;
+    area = write_area[id];
+    write_area.delete(id);
+    area.writes_open--;
+    area.last_response_cycle = hk_tb_log::cycle;
+    if (vif.bresp != RESP_OKAY) area.write_errors++;
+  endfunction
+
+  local function void address_read();
+    hk_spill_area area;
+    longint unsigned addr;
+    addr = longint'(vif.araddr);
+    area = find(addr);
+    if (area == null) return;
+
+    if (area.reads == 0) begin
+      area.first_read_cycle = hk_tb_log::cycle;
+      area.response_before_read = area.last_response_cycle;
+    end
+    area.reads++;
+    hk_tb_log::checks++;
+    if (area.writes_open > 0) begin
+      area.early_reads++;
+      hk_tb_log::error($sformatf(
+                       "read of %h in the spill area of process %0d while %0d of its spill writes are open",
+                       addr,
+                       area.proc,
+                       area.writes_open
+                       ));
+    end
+    read_area[int'(vif.arid)] = area;
+    read_next[int'(vif.arid)] = addr;
+  endfunction
+
+  local function void data_read();
+    hk_spill_area area;
+    longint unsigned addr;
+    int id;
+    id = int'(vif.rid);
+    if (!read_area.exists(id)) return;
+    area = read_area[id];
+    addr = read_next[id];
+    if (!area.beat_read_cycle.exists(addr)) area.beat_read_cycle[addr] = hk_tb_log::cycle;
+    if (vif.rresp != RESP_OKAY) begin
+      if (area.read_errors == 0) area.first_read_error_cycle = hk_tb_log::cycle;
+      area.read_errors++;
+    end
+    read_next[id] = addr + 16;
+    if (vif.rlast) begin
+      read_area.delete(id);
+      read_next.delete(id);
+    end
+  endfunction
+
+endclass
+
+// one codeword of a combining process, kept for its retransmissions
+class hk_codeword;
+  hk_job_cfg cfg;
+  bit payload[$];
+endclass
+
+class hk_spill_bench;
+
+  hk_tb_env env;
+  hk_spill_watch watch;
+
+  function new(hk_tb_env env);
+    this.env = env;
+    watch = new(env.bus, env.kmax);
+  endfunction
+
+  task start();
+    fork
+      watch.run();
+    join_none
+  endtask
+
+  function int pick_proc();
+    int proc;
+    do proc = int'($urandom_range(NUM_PROC - 1)); while (watch.may_spill[proc]);
+    watch.may_spill[proc] = 1'b1;
+    return proc;
+  endfunction
+
+  function hk_codeword codeword(hk_job_cfg cfg);
+    hk_codeword word;
+    word = new();
+    env.place(cfg);
+    cfg.proc = pick_proc();
+    cfg.spill_addr = longint'(watch.areas[cfg.proc].base);
+    word.cfg = cfg;
+    repeat (cfg.k - cfg.filler - cfg.crc_len()) word.payload.push_back(1'($urandom));
+    return word;
+  endfunction
+
+  // the codeword sent with the rate matching of cfg
+  function hk_tb_job transmission(hk_codeword word, hk_job_cfg cfg, real esn0_db);
+    int d0[$];
+    int d1[$];
+    int d2[$];
+    int w[$];
+    int bits[$];
+    int pos[$];
+    int lbl[$];
+    env.model.code.encode(cfg, word.payload, d0, d1, d2);
+    env.model.code.circular(cfg, d0, d1, d2, w);
+    env.model.code.transmit(cfg, w, bits, pos);
+    env.model.code.labels(cfg, bits, lbl);
+    return env.decode_labels(cfg, lbl, esn0_db);
+  endfunction
+
+  // New data that the model does not decode, so that its image stays with the
+  // process. The noise is drawn again, 1 dB lower each time, until it fails.
+  function hk_tb_job first_job(hk_codeword word, real esn0_db);
+    hk_tb_job job;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      job = transmission(word, word.cfg, esn0_db - real'(attempt));
+      if (!job.expected.crc_ok) return job;
+      env.monitor.remove(job.window);
+    end
+    hk_tb_log::error($sformatf("process %0d: no first transmission fails its CRC", word.cfg.proc));
+    return job;
+  endfunction
+
+  function void describe(hk_tb_job round[$]);
+    foreach (round[n]) begin
+      hk_tb_log::note($sformatf(
+                      "process %0d %s K0 %0d E %0d: model gives %s",
+                      round[n].cfg.proc,
+                      round[n].cfg.new_data ? "new data" : "retransmission",
+                      round[n].cfg.k0,
+                      round[n].cfg.e,
+                      round[n].expected.sprint()
+                      ));
+    end
+  endfunction
+
+  function hk_job_cfg retx_cfg(hk_codeword word, int k0, int e, int modulation = -1);
+    hk_job_cfg cfg;
+    cfg = word.cfg.copy();
+    cfg.new_data = 0;
+    cfg.tag = env.new_tag();
+    cfg.data_addr = longint'(env.new_buffer((cfg.k - cfg.filler) / 8));
+    cfg.k0 = k0;
+    if (modulation >= 0 && modulation != cfg.modulation) begin
+      cfg.modulation = modulation;
+      hk_tb_env::gray_labels(cfg);
+    end
+    cfg.e = cfg.qm() * ((e + cfg.qm() - 1) / cfg.qm());
+    return cfg;
+  endfunction
+
+  function hk_tb_job retransmission(hk_codeword word, int k0, int e, real esn0_db,
+                                    int modulation = -1);
+    return transmission(word, retx_cfg(word, k0, e, modulation), esn0_db);
+  endfunction
+
+  // model state of one process, to undo a prediction
+  function void save(int proc, output int image[$], output bit state[3]);
+    image = env.model.image[proc];
+    state[0] = env.model.image_held[proc];
+    state[1] = env.model.image_known[proc];
+    state[2] = env.model.image_lost[proc];
+  endfunction
+
+  function void restore(int proc, int image[$], bit state[3]);
+    env.model.image[proc] = image;
+    env.model.image_held[proc] = state[0];
+    env.model.image_known[proc] = state[1];
+    env.model.image_lost[proc] = state[2];
+  endfunction
+
+  // no job in the block, nothing open on the bus
+  task settle(int limit = 4000);
+    bit [31:0] value;
+    int waited;
+    waited = 0;
+    do begin
+      env.wait_cycles(20);
+      env.apb.read(REG_STATUS, value);
+      waited += 20;
+    end while ((!value[2] || watch.writes_open() != 0) && waited < limit);
+    hk_tb_log::check(value[2] == 1'b1 && watch.writes_open() == 0, $sformatf(
+                     "block not idle %0d cycles after its jobs ended", limit));
+  endtask
+
+  // Sends the burst of a job whose refill may fail before the burst binds.
+  // A job that has already ended is no longer posted, so its burst is dropped.
+  task send_held(hk_tb_job job, int limit, output bit early);
+    int waited;
+    env.wait_fetched(job);
+    waited = 0;
+    while (!job.done && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    early = job.done;
+    if (early) begin
+      hk_tb_log::note($sformatf("%s ended before its burst was sent", job.name()));
+      env.send_stray(job.burst);
+    end else begin
+      env.source.push(job.burst);
+    end
+  endtask
+
+  function int saturated(int proc, hk_job_cfg cfg, output int nonnull);
+    int count;
+    int llr_max;
+    llr_max = (1 << (env.llr_w - 1)) - 1;
+    count   = 0;
+    nonnull = 0;
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < cfg.stream_len(); n++) begin
+        int value;
+        if (cfg.is_null(s, n)) continue;
+        nonnull++;
+        value = env.model.image[proc][cfg.w_index(s, n)];
+        if (value == llr_max || value == -llr_max) count++;
+      end
+    end
+    return count;
+  endfunction
+
+endclass
+
+// New data and retransmissions at other redundancy versions, combined into
+// one process each: K = 1,024 over three versions, K = 64, a transmission
+// that wraps the circular buffer, and saturating sums.
+task hk_top_tests::retx_combining();
+  hk_spill_bench bench;
+  hk_codeword words[4];
+  hk_tb_job round[$];
+  hk_job_cfg cfg;
+  int ncb[4];
+  int held;
+  int nonnull;
+  int at_max;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  env.source.gap_pct = 10;
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+
+  cfg = env.decode_cfg(1024, engines(), 3, 0, 0.85);
+  words[0] = bench.codeword(cfg);
+
+  cfg = env.decode_cfg(64, engines() >= 2 ? 2 : 1, 2, 0, 0.8);
+  cfg.k0 = int'($urandom_range(cfg.ncb() - 1));
+  words[1] = bench.codeword(cfg);
+
+  cfg = env.decode_cfg(256, engines(), 4, 0, 1.0);
+  cfg.k0 = cfg.ncb() - 7;
+  cfg.e = 2 * ((5 * cfg.nonnull_count() / 2) / 2);
+  words[2] = bench.codeword(cfg);
+
+  // without a CRC the image is never released
+  cfg = env.decode_cfg(512, engines(), 3, 0, 1.0);
+  cfg.crc_sel = 0;
+  cfg.stop_crc = 0;
+  cfg.stop_stab = 1;
+  cfg.max_half = 8;
+  cfg.e = 2 * cfg.nonnull_count();
+  words[3] = bench.codeword(cfg);
+  foreach (words[n]) ncb[n] = words[n].cfg.ncb();
+
+  // new data
+  round.push_back(bench.first_job(words[0], env.esn0_for(words[0].cfg, 2.0)));
+  round.push_back(bench.first_job(words[1], env.esn0_for(words[1].cfg, 1.0)));
+  round.push_back(bench.first_job(words[2], env.esn0_for(words[2].cfg, -3.0)));
+  round.push_back(bench.transmission(words[3], words[3].cfg, 20.0));
+  at_max = bench.saturated(words[3].cfg.proc, words[3].cfg, nonnull);
+  hk_tb_log::check(
+      at_max == nonnull, $sformatf(
+      "%0d of %0d positions at LLR_MAX after the saturating transmission", at_max, nonnull));
+  bench.describe(round);
+  foreach (round[n]) env.submit(round[n], n % 2);
+  env.wait_jobs(round, 200000, "new data");
+
+  // first retransmission at another version, 8PSK for K = 1,024
+  round = {};
+  held  = 0;
+  foreach (words[n]) held += env.model.image_held[words[n].cfg.proc];
+  hk_tb_log::check(held == 4, $sformatf("%0d of 4 processes hold an image", held));
+  round.push_back(bench.retransmission(
+                  words[0], 2 * ncb[0] / 3, 1200, env.esn0_for(words[0].cfg, 2.0), 1));
+  round.push_back(
+      bench.retransmission(
+      words[1], (words[1].cfg.k0 + ncb[1] / 2) % ncb[1], 90, env.esn0_for(words[1].cfg, 1.0)));
+  round.push_back(
+      bench.retransmission(
+      words[2], ncb[2] / 2, 3 * words[2].cfg.nonnull_count() / 2, env.esn0_for(words[2].cfg, -2.0)
+      ));
+  round.push_back(bench.retransmission(words[3], ncb[3] / 3, words[3].cfg.e, 20.0));
+  bench.describe(round);
+  foreach (round[n]) env.submit(round[n], n % 2);
+  env.wait_jobs(round, 200000, "first retransmissions");
+
+  // Second retransmission. Low SNR on the saturated image gives sums of
+  // opposite sign, where saturating after every addition matters.
+  round = {};
+  round.push_back(bench.retransmission(words[0], ncb[0] / 3, 900, env.esn0_for(words[0].cfg, 2.0)));
+  round.push_back(bench.retransmission(words[1], 0, 128, env.esn0_for(words[1].cfg, 2.0), 2));
+  round.push_back(bench.retransmission(
+                  words[2], 5, words[2].cfg.nonnull_count(), env.esn0_for(words[2].cfg, 0.0)));
+  round.push_back(bench.retransmission(words[3], 0, words[3].cfg.e, -2.0));
+  bench.describe(round);
+  foreach (round[n]) env.submit(round[n], (n + 1) % 2);
+  env.wait_jobs(round, 200000, "second retransmissions");
+  env.finish();
+endtask
+
+// Twice as many processes as soft buffer slots hold images, spread over four
+// rings, and every one is retransmitted.
+task hk_top_tests::spill_refill();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_tb_job round[$];
+  int order[$];
+  int count;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  env.source.gap_pct = 5;
+  for (int r = 0; r < 4; r++) env.setup_ring(r, 8, 8);
+
+  count = 2 * SB_SLOTS;
+  for (int n = 0; n < count; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 4);
+  end
+  env.wait_jobs(round, 300000, "new data");
+  bench.settle();
+
+  // only SB_SLOTS images fit on chip
+  hk_tb_log::check(bench.watch.areas_written() >= count - SB_SLOTS, $sformatf(
+                   "%0d of %0d images were spilled, at least %0d must be",
+                   bench.watch.areas_written(),
+                   count,
+                   count - SB_SLOTS
+                   ));
+
+  // retransmissions in another order and on other rings, half of them in 8PSK
+  for (int n = 0; n < count; n++) order.push_back(n);
+  order.shuffle();
+  round = {};
+  foreach (order[i]) begin
+    hk_codeword word;
+    word = words[order[i]];
+    round.push_back(
+        bench.retransmission(
+        word, 2 * word.cfg.ncb() / 3, 1536, env.esn0_for(word.cfg, uniform(1.5, 3.0)), i % 2));
+    env.submit(round[i], (i + 1) % 4);
+  end
+  env.wait_jobs(round, 400000, "retransmissions");
+  bench.settle();
+
+  hk_tb_log::check(bench.watch.areas_read() >= count - SB_SLOTS, $sformatf(
+                   "%0d spill areas were read back, at least %0d images had to be",
+                   bench.watch.areas_read(),
+                   count - SB_SLOTS
+                   ));
+  hk_tb_log::note(
+      $sformatf("%0d areas written, %0d read", bench.watch.areas_written(), bench.watch.areas_read()
+      ));
+  env.finish();
+endtask
+
+// A retransmission posted as soon as its process is being spilled, with write
+// responses 250 to 450 cycles late, so that its refill must wait for them.
+task hk_top_tests::spill_race();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_tb_job round[$];
+  hk_tb_job retx;
+  hk_axi_region slow;
+  hk_spill_area victim;
+  int procs[$];
+  int waited;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  slow = new(env.SPILL_AREA, env.SPILL_STRIDE * NUM_PROC, REGION_SLOW_B, 250, 450);
+  env.slave.add_region(slow);
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+
+  // every slot holds an image
+  for (int n = 0; n < SB_SLOTS; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 200000, "new data");
+  bench.settle();
+
+  // one more image makes room for itself
+  begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    round.push_back(bench.first_job(words[SB_SLOTS], env.esn0_for(cfg, 2.0)));
+    env.submit(round[SB_SLOTS], 0);
+  end
+
+  waited = 0;
+  victim = null;
+  while (victim == null && waited < 30000) begin
+    env.wait_cycles(1);
+    waited++;
+    foreach (procs[n])
+    if (bench.watch.areas[procs[n]].writes > 0) victim = bench.watch.areas[procs[n]];
+  end
+  if (victim == null) begin
+    hk_tb_log::error("no image was spilled for a fifth process");
+    env.wait_jobs(round, 200000, "new data");
+    env.finish();
+    return;
+  end
+
+  foreach (words[n]) begin
+    if (words[n].cfg.proc == victim.proc) begin
+      retx = bench.retransmission(words[n], words[n].cfg.ncb() / 2, 1800,
+                                  env.esn0_for(words[n].cfg, 2.0));
+    end
+  end
+  hk_tb_log::note($sformatf("process %0d chosen for spill, retransmission posted", victim.proc));
+  env.submit(retx, 1);
+  round.push_back(retx);
+  env.wait_jobs(round, 200000, "retransmission during the spill");
+  bench.settle();
+
+  // the race was reached when the descriptor arrived before the last spill response
+  if (victim.reads == 0) begin
+    hk_tb_log::note("the image was not read back, so no refill followed the spill");
+  end else begin
+    hk_tb_log::check(retx.fetch_cycle < victim.response_before_read, $sformatf(
+                     "retransmission fetched at %0d, after the last spill response at %0d",
+                     retx.fetch_cycle,
+                     victim.response_before_read
+                     ));
+    hk_tb_log::check(victim.first_read_cycle > victim.response_before_read, $sformatf(
+                     "refill read at %0d, spill response at %0d",
+                     victim.first_read_cycle,
+                     victim.response_before_read
+                     ));
+  end
+  env.finish();
+endtask
+
+// A spilled image is corrupted in memory before its refill: two bits of one
+// beat for one process, one bit for another.
+task hk_top_tests::refill_ecc();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_tb_job round[$];
+  hk_tb_job others[$];
+  hk_tb_job broken;
+  hk_tb_job mended;
+  hk_tb_job after;
+  hk_spill_area double_area;
+  hk_spill_area single_area;
+  hk_codeword double_word;
+  hk_codeword single_word;
+  longint unsigned double_beat;
+  longint unsigned single_beat;
+  longint unsigned read_at;
+  int procs[$];
+  int spilled[$];
+  bit [31:0] corr_before;
+  bit [31:0] uncorr_before;
+  bit [31:0] value;
+  bit early;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+  env.setup_ring(2, 8, 8);
+
+  for (int n = 0; n < SB_SLOTS + 2; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 300000, "new data");
+  bench.settle();
+
+  bench.watch.spilled(procs, spilled);
+  if (spilled.size() < 2) begin
+    hk_tb_log::error($sformatf(
+                     "%0d of %0d images were spilled, 2 are needed", spilled.size(), procs.size()));
+    env.finish();
+    return;
+  end
+  foreach (words[n]) begin
+    if (words[n].cfg.proc == spilled[0]) double_word = words[n];
+    if (words[n].cfg.proc == spilled[1]) single_word = words[n];
+  end
+  double_area = bench.watch.areas[spilled[0]];
+  single_area = bench.watch.areas[spilled[1]];
+
+  // bits 0 and 1 of a beat fall in one stored word
+  double_beat = double_area.beats_written[double_area.beats_written.size()/2];
+  single_beat = single_area.beats_written[single_area.beats_written.size()/3];
+  env.mem.write_byte(double_beat, env.mem.read_byte(double_beat) ^ 8'h03);
+  env.mem.write_byte(single_beat, env.mem.read_byte(single_beat) ^ 8'h01);
+  hk_tb_log::note($sformatf(
+                  "process %0d: two bits flipped at %h, process %0d: one bit at %h",
+                  double_area.proc,
+                  double_beat,
+                  single_area.proc,
+                  single_beat
+                  ));
+  env.apb.read(REG_ECC_SB_CORR, corr_before);
+  env.apb.read(REG_ECC_SB_UNCORR, uncorr_before);
+
+  // the double error, with another ring busy
+  broken = bench.retransmission(double_word, double_word.cfg.ncb() / 2, 1800,
+                                env.esn0_for(double_word.cfg, 2.0));
+  broken.expected = env.model.record(broken.cfg, 0, ST_ECC_ERR);
+  env.model.invalidate(double_area.proc);
+  broken.auto_burst = 1'b0;
+  env.submit(broken, 0);
+  for (int n = 0; n < 2; n++) begin
+    hk_job_cfg cfg;
+    hk_tb_job  job;
+    cfg = env.decode_cfg(512, engines(), 3, 0, 0.5);
+    job = bench.transmission(bench.codeword(cfg), cfg, env.esn0_for(cfg, 3.0));
+    env.submit(job, 2);
+    others.push_back(job);
+  end
+  bench.send_held(broken, 6000, early);
+  round = {broken};
+  env.wait_jobs(round, 100000, "retransmission with a double error");
+
+  hk_tb_log::check(double_area.beat_read_cycle.exists(double_beat), $sformatf(
+                   "the beat at %h with two flipped bits was never read back", double_beat));
+  if (double_area.beat_read_cycle.exists(double_beat)) begin
+    read_at = double_area.beat_read_cycle[double_beat];
+    hk_tb_log::note($sformatf(
+                    "ECC_ERR record %0d cycles after the corrupted beat was read",
+                    longint'(broken.done_cycle) - longint'(read_at)
+                    ));
+    hk_tb_log::check(broken.done_cycle <= read_at + 2000, $sformatf(
+                     "ECC_ERR record %0d cycles after the corrupted beat was read",
+                     longint'(broken.done_cycle) - longint'(read_at)
+                     ));
+  end
+  env.apb.read(REG_ECC_SB_UNCORR, value);
+  hk_tb_log::check(
+      value > uncorr_before, $sformatf(
+      "ECC_SB_UNCORR reads %0d after the double error, %0d before", value, uncorr_before));
+
+  // the single error is corrected and counted once
+  mended = bench.retransmission(single_word, single_word.cfg.ncb() / 2, 1800,
+                                env.esn0_for(single_word.cfg, 2.0));
+  mended.expected.ecc_corr = 1;
+  env.submit(mended, 1);
+  round = {mended};
+  env.wait_jobs(round, 100000, "retransmission with a single error");
+  hk_tb_log::check(single_area.beat_read_cycle.exists(single_beat), $sformatf(
+                   "the beat at %h with one flipped bit was never read back", single_beat));
+  env.apb.read_check(REG_ECC_SB_CORR, corr_before + 1, '1, "ECC_SB_CORR after the single error");
+
+  // the invalidated process starts again from zeros, and the other ring went on
+  after = bench.retransmission(double_word, 0, 1800, env.esn0_for(double_word.cfg, 2.0));
+  env.submit(after, 0);
+  round = {after};
+  env.wait_jobs(round, 100000, "retransmission after the double error");
+  env.wait_jobs(others, 100000, "jobs on another ring");
+  env.finish();
+endtask
+
+// One process spills into memory that answers SLVERR.
+task hk_top_tests::spill_error();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_codeword lost_word;
+  hk_codeword retx_order[$];
+  hk_tb_job round[$];
+  hk_tb_job job;
+  hk_axi_region failing;
+  hk_spill_area lost_area;
+  int procs[$];
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+  env.setup_ring(2, 8, 8);
+
+  begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    lost_word = bench.codeword(cfg);
+    lost_area = bench.watch.areas[cfg.proc];
+    failing = new(lost_area.base, lost_area.size, REGION_SLVERR);
+    env.slave.add_region(failing);
+    job = bench.first_job(lost_word, env.esn0_for(cfg, 2.0));
+    env.submit(job, 0);
+    round.push_back(job);
+    env.wait_jobs(round, 100000, "new data on the failing process");
+  end
+
+  // more images until that one is spilled
+  for (int n = 0; n < 3 * SB_SLOTS && lost_area.writes == 0; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    job = bench.first_job(words[n], env.esn0_for(cfg, 2.0));
+    env.submit(job, n % 3);
+    round.push_back(job);
+    if (n >= SB_SLOTS - 1) begin
+      env.wait_jobs(round, 200000, "new data");
+      bench.settle();
+    end
+  end
+  env.wait_jobs(round, 200000, "new data");
+  bench.settle();
+  if (lost_area.writes == 0) begin
+    hk_tb_log::error($sformatf("process %0d was never spilled", lost_area.proc));
+    env.finish();
+    return;
+  end
+  hk_tb_log::check(lost_area.write_errors > 0, $sformatf(
+                   "no spill write of process %0d failed", lost_area.proc));
+  env.model.lose(lost_area.proc);
+  foreach (procs[n]) begin
+    hk_tb_log::check(bench.watch.areas[procs[n]].write_errors == 0, $sformatf(
+                     "spill of process %0d failed outside the error region", procs[n]));
+  end
+
+  // One at a time, so that every spill has answered before the next
+  // prediction. The lost process comes second.
+  retx_order = words;
+  retx_order.insert(1, lost_word);
+  foreach (retx_order[n]) begin
+    job = bench.retransmission(retx_order[n], retx_order[n].cfg.ncb() / 2, 1800,
+                               env.esn0_for(retx_order[n].cfg, 2.0));
+    if (retx_order[n] == lost_word) begin
+      hk_tb_log::check(job.expected.status == ST_BUF_LOST, "the model does not give BUF_LOST");
+    end
+    env.submit(job, n % 3);
+    round = {job};
+    env.wait_jobs(round, 100000, "retransmission");
+    bench.settle();
+  end
+
+  // the lost mark is gone, and the next retransmission starts from zeros
+  job = bench.retransmission(lost_word, 0, 2400, env.esn0_for(lost_word.cfg, 2.0));
+  env.submit(job, 1);
+  round = {job};
+  env.wait_jobs(round, 100000, "retransmission after BUF_LOST");
+  env.finish();
+endtask
+
+// A refill read that answers SLVERR.
+task hk_top_tests::refill_error();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_codeword target;
+  hk_tb_job round[$];
+  hk_tb_job others[$];
+  hk_tb_job failed;
+  hk_tb_job job;
+  hk_axi_region failing;
+  hk_spill_area area;
+  int procs[$];
+  int spilled[$];
+  int image[$];
+  bit state[3];
+  bit early;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+
+  for (int n = 0; n < SB_SLOTS + 2; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 300000, "new data");
+  bench.settle();
+
+  bench.watch.spilled(procs, spilled);
+  if (spilled.size() == 0) begin
+    hk_tb_log::error($sformatf("none of %0d images was spilled", procs.size()));
+    env.finish();
+    return;
+  end
+  foreach (words[n]) if (words[n].cfg.proc == spilled[0]) target = words[n];
+  area = bench.watch.areas[spilled[0]];
+  failing = new(area.base, area.size, REGION_READ_SLVERR);
+  env.slave.add_region(failing);
+
+  bench.save(area.proc, image, state);
+  failed = bench.retransmission(target, target.cfg.ncb() / 2, 1800, env.esn0_for(target.cfg, 2.0));
+  failed.expected = env.model.record(failed.cfg, 0, ST_AXI_ERR);
+  failed.auto_burst = 1'b0;
+  env.submit(failed, 0);
+  for (int n = 0; n < 2; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(512, engines(), 3, 0, 0.5);
+    job = bench.transmission(bench.codeword(cfg), cfg, env.esn0_for(cfg, 3.0));
+    env.submit(job, 1);
+    others.push_back(job);
+  end
+  bench.send_held(failed, 6000, early);
+  round = {failed};
+  env.wait_jobs(round, 100000, "retransmission with a failing refill");
+
+  hk_tb_log::check(area.read_errors > 0, $sformatf(
+                   "no read of the spill area of process %0d failed", area.proc));
+  if (area.read_errors > 0) begin
+    hk_tb_log::note($sformatf(
+                    "AXI_ERR record %0d cycles after the failed read",
+                    longint'(failed.done_cycle) - longint'(area.first_read_error_cycle)
+                    ));
+    hk_tb_log::check(failed.done_cycle <= area.first_read_error_cycle + 2000, $sformatf(
+                     "AXI_ERR record %0d cycles after the failed read",
+                     longint'(failed.done_cycle) - longint'(area.first_read_error_cycle)
+                     ));
+  end
+
+  // A job that ended before its burst bound leaves the image as it was, and
+  // a bound one invalidates it. The region stays only in the second case, so
+  // that a refill of an image that is gone would fail.
+  if (early) begin
+    bench.restore(area.proc, image, state);
+    env.slave.regions.delete();
+  end else begin
+    env.model.invalidate(area.proc);
+  end
+  job = bench.retransmission(target, 0, 1800, env.esn0_for(target.cfg, 2.0));
+  env.submit(job, 0);
+  round = {job};
+  env.wait_jobs(round, 100000, "retransmission after the failed refill");
+  env.wait_jobs(others, 100000, "jobs on another ring");
+  env.finish();
+endtask
