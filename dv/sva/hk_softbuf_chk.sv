@@ -45,8 +45,6 @@ module hk_softbuf_chk
     input logic        [   SLOTS-1:0][SLOT_W-1:0] lru_rank_q,
     input logic        [   SLOTS-1:0]             slot_busy,
     input logic        [   SLOTS-1:0]             slot_clear,
-    input logic        [   SLOTS-1:0]             bank_en,
-    input logic        [   SLOTS-1:0]             bank_we,
     input logic                                   c4_valid_q,
     input logic        [  SLOT_W-1:0]             c4_slot_q,
     input logic                                   l4_valid_q,
@@ -58,12 +56,24 @@ module hk_softbuf_chk
     input proc_state_e [NUM_PROC-1:0]             table_state_q,
     input logic        [NUM_PROC-1:0][SLOT_W-1:0] table_slot_q,
     input logic                                   bind_busy_q,
-    input logic                                   op_bind,
-    input logic                                   bind_evict,
-    input logic        [  SLOT_W-1:0]             bind_slot,
-    input logic                                   op_post,
-    input logic                                   post_evict,
-    input logic        [  SLOT_W-1:0]             post_slot
+    input logic        [   SLOTS-1:0]             slot_fill_bound_q,
+
+    // spill and refill
+    input logic                                   spill_start,
+    input logic        [  SLOT_W-1:0]             spill_slot,
+    input proc_t                                  spill_proc,
+    input logic                                   spill_busy,
+    input logic                                   spill_drained,
+    input logic        [  SLOT_W-1:0]             spill_drained_slot,
+    input logic                                   fill_start,
+    input logic        [  SLOT_W-1:0]             fill_slot,
+    input proc_t                                  fill_proc,
+    input logic                                   fill_busy,
+    input logic                                   sp_valid,
+    input logic        [  SLOT_W-1:0]             sp_slot,
+    input logic                                   fill_valid,
+    input logic        [  SLOT_W-1:0]             fill_wr_slot,
+    input logic        [   SLOTS-1:0]             ram_en
 );
 
   // accesses per slot port this cycle
@@ -74,6 +84,8 @@ module hk_softbuf_chk
     if (l4_valid_q && l4_slot_q == SLOT_W'(s)) count++;
     if (cmb_fire && cmb_slot == SLOT_W'(s)) count++;
     if (rd_fire && rd_slot == SLOT_W'(s)) count++;
+    if (sp_valid && sp_slot == SLOT_W'(s)) count++;
+    if (fill_valid && fill_wr_slot == SLOT_W'(s)) count++;
     return count;
   endfunction
 
@@ -156,13 +168,13 @@ module hk_softbuf_chk
     assert property (@(posedge clk) disable iff (!rst_n) accesses(s) <= 1);
 
     a_bank_enable :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_en[s] == (accesses(s) == 1));
+    assert property (@(posedge clk) disable iff (!rst_n) ram_en[s] == (accesses(s) == 1));
 
     a_one_client :
     assert property (@(posedge clk) disable iff (!rst_n) !(cmb_inflight[s] && ld_inflight[s]));
 
     a_clear_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_clear[s] |-> !slot_busy[s] && !bank_en[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) slot_clear[s] |-> !slot_busy[s] && !ram_en[s]);
 
     a_busy_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -171,7 +183,8 @@ module hk_softbuf_chk
     // the slot state machine
     a_state_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_PREP, SLOT_BOUND, SLOT_CLOSE});
+        slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_PREP, SLOT_BOUND, SLOT_CLOSE, SLOT_SPILL,
+                                SLOT_FILL});
 
     a_state_step :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -180,15 +193,34 @@ module hk_softbuf_chk
         slot_state_q[s]
     ) |-> ($past(
         slot_state_q[s]
-    ) == SLOT_FREE && slot_state_q[s] inside {SLOT_PREP, SLOT_BOUND}) || ($past(
+    ) == SLOT_FREE && slot_state_q[s] inside {SLOT_PREP, SLOT_BOUND, SLOT_FILL}) || ($past(
         slot_state_q[s]
-    ) == SLOT_IMAGE && slot_state_q[s] inside {SLOT_FREE, SLOT_PREP, SLOT_BOUND}) || ($past(
+    ) == SLOT_IMAGE && slot_state_q[s] inside {SLOT_FREE, SLOT_PREP, SLOT_BOUND, SLOT_SPILL}) || ($past(
         slot_state_q[s]
-    ) == SLOT_PREP && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_BOUND}) || ($past(
+    ) == SLOT_PREP && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_BOUND, SLOT_FILL}) || ($past(
         slot_state_q[s]
     ) == SLOT_BOUND && slot_state_q[s] == SLOT_CLOSE) || ($past(
         slot_state_q[s]
-    ) == SLOT_CLOSE && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE}));
+    ) == SLOT_CLOSE && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE}) || ($past(
+        slot_state_q[s]
+    ) == SLOT_SPILL && slot_state_q[s] == SLOT_FREE) || ($past(
+        slot_state_q[s]
+    ) == SLOT_FILL && slot_state_q[s] inside {SLOT_FREE, SLOT_PREP}));
+
+    // a spilled slot is let go only once its last word has been read out
+    a_spill_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && $past(slot_state_q[s]) == SLOT_SPILL && slot_state_q[s] != SLOT_SPILL |->
+        $past(spill_drained) && $past(spill_drained_slot) == SLOT_W'(s));
+
+    // spill reads and refill writes stay on their own slot
+    a_spill_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sp_valid && sp_slot == SLOT_W'(s) |-> slot_state_q[s] == SLOT_SPILL);
+
+    a_fill_write_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_valid && fill_wr_slot == SLOT_W'(s) |-> slot_state_q[s] == SLOT_FILL);
 
     a_bound_handle_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -248,8 +280,30 @@ module hk_softbuf_chk
 
     a_proc_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        table_state_q[p] inside {PROC_EMPTY, PROC_RESIDENT, PROC_LOST});
+        table_state_q[p] inside {PROC_EMPTY, PROC_RESIDENT, PROC_SPILLING, PROC_SPILLED, PROC_LOST,
+                                 PROC_FILLING});
+
+    // a refilling process names the slot being refilled
+    a_filling_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_state_q[p] == PROC_FILLING |->
+        slot_state_q[table_slot_q[p]] == SLOT_FILL && slot_proc_q[table_slot_q[p]] == PROC_W'(p));
+
+    // one spill at a time, held until its last write response
+    a_spilling_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_state_q[p] == PROC_SPILLING |-> spill_busy || $past(spill_busy));
   end
+
+  // a refill reads only an image whose spill has had its last response
+  a_refill_spilled :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> table_state_q[fill_proc] == PROC_SPILLED);
+
+  a_fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> !fill_busy);
+
+  a_spill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_start |-> !spill_busy);
 
   // an evicted image is the least recently used one
   function automatic logic oldest_image(input logic [SLOT_W-1:0] victim);
@@ -259,22 +313,22 @@ module hk_softbuf_chk
     return 1'b1;
   endfunction
 
-  a_bind_lru :
+  a_spill_lru :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_bind && bind_evict && slot_state_q[bind_slot] == SLOT_IMAGE |-> oldest_image(
-      bind_slot
-  ));
+      spill_start |-> slot_state_q[spill_slot] == SLOT_IMAGE && oldest_image(spill_slot));
 
-  a_post_lru :
-  assert property (@(posedge clk) disable iff (!rst_n) op_post && post_evict |-> oldest_image(
-      post_slot
-  ));
+  // at most SB_SLOTS - 2 prefetched slots, refills of posted jobs included
+  function automatic int prefetched();
+    int count;
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_state_q[s] == SLOT_PREP || (slot_state_q[s] == SLOT_FILL && !slot_fill_bound_q[s])) count++;
+    end
+    return count;
+  endfunction
 
-  // at most SB_SLOTS - 2 prefetched slots
   a_prep_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'((slot_state_q[0] == SLOT_PREP) + (slot_state_q[1] == SLOT_PREP) + (slot_state_q[2] == SLOT_PREP)
-      + (slot_state_q[3] == SLOT_PREP)) <= SLOTS - 2);
+  assert property (@(posedge clk) disable iff (!rst_n) prefetched() <= SLOTS - 2);
 
   // one injection per arming
   a_inject_once :
@@ -322,8 +376,6 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .lru_rank_q(u_ctrl.lru_rank_q),
     .slot_busy(slot_busy),
     .slot_clear(slot_clear),
-    .bank_en(u_data.bank_en),
-    .bank_we(u_data.bank_we),
     .c4_valid_q(u_data.c4_valid_q),
     .c4_slot_q(u_data.c4_slot_q),
     .l4_valid_q(u_data.l4_valid_q),
@@ -335,10 +387,20 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .table_state_q(u_ctrl.u_table.state_q),
     .table_slot_q(u_ctrl.u_table.slot_q),
     .bind_busy_q(u_ctrl.bind_busy_q),
-    .op_bind(u_ctrl.op_bind),
-    .bind_evict(u_ctrl.bind_evict),
-    .bind_slot(u_ctrl.bind_slot),
-    .op_post(u_ctrl.op_post),
-    .post_evict(u_ctrl.post_evict),
-    .post_slot(u_ctrl.post_slot)
+    .slot_fill_bound_q(u_ctrl.slot_fill_bound_q),
+    .spill_start(spill_start),
+    .spill_slot(spill_slot),
+    .spill_proc(spill_proc),
+    .spill_busy(spill_busy),
+    .spill_drained(spill_drained),
+    .spill_drained_slot(spill_drained_slot),
+    .fill_start(fill_start),
+    .fill_slot(fill_slot),
+    .fill_proc(u_ctrl.loc_rd_proc),
+    .fill_busy(fill_busy),
+    .sp_valid(spill_rd_valid),
+    .sp_slot(spill_rd_slot),
+    .fill_valid(fill_wr_valid),
+    .fill_wr_slot(fill_wr_slot),
+    .ram_en(u_data.ram_en)
 );

@@ -4,7 +4,7 @@ module hk_proc_table
     localparam int PROCS  = hk_pkg::NUM_PROC,
     localparam int PROC_W = hk_pkg::PROC_W,
     localparam int SLOT_W = hk_pkg::SB_SLOT_W,
-    localparam int READS  = 3,
+    localparam int READS  = 5,
     localparam int WRITES = 2
 ) (
     input logic clk,
@@ -18,11 +18,22 @@ module hk_proc_table
     input logic        [WRITES-1:0]             wr_valid,
     input logic        [WRITES-1:0][PROC_W-1:0] wr_proc,
     input proc_state_e [WRITES-1:0]             wr_state,
-    input logic        [WRITES-1:0][SLOT_W-1:0] wr_slot
+    input logic        [WRITES-1:0][SLOT_W-1:0] wr_slot,
+
+    // where a spilled image was written
+    input  logic                     loc_wr_valid,
+    input  logic [       PROC_W-1:0] loc_wr_proc,
+    input  logic [ SPILL_ADDR_W-1:0] loc_wr_addr,
+    input  logic [IMAGE_WORDS_W-1:0] loc_wr_words,
+    input  logic [       PROC_W-1:0] loc_rd_proc,
+    output logic [ SPILL_ADDR_W-1:0] loc_rd_addr,
+    output logic [IMAGE_WORDS_W-1:0] loc_rd_words
 );
 
-  proc_state_e [PROCS-1:0]             state_q;
-  logic        [PROCS-1:0][SLOT_W-1:0] slot_q;
+  proc_state_e [PROCS-1:0]                    state_q;
+  logic        [PROCS-1:0][       SLOT_W-1:0] slot_q;
+  logic        [PROCS-1:0][ SPILL_ADDR_W-1:0] loc_addr_q;
+  logic        [PROCS-1:0][IMAGE_WORDS_W-1:0] loc_words_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -40,11 +51,22 @@ module hk_proc_table
     end
   end
 
+  // read only in PROC_SPILLED, which reset leaves no process in
+  always_ff @(posedge clk) begin
+    if (rst_n && loc_wr_valid) begin
+      loc_addr_q[loc_wr_proc]  <= loc_wr_addr;
+      loc_words_q[loc_wr_proc] <= loc_wr_words;
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < READS; port++) begin
       rd_state[port] = state_q[rd_proc[port]];
       rd_slot[port]  = slot_q[rd_proc[port]];
     end
   end
+
+  assign loc_rd_addr  = loc_addr_q[loc_rd_proc];
+  assign loc_rd_words = loc_words_q[loc_rd_proc];
 
 endmodule

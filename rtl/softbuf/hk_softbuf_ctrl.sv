@@ -20,6 +20,14 @@ module hk_softbuf_ctrl
     output logic                 bind_ack_err,
     output status_e              bind_ack_status,
 
+    // spill address and image size of a bound job
+    output logic                     ctx_req_valid,
+    input  logic                     ctx_req_ready,
+    output handle_t                  ctx_req_handle,
+    input  logic                     ctx_rsp_valid,
+    input  logic [ SPILL_ADDR_W-1:0] ctx_spill_addr,
+    input  logic [IMAGE_WORDS_W-1:0] ctx_words,
+
     // posted jobs
     input  logic    post_valid,
     output logic    post_ready,
@@ -37,6 +45,29 @@ module hk_softbuf_ctrl
     input logic    [SLOT_W-1:0] end_slot,
 
     input logic [JOB_SLOTS-1:0] kill,
+
+    // spill engine
+    output logic                     spill_start,
+    output logic [       SLOT_W-1:0] spill_slot,
+    output proc_t                    spill_proc,
+    output logic [ SPILL_ADDR_W-1:0] spill_addr,
+    output logic [IMAGE_WORDS_W-1:0] spill_words,
+    input  logic                     spill_busy,
+    input  logic                     spill_drained,
+    input  logic [       SLOT_W-1:0] spill_drained_slot,
+    input  logic                     spill_done,
+    input  proc_t                    spill_done_proc,
+    input  logic                     spill_done_err,
+
+    // refill engine
+    output logic                     fill_start,
+    output logic [       SLOT_W-1:0] fill_slot,
+    output handle_t                  fill_handle,
+    output logic [ SPILL_ADDR_W-1:0] fill_addr,
+    output logic [IMAGE_WORDS_W-1:0] fill_words,
+    input  logic                     fill_busy,
+    input  logic                     fill_done,
+    input  logic                     fill_done_err,
 
     // datapath
     output logic    [ SLOTS-1:0] slot_clear,
@@ -63,8 +94,11 @@ module hk_softbuf_ctrl
   localparam int COUNT_W = 4;
   localparam int HOLD_LEVEL = 8;
   localparam int RANK_W = SLOT_W;
+  localparam int READS = 5;
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SPILL_ADDR_W-1:0] spill_addr_t;
+  typedef logic [IMAGE_WORDS_W-1:0] words_t;
 
   // slot records
   slot_state_e [  SLOTS-1:0]              slot_state_q;
@@ -77,31 +111,30 @@ module hk_softbuf_ctrl
   logic        [  SLOTS-1:0]              slot_err_q;
   logic        [  SLOTS-1:0][COUNT_W-1:0] slot_corr_q;
   logic        [  SLOTS-1:0][ RANK_W-1:0] lru_rank_q;
+  spill_addr_t [  SLOTS-1:0]              slot_addr_q;
+  words_t      [  SLOTS-1:0]              slot_words_q;
+  logic        [  SLOTS-1:0]              slot_fill_bound_q;
+  logic        [  SLOTS-1:0]              slot_fill_killed_q;
 
   // bind and post requests being served
   logic                                   bind_busy_q;
   handle_t                                bind_handle_q;
   proc_t                                  bind_proc_q;
   logic                                   bind_new_q;
+  logic                                   bind_ctx_sent_q;
+  logic                                   bind_ctx_have_q;
+  spill_addr_t                            bind_addr_q;
+  words_t                                 bind_words_q;
+  logic                                   bind_fill_err_q;
   logic                                   post_busy_q;
   handle_t                                post_handle_q;
   proc_t                                  post_proc_q;
   logic                                   post_new_q;
 
-  logic        [  SLOTS-1:0]              slot_clear_q;
-
-  // csr pulses still owed
-  logic        [COUNT_W-1:0]              corr_owed_q;
-  logic        [COUNT_W-1:0]              uncorr_owed_q;
-
   // process table
-  proc_t       [        2:0]              table_rd_proc;
-  proc_state_e [        2:0]              table_rd_state;
-  slot_t       [        2:0]              table_rd_slot;
-  logic        [        1:0]              table_wr_valid;
-  proc_t       [        1:0]              table_wr_proc;
-  proc_state_e [        1:0]              table_wr_state;
-  slot_t       [        1:0]              table_wr_slot;
+  proc_t       [  READS-1:0]              table_rd_proc;
+  proc_state_e [  READS-1:0]              table_rd_state;
+  slot_t       [  READS-1:0]              table_rd_slot;
 
   // slot classes
   logic        [  SLOTS-1:0]              is_free;
@@ -109,6 +142,7 @@ module hk_softbuf_ctrl
   logic        [  SLOTS-1:0]              is_prep;
   logic        [  SLOTS-1:0]              is_bound;
   logic        [  SLOTS-1:0]              is_close;
+  logic        [  SLOTS-1:0]              is_fill;
   logic        [  SLOTS-1:0]              prep_hit;
   logic        [  SLOTS-1:0]              prep_killed;
   int unsigned                            prep_count;
@@ -118,63 +152,24 @@ module hk_softbuf_ctrl
   slot_t                                  free_slot;
   logic                                   old_any;
   slot_t                                  old_slot;
-  logic                                   prep_empty_any;
-  slot_t                                  prep_empty_slot;
-  logic                                   prep_full_any;
-  slot_t                                  prep_full_slot;
+  logic                                   take_any;
+  slot_t                                  take_slot;
 
   // bind decision
   logic                                   bind_lost;
   logic                                   bind_resident;
+  logic                                   bind_spilled;
+  logic                                   bind_hold;
   logic                                   bind_wait;
   logic                                   bind_found;
   slot_t                                  bind_slot;
   logic                                   bind_keep;
-  logic                                   bind_evict;
+  logic                                   bind_ready;
   logic                                   bind_go;
-
-  // post decision
-  logic                                   post_found;
-  slot_t                                  post_slot;
-  logic                                   post_evict;
-  logic                                   post_go;
-
-  // release and close
-  logic                                   release_resident;
-  slot_t                                  release_slot;
-  logic        [  SLOTS-1:0]              close_ready;
-  logic                                   close_any;
-  slot_t                                  close_slot;
-
-  // operations this cycle, one table operation at most
-  logic                                   op_release;
-  logic                                   op_close;
-  logic                                   op_bind;
-  logic                                   op_drop;
-  logic        [  SLOTS-1:0]              close_drops;
-  logic                                   op_post;
-  logic                                   op_err;
-  logic                                   op_corr;
-  slot_t                                  err_slot;
-  slot_t                                  corr_slot;
-  logic        [  SLOTS-1:0]              err_ready;
-  logic        [  SLOTS-1:0]              corr_ready;
-
-  hk_proc_table u_table (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_proc(table_rd_proc),
-      .rd_state(table_rd_state),
-      .rd_slot(table_rd_slot),
-      .wr_valid(table_wr_valid),
-      .wr_proc(table_wr_proc),
-      .wr_state(table_wr_state),
-      .wr_slot(table_wr_slot)
-  );
-
-  assign table_rd_proc[0] = bind_proc_q;
-  assign table_rd_proc[1] = post_proc_q;
-  assign table_rd_proc[2] = release_proc;
+  logic                                   bind_fill_go;
+  logic                                   bind_spill_go;
+  logic                                   bind_ctx_wait;
+  logic                                   fill_end_q;
 
   // slot classes
   always_comb begin
@@ -185,34 +180,30 @@ module hk_softbuf_ctrl
       is_prep[s] = slot_state_q[s] == SLOT_PREP;
       is_bound[s] = slot_state_q[s] == SLOT_BOUND;
       is_close[s] = slot_state_q[s] == SLOT_CLOSE;
+      is_fill[s] = slot_state_q[s] == SLOT_FILL;
       prep_hit[s] = is_prep[s] && slot_handle_q[s] == bind_handle_q;
       prep_killed[s] = is_prep[s] && kill[slot_handle_q[s]];
-      if (is_prep[s]) prep_count++;
+      if (is_prep[s] || (is_fill[s] && !slot_fill_bound_q[s])) prep_count++;
     end
   end
 
-  // victims, a free slot first, then the least recently used image, then a prefetched slot
+  // a free slot first, then another job's prefetch that holds no image, then a spill of the
+  // least recently used image
   always_comb begin
-    free_any = 1'b0;
+    free_any  = 1'b0;
     free_slot = '0;
-    old_any = 1'b0;
-    old_slot = '0;
-    prep_empty_any = 1'b0;
-    prep_empty_slot = '0;
-    prep_full_any = 1'b0;
-    prep_full_slot = '0;
+    old_any   = 1'b0;
+    old_slot  = '0;
+    take_any  = 1'b0;
+    take_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (is_free[s]) begin
         free_any  = 1'b1;
         free_slot = slot_t'(s);
       end
       if (is_prep[s] && !slot_image_q[s]) begin
-        prep_empty_any  = 1'b1;
-        prep_empty_slot = slot_t'(s);
-      end
-      if (is_prep[s] && slot_image_q[s]) begin
-        prep_full_any  = 1'b1;
-        prep_full_slot = slot_t'(s);
+        take_any  = 1'b1;
+        take_slot = slot_t'(s);
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -223,10 +214,12 @@ module hk_softbuf_ctrl
     end
   end
 
-  // a bind takes the process's own image first, then its prefetched slot, then a victim
+  // a retransmission waits while its image is being spilled or refilled
   always_comb begin
-    bind_lost = !bind_new_q && table_rd_state[0] == PROC_LOST;
+    bind_lost = bind_fill_err_q || (!bind_new_q && table_rd_state[0] == PROC_LOST);
     bind_resident = table_rd_state[0] == PROC_RESIDENT;
+    bind_spilled = !bind_new_q && table_rd_state[0] == PROC_SPILLED;
+    bind_hold = table_rd_state[0] == PROC_FILLING || (!bind_new_q && table_rd_state[0] == PROC_SPILLING);
     bind_wait = 1'b0;
     bind_found = 1'b0;
     bind_slot = '0;
@@ -236,6 +229,8 @@ module hk_softbuf_ctrl
       bind_found = is_image[bind_slot] || is_prep[bind_slot];
       bind_wait  = !bind_found;
       bind_keep  = !bind_new_q;
+    end else if (bind_hold) begin
+      bind_wait = 1'b1;
     end else begin
       for (int s = SLOTS - 1; s >= 0; s--) begin
         if (prep_hit[s]) begin
@@ -247,39 +242,126 @@ module hk_softbuf_ctrl
         bind_found = 1'b1;
         if (free_any) begin
           bind_slot = free_slot;
-        end else if (old_any) begin
-          bind_slot = old_slot;
-        end else if (prep_empty_any) begin
-          bind_slot = prep_empty_slot;
-        end else if (prep_full_any) begin
-          bind_slot = prep_full_slot;
+        end else if (take_any) begin
+          bind_slot = take_slot;
         end else begin
           bind_found = 1'b0;
         end
       end
+      bind_wait = bind_spilled;
     end
-    bind_evict = bind_found && slot_image_q[bind_slot] && slot_proc_q[bind_slot] != bind_proc_q;
-    bind_go = bind_busy_q && !kill[bind_handle_q] && (bind_lost || (bind_found && !bind_wait));
+    bind_ctx_wait = bind_ctx_sent_q && !bind_ctx_have_q;
+    bind_ready = bind_busy_q && bind_ctx_have_q && !kill[bind_handle_q];
+    bind_go = bind_ready && (bind_lost || (bind_found && !bind_wait));
+    bind_fill_go = bind_ready && !bind_lost && bind_spilled && bind_found && !fill_busy && !fill_end_q;
+    bind_spill_go = bind_ready && !bind_lost && !bind_resident && !bind_hold && !bind_found
+        && old_any && !spill_busy;
   end
 
-  // a post prefetches a slot while fewer than PREP_MAX are prefetched
+  // process table writes and spill locations
+  logic        [        1:0]              table_wr_valid;
+  proc_t       [        1:0]              table_wr_proc;
+  proc_state_e [        1:0]              table_wr_state;
+  slot_t       [        1:0]              table_wr_slot;
+  proc_t                                  loc_rd_proc;
+  spill_addr_t                            loc_rd_addr;
+  words_t                                 loc_rd_words;
+
+  // post decision
+  logic                                   post_found;
+  slot_t                                  post_slot;
+  logic                                   post_refill;
+  logic                                   post_spill;
+  logic                                   post_go;
+
+  // release, close and engine ends
+  logic                                   release_resident;
+  slot_t                                  release_slot;
+  logic        [  SLOTS-1:0]              close_ready;
+  logic                                   close_any;
+  slot_t                                  close_slot;
+  logic                                   fill_live;
+  logic                                   fill_killed;
+  logic                                   fill_bound;
+  logic                                   fill_ok;
+
+  // operations this cycle, one table operation at most
+  logic                                   op_release;
+  logic                                   op_close;
+  logic                                   op_bind;
+  logic                                   op_bind_fill;
+  logic                                   op_drop;
+  logic        [  SLOTS-1:0]              close_drops;
+  logic                                   op_fill_end;
+  logic                                   op_fill_evt;
+  logic                                   op_spill_end;
+  logic                                   op_spill;
+  logic                                   op_post;
+  logic                                   op_err;
+  logic                                   op_corr;
+  slot_t                                  err_slot;
+  slot_t                                  corr_slot;
+  logic        [  SLOTS-1:0]              err_ready;
+  logic        [  SLOTS-1:0]              corr_ready;
+
+  // engine results waiting for the process table
+  logic                                   spill_end_q;
+  proc_t                                  spill_end_proc_q;
+  logic                                   spill_end_err_q;
+  logic                                   fill_end_err_q;
+  slot_t                                  fill_slot_q;
+
+  logic        [  SLOTS-1:0]              slot_clear_q;
+
+  // csr pulses still owed
+  logic        [COUNT_W-1:0]              corr_owed_q;
+  logic        [COUNT_W-1:0]              uncorr_owed_q;
+
+  hk_proc_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_proc(table_rd_proc),
+      .rd_state(table_rd_state),
+      .rd_slot(table_rd_slot),
+      .wr_valid(table_wr_valid),
+      .wr_proc(table_wr_proc),
+      .wr_state(table_wr_state),
+      .wr_slot(table_wr_slot),
+      .loc_wr_valid(spill_start),
+      .loc_wr_proc(spill_proc),
+      .loc_wr_addr(spill_addr),
+      .loc_wr_words(spill_words),
+      .loc_rd_proc(loc_rd_proc),
+      .loc_rd_addr(loc_rd_addr),
+      .loc_rd_words(loc_rd_words)
+  );
+
+  assign table_rd_proc[0] = bind_proc_q;
+  assign table_rd_proc[1] = post_proc_q;
+  assign table_rd_proc[2] = release_proc;
+  assign table_rd_proc[3] = spill_end_proc_q;
+  assign table_rd_proc[4] = slot_proc_q[fill_slot_q];
+
+  logic unused_slots;
+  assign unused_slots = ^{table_rd_slot[3], table_rd_slot[4]};
+
+  // a post prefetches a slot while fewer than PREP_MAX are prefetched, and starts a spill when
+  // every slot is taken
   always_comb begin
-    post_found = 1'b0;
-    post_slot  = '0;
-    post_evict = 1'b0;
+    post_found  = 1'b0;
+    post_slot   = free_slot;
+    post_refill = 1'b0;
+    post_spill  = 1'b0;
     if (prep_count < PREP_MAX) begin
       if (table_rd_state[1] == PROC_RESIDENT) begin
         post_slot  = table_rd_slot[1];
         post_found = is_image[post_slot] || is_prep[post_slot];
-      end else if (post_new_q || table_rd_state[1] != PROC_LOST) begin
-        if (free_any) begin
-          post_found = 1'b1;
-          post_slot  = free_slot;
-        end else if (old_any) begin
-          post_found = 1'b1;
-          post_slot  = old_slot;
-          post_evict = 1'b1;
-        end
+      end else if (!post_new_q && table_rd_state[1] == PROC_SPILLED) begin
+        post_refill = free_any && !fill_busy && !fill_end_q;
+        post_spill  = !free_any && old_any && !spill_busy;
+      end else if (post_new_q ? table_rd_state[1] != PROC_FILLING : table_rd_state[1] == PROC_EMPTY) begin
+        post_found = free_any;
+        post_spill = !free_any && old_any && !spill_busy;
       end
     end
     post_go = post_busy_q && !kill[post_handle_q];
@@ -288,6 +370,12 @@ module hk_softbuf_ctrl
   // release
   assign release_resident = table_rd_state[2] == PROC_RESIDENT;
   assign release_slot = table_rd_slot[2];
+
+  // a refill ends in a prefetched slot, or leaves the image where it was when its job never bound
+  assign fill_live = table_rd_state[4] == PROC_FILLING;
+  assign fill_killed = slot_fill_killed_q[fill_slot_q] || kill[slot_handle_q[fill_slot_q]];
+  assign fill_bound = slot_fill_bound_q[fill_slot_q];
+  assign fill_ok = fill_live && !fill_killed && !fill_end_err_q;
 
   // a job that fails, or is killed before its load pass ends, leaves no image
   assign close_drops = slot_failed_q | (slot_killed_q & ~slot_ended_q);
@@ -319,16 +407,39 @@ module hk_softbuf_ctrl
     end
   end
 
-  // release has no ready, and close and bind own the event port in their cycle
+  // release has no ready, and close, bind and a failed prefetch own the event port in their cycle
   assign op_release = rst_n && release_valid;
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
-  assign op_drop = rst_n && bind_busy_q && kill[bind_handle_q] && !op_release && !op_close;
-  assign op_post = rst_n && post_go && !op_release && !op_close && !op_bind && !op_drop;
-  assign op_err = rst_n && |err_ready && !op_close && !op_bind;
-  assign op_corr = rst_n && |corr_ready && !op_close && !op_bind && !op_err;
+  assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
+  assign op_drop = rst_n && bind_busy_q && kill[bind_handle_q] && !bind_ctx_wait && !op_release
+      && !op_close;
+  assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
+      && !op_drop;
+  assign op_fill_evt = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
+  assign op_spill_end = rst_n && spill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
+      && !op_drop && !op_fill_end;
+  assign op_spill = rst_n && bind_spill_go && !op_release && !op_close && !op_fill_end && !op_spill_end;
+  assign op_post = rst_n && post_go && !op_release && !op_close && !op_bind && !op_bind_fill && !op_drop
+      && !op_fill_end && !op_spill_end && !op_spill;
+  assign op_err = rst_n && |err_ready && !op_close && !op_bind && !op_fill_evt;
+  assign op_corr = rst_n && |corr_ready && !op_close && !op_bind && !op_fill_evt && !op_err;
 
-  // process table writes; an evicted image is dropped and its process left empty
+  // engine orders
+  assign spill_start = op_spill || (op_post && post_spill);
+  assign spill_slot = old_slot;
+  assign spill_proc = slot_proc_q[old_slot];
+  assign spill_addr = slot_addr_q[old_slot];
+  assign spill_words = slot_words_q[old_slot];
+
+  assign fill_start = op_bind_fill || (op_post && post_refill);
+  assign fill_slot = op_bind_fill ? bind_slot : free_slot;
+  assign fill_handle = op_bind_fill ? bind_handle_q : post_handle_q;
+  assign loc_rd_proc = bind_fill_go ? bind_proc_q : post_proc_q;
+  assign fill_addr = loc_rd_addr;
+  assign fill_words = loc_rd_words;
+
+  // process table writes
   always_comb begin
     table_wr_valid = '0;
     table_wr_proc  = '0;
@@ -341,19 +452,40 @@ module hk_softbuf_ctrl
       table_wr_valid[0] = close_drops[close_slot] && slot_image_q[close_slot];
       table_wr_proc[0]  = slot_proc_q[close_slot];
     end else if (op_drop || (op_bind && bind_lost)) begin
-      // a burst that bound and failed before its slot was ready, and a lost image, leave none
-      table_wr_valid[0] = !(bind_resident && !(is_image[table_rd_slot[0]] || is_prep[table_rd_slot[0]]));
+      // a bound burst that failed before its slot was ready leaves no image, and a refill in
+      // flight settles the process when it ends
+      table_wr_valid[0] = !(bind_resident && !(is_image[table_rd_slot[0]] || is_prep[table_rd_slot[0]]))
+          && table_rd_state[0] != PROC_FILLING;
       table_wr_proc[0] = bind_proc_q;
-    end else if (op_bind && !bind_lost) begin
+    end else if (op_bind) begin
       table_wr_valid[0] = 1'b1;
       table_wr_proc[0]  = bind_proc_q;
       table_wr_state[0] = PROC_RESIDENT;
       table_wr_slot[0]  = bind_slot;
-      table_wr_valid[1] = bind_evict;
-      table_wr_proc[1]  = slot_proc_q[bind_slot];
-    end else if (op_post && post_found) begin
-      table_wr_valid[0] = post_evict;
-      table_wr_proc[0]  = slot_proc_q[post_slot];
+    end else if (op_bind_fill) begin
+      table_wr_valid[0] = 1'b1;
+      table_wr_proc[0]  = bind_proc_q;
+      table_wr_state[0] = PROC_FILLING;
+      table_wr_slot[0]  = bind_slot;
+    end else if (op_fill_end) begin
+      table_wr_valid[0] = fill_live;
+      table_wr_proc[0]  = slot_proc_q[fill_slot_q];
+      table_wr_state[0] = fill_ok ? PROC_RESIDENT : fill_bound ? PROC_EMPTY : PROC_SPILLED;
+      table_wr_slot[0]  = fill_slot_q;
+    end else if (op_spill_end) begin
+      table_wr_valid[0] = table_rd_state[3] == PROC_SPILLING;
+      table_wr_proc[0]  = spill_end_proc_q;
+      table_wr_state[0] = spill_end_err_q ? PROC_LOST : PROC_SPILLED;
+    end else if (spill_start) begin
+      table_wr_valid[0] = 1'b1;
+      table_wr_proc[0]  = spill_proc;
+      table_wr_state[0] = PROC_SPILLING;
+      table_wr_slot[0]  = old_slot;
+    end else if (op_post && post_refill) begin
+      table_wr_valid[0] = 1'b1;
+      table_wr_proc[0]  = post_proc_q;
+      table_wr_state[0] = PROC_FILLING;
+      table_wr_slot[0]  = free_slot;
     end
   end
 
@@ -366,11 +498,13 @@ module hk_softbuf_ctrl
         slot_handle_q[s] <= '0;
         slot_corr_q[s]   <= '0;
       end
-      slot_image_q  <= '0;
-      slot_failed_q <= '0;
-      slot_ended_q  <= '0;
-      slot_killed_q <= '0;
-      slot_err_q    <= '0;
+      slot_image_q       <= '0;
+      slot_failed_q      <= '0;
+      slot_ended_q       <= '0;
+      slot_killed_q      <= '0;
+      slot_err_q         <= '0;
+      slot_fill_bound_q  <= '0;
+      slot_fill_killed_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         logic touched;
@@ -403,6 +537,8 @@ module hk_softbuf_ctrl
             slot_ended_q[s]  <= 1'b0;
             slot_killed_q[s] <= 1'b0;
             slot_err_q[s]    <= 1'b0;
+            slot_addr_q[s]   <= bind_addr_q;
+            slot_words_q[s]  <= bind_words_q;
             touched = 1'b1;
           end else if (prep_hit[s]) begin
             // a prefetch made for this job that the bind did not use
@@ -414,7 +550,37 @@ module hk_softbuf_ctrl
           slot_state_q[s]  <= SLOT_PREP;
           slot_proc_q[s]   <= post_proc_q;
           slot_handle_q[s] <= post_handle_q;
-          slot_image_q[s]  <= slot_image_q[s] && !post_evict;
+          touched = 1'b1;
+        end
+
+        // spill and refill
+        if (spill_start && old_slot == slot_t'(s)) begin
+          slot_state_q[s] <= SLOT_SPILL;
+          slot_image_q[s] <= 1'b0;
+        end
+        if (spill_drained && spill_drained_slot == slot_t'(s)) begin
+          slot_state_q[s] <= SLOT_FREE;
+        end
+        if (fill_start && fill_slot == slot_t'(s)) begin
+          slot_state_q[s]       <= SLOT_FILL;
+          slot_proc_q[s]        <= op_bind_fill ? bind_proc_q : post_proc_q;
+          slot_handle_q[s]      <= fill_handle;
+          slot_image_q[s]       <= 1'b0;
+          slot_addr_q[s]        <= loc_rd_addr;
+          slot_words_q[s]       <= loc_rd_words;
+          slot_fill_bound_q[s]  <= op_bind_fill;
+          slot_fill_killed_q[s] <= 1'b0;
+          touched = 1'b1;
+        end else if (is_fill[s]) begin
+          if (kill[slot_handle_q[s]]) slot_fill_killed_q[s] <= 1'b1;
+          if (bind_busy_q && bind_handle_q == slot_handle_q[s] && bind_proc_q == slot_proc_q[s]
+              && !slot_fill_killed_q[s]) begin
+            slot_fill_bound_q[s] <= 1'b1;
+          end
+        end
+        if (op_fill_end && fill_slot_q == slot_t'(s)) begin
+          slot_state_q[s] <= fill_ok ? SLOT_PREP : SLOT_FREE;
+          slot_image_q[s] <= fill_ok;
           touched = 1'b1;
         end
 
@@ -475,17 +641,62 @@ module hk_softbuf_ctrl
     end
   end
 
+  // engine results
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_end_q <= 1'b0;
+      fill_end_q  <= 1'b0;
+    end else begin
+      if (spill_done) begin
+        spill_end_q <= 1'b1;
+      end else if (op_spill_end) begin
+        spill_end_q <= 1'b0;
+      end
+      if (fill_done) begin
+        fill_end_q <= 1'b1;
+      end else if (op_fill_end) begin
+        fill_end_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_done) begin
+      spill_end_proc_q <= spill_done_proc;
+      spill_end_err_q  <= spill_done_err;
+    end
+    if (fill_done) begin
+      fill_end_err_q <= fill_done_err;
+    end
+    if (fill_start) begin
+      fill_slot_q <= fill_slot;
+    end
+  end
+
   // bind requests
   // no request is taken while in reset
   assign bind_req_ready = rst_n && !bind_busy_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bind_busy_q <= 1'b0;
+      bind_busy_q     <= 1'b0;
+      bind_ctx_sent_q <= 1'b0;
+      bind_ctx_have_q <= 1'b0;
+      bind_fill_err_q <= 1'b0;
     end else if (bind_req_valid && bind_req_ready) begin
-      bind_busy_q <= 1'b1;
+      bind_busy_q     <= 1'b1;
+      bind_ctx_sent_q <= 1'b0;
+      bind_ctx_have_q <= 1'b0;
+      bind_fill_err_q <= 1'b0;
     end else if (op_bind || op_drop) begin
       bind_busy_q <= 1'b0;
+    end else begin
+      if (ctx_req_valid && ctx_req_ready) bind_ctx_sent_q <= 1'b1;
+      if (ctx_rsp_valid) bind_ctx_have_q <= 1'b1;
+      if (op_fill_end && fill_live && fill_bound && !fill_killed && fill_end_err_q
+          && slot_handle_q[fill_slot_q] == bind_handle_q) begin
+        bind_fill_err_q <= 1'b1;
+      end
     end
   end
 
@@ -495,13 +706,21 @@ module hk_softbuf_ctrl
       bind_proc_q   <= bind_req_proc;
       bind_new_q    <= bind_req_new_data;
     end
+    if (ctx_rsp_valid) begin
+      bind_addr_q  <= ctx_spill_addr;
+      bind_words_q <= ctx_words;
+    end
   end
+
+  // a killed job asks for no context, so no answer can reach the next bind
+  assign ctx_req_valid = rst_n && bind_busy_q && !bind_ctx_sent_q && !kill[bind_handle_q];
+  assign ctx_req_handle = bind_handle_q;
 
   assign bind_ack_valid = op_bind;
   assign bind_ack_handle = bind_handle_q;
   assign bind_ack_slot = bind_slot;
   assign bind_ack_err = bind_lost;
-  assign bind_ack_status = bind_lost ? ST_BUF_LOST : ST_OK;
+  assign bind_ack_status = bind_fill_err_q ? ST_AXI_ERR : bind_lost ? ST_BUF_LOST : ST_OK;
 
   // the clear reaches every written flag of the bank, so it is registered, and requests to the
   // slot wait for it
@@ -510,7 +729,8 @@ module hk_softbuf_ctrl
       slot_clear_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        slot_clear_q[s] <= op_bind && !bind_lost && !bind_keep && bind_slot == slot_t'(s);
+        slot_clear_q[s] <= (op_bind && !bind_lost && !bind_keep && bind_slot == slot_t'(s))
+            || (fill_start && fill_slot == slot_t'(s));
       end
     end
   end
@@ -552,7 +772,11 @@ module hk_softbuf_ctrl
     end else if (op_bind) begin
       evt.kind   = bind_lost ? EVT_ERROR : EVT_TAKE;
       evt.handle = bind_handle_q;
-      evt.status = bind_lost ? ST_BUF_LOST : ST_OK;
+      evt.status = bind_ack_status;
+    end else if (op_fill_evt) begin
+      evt.kind   = EVT_ERROR;
+      evt.handle = slot_handle_q[fill_slot_q];
+      evt.status = ST_AXI_ERR;
     end else if (op_err) begin
       evt.kind   = EVT_ERROR;
       evt.handle = slot_handle_q[err_slot];

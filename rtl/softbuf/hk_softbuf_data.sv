@@ -3,7 +3,9 @@ module hk_softbuf_data #(
     parameter  int WORDS  = 3168,
     localparam int ADDR_W = $clog2(WORDS),
     localparam int SLOTS  = hk_pkg::SB_SLOTS,
-    localparam int SLOT_W = hk_pkg::SB_SLOT_W
+    localparam int SLOT_W = hk_pkg::SB_SLOT_W,
+    localparam int DATA_W = 8 * LLR_W,
+    localparam int CODE_W = DATA_W + hk_secded_pkg::secded_check_w(DATA_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,11 +44,19 @@ module hk_softbuf_data #(
     // error injection, armed for this memory
     input  logic inject_arm,
     input  logic inject_double,
-    output logic injected
+    output logic injected,
+
+    // spill reads and refill writes, each on a slot no other client uses
+    input  logic                         sp_valid,
+    input  logic [SLOT_W-1:0]            sp_slot,
+    input  logic [ADDR_W-1:0]            sp_addr,
+    output logic [       CODE_W-1:0]     sp_code,
+    input  logic                         fill_valid,
+    input  logic [SLOT_W-1:0]            fill_slot,
+    input  logic [ADDR_W-1:0]            fill_addr,
+    input  logic [       CODE_W-1:0]     fill_code
 );
 
-  localparam int DATA_W = 8 * LLR_W;
-  localparam int CODE_W = DATA_W + hk_secded_pkg::secded_check_w(DATA_W);
   localparam logic signed [LLR_W:0] LLR_MAX = (LLR_W + 1)'((1 << (LLR_W - 1)) - 1);
 
   typedef logic [7:0][LLR_W-1:0] word_t;
@@ -128,22 +138,12 @@ module hk_softbuf_data #(
   logic  [ SLOTS-1:0]             cmb_inflight;
   logic  [ SLOTS-1:0]             ld_inflight;
   logic                           cmb_hazard;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_bank
-    hk_softbuf_bank #(
-        .WORDS(WORDS),
-        .WIDTH(CODE_W)
-    ) u_bank (
-        .clk(clk),
-        .rst_n(rst_n),
-        .clear(slot_clear[s]),
-        .en(bank_en[s]),
-        .we(bank_we[s]),
-        .addr(bank_addr[s]),
-        .wdata(bank_wdata[s]),
-        .rdata(bank_rdata[s])
-    );
-  end
+  // bank ports after spill and refill
+  logic  [ SLOTS-1:0]             ram_en;
+  logic  [ SLOTS-1:0]             ram_we;
+  logic  [ SLOTS-1:0][ADDR_W-1:0] ram_addr;
+  code_t [ SLOTS-1:0]             ram_wdata;
+  logic                           fill_inject;
 
   // slots with work in flight
   always_comb begin
@@ -306,7 +306,7 @@ module hk_softbuf_data #(
       inject_done_q <= 1'b0;
     end else if (!inject_arm) begin
       inject_done_q <= 1'b0;
-    end else if (c3_inject || l3_inject) begin
+    end else if (c3_inject || l3_inject || fill_inject) begin
       inject_done_q <= 1'b1;
     end
   end
@@ -396,6 +396,50 @@ module hk_softbuf_data #(
   assign ld_uncorr = l3_valid_q && l3_double_q;
   assign ld_ecc_slot = l3_slot_q;
 
-  assign injected = rst_n && ((c4_valid_q && c4_inject_q) || (l4_valid_q && l4_inject_q));
+  assign injected = rst_n && ((c4_valid_q && c4_inject_q) || (l4_valid_q && l4_inject_q) || fill_inject);
+
+  // a refill word is the next word written when neither pipeline writes one
+  assign fill_inject = inject_arm && !inject_done_q && !c3_writes
+      && !(l3_valid_q && l3_single_q) && rst_n && fill_valid;
+
+  // spill and refill own their slot, so they only take idle ports
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ram_en[s] = bank_en[s];
+      ram_we[s] = bank_we[s];
+      ram_addr[s] = bank_addr[s];
+      ram_wdata[s] = bank_wdata[s];
+      if (!rst_n) begin
+        ram_en[s] = 1'b0;
+      end else if (sp_valid && sp_slot == SLOT_W'(s)) begin
+        ram_en[s]   = 1'b1;
+        ram_we[s]   = 1'b0;
+        ram_addr[s] = sp_addr;
+      end else if (fill_valid && fill_slot == SLOT_W'(s)) begin
+        ram_en[s] = 1'b1;
+        ram_we[s] = 1'b1;
+        ram_addr[s] = fill_addr;
+        ram_wdata[s] = fill_inject ? fill_code ^ inject_mask : fill_code;
+      end
+    end
+  end
+
+  assign sp_code = bank_rdata[sp_slot];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_bank
+    hk_softbuf_bank #(
+        .WORDS(WORDS),
+        .WIDTH(CODE_W)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(slot_clear[s]),
+        .en(ram_en[s]),
+        .we(ram_we[s]),
+        .addr(ram_addr[s]),
+        .wdata(ram_wdata[s]),
+        .rdata(bank_rdata[s])
+    );
+  end
 
 endmodule

@@ -1,12 +1,19 @@
 package hk_softbuf_pkg;
 
+  import hk_pkg::*;
+
+  // spill addresses are kept in 16-byte beats, and an image is Ncb/8 words
+  localparam int SPILL_ADDR_W = AXI_ADDR_W - 4;
+  localparam int IMAGE_WORDS_W = K0_W - 3;
+
   // where the image of a combining process is
   typedef enum logic [2:0] {
     PROC_EMPTY    = 3'd0,
     PROC_RESIDENT = 3'd1,
     PROC_SPILLING = 3'd2,
     PROC_SPILLED  = 3'd3,
-    PROC_LOST     = 3'd4
+    PROC_LOST     = 3'd4,
+    PROC_FILLING  = 3'd5
   } proc_state_e;
 
   // what a slot bank holds and who uses it
@@ -16,7 +23,8 @@ package hk_softbuf_pkg;
     SLOT_PREP  = 3'd2,
     SLOT_BOUND = 3'd3,
     SLOT_CLOSE = 3'd4,
-    SLOT_SPILL = 3'd5
+    SLOT_SPILL = 3'd5,
+    SLOT_FILL  = 3'd6
   } slot_state_e;
 
 endpackage

@@ -3,4 +3,6 @@ rtl/softbuf/hk_softbuf_bank.sv
 rtl/softbuf/hk_softbuf_data.sv
 rtl/softbuf/hk_proc_table.sv
 rtl/softbuf/hk_softbuf_ctrl.sv
+rtl/softbuf/hk_softbuf_spill.sv
+rtl/softbuf/hk_softbuf_refill.sv
 rtl/softbuf/hk_softbuf.sv

@@ -251,31 +251,11 @@ module hk_tdec
       .sbrd(sbrd),
       .evt(events[UNIT_SOFTBUF]),
       .kill(kill_vec),
-      .csr(csr)
+      .csr(csr),
+      .ctx(ctx[UNIT_SOFTBUF]),
+      .refill(dma_rd[int'(DMA_RD_REFILL)]),
+      .spill(dma_wr[int'(DMA_WR_SPILL)])
   );
-
-  // the soft buffer takes what it needs from the posting notice
-  assign ctx[UNIT_SOFTBUF].req_valid = 1'b0;
-  assign ctx[UNIT_SOFTBUF].req_handle = '0;
-
-  // spill and refill are not built yet, so their clients stay idle
-  assign dma_rd[int'(DMA_RD_REFILL)].req_valid = 1'b0;
-  assign dma_rd[int'(DMA_RD_REFILL)].req_addr = '0;
-  assign dma_rd[int'(DMA_RD_REFILL)].req_beats = '0;
-  assign dma_rd[int'(DMA_RD_REFILL)].req_ofs = '0;
-  assign dma_rd[int'(DMA_RD_REFILL)].req_handle = '0;
-  assign dma_rd[int'(DMA_RD_REFILL)].req_tag = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_valid = 1'b0;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_addr = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_beats = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_handle = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_spill = 1'b1;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_proc = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].req_tag = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].data_valid = 1'b0;
-  assign dma_wr[int'(DMA_WR_SPILL)].data = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].data_strb = '0;
-  assign dma_wr[int'(DMA_WR_SPILL)].data_last = 1'b0;
 
   hk_qpp #(
       .NUM_MAP(NUM_MAP),

@@ -71,7 +71,54 @@ module hk_rx_lint
     input  logic     ecc_inject_arm,
     output logic     sb_ecc_injected,
     output logic     sb_ecc_corr,
-    output logic     sb_ecc_uncorr
+    output logic     sb_ecc_uncorr,
+
+    // soft buffer context reads
+    output logic     sb_ctx_req_valid,
+    input  logic     sb_ctx_req_ready,
+    output handle_t  sb_ctx_req_handle,
+    input  logic     sb_ctx_rsp_valid,
+    input  job_ctx_t sb_ctx_rsp_ctx,
+
+    // refill reads
+    output logic                  refill_req_valid,
+    input  logic                  refill_req_ready,
+    output logic [AXI_ADDR_W-1:0] refill_req_addr,
+    output logic [ DMA_LEN_W-1:0] refill_req_beats,
+    output logic [ DMA_OFS_W-1:0] refill_req_ofs,
+    output handle_t               refill_req_handle,
+    output logic [           3:0] refill_req_tag,
+    input  logic                  refill_data_valid,
+    input  logic [AXI_DATA_W-1:0] refill_data,
+    input  logic [ DMA_OFS_W-1:0] refill_data_ofs,
+    input  handle_t               refill_data_handle,
+    input  logic [           3:0] refill_data_tag,
+    input  logic                  refill_data_err,
+    input  logic                  refill_done_valid,
+    input  handle_t               refill_done_handle,
+    input  logic [           3:0] refill_done_tag,
+    input  logic                  refill_done_err,
+
+    // spill writes
+    output logic                  spill_req_valid,
+    input  logic                  spill_req_ready,
+    output logic [AXI_ADDR_W-1:0] spill_req_addr,
+    output logic [ DMA_LEN_W-1:0] spill_req_beats,
+    output handle_t               spill_req_handle,
+    output logic                  spill_req_spill,
+    output proc_t                 spill_req_proc,
+    output logic [           3:0] spill_req_tag,
+    output logic                  spill_data_valid,
+    input  logic                  spill_data_ready,
+    output logic [AXI_DATA_W-1:0] spill_data,
+    output logic [AXI_STRB_W-1:0] spill_data_strb,
+    output logic                  spill_data_last,
+    input  logic                  spill_done_valid,
+    input  handle_t               spill_done_handle,
+    input  logic                  spill_done_spill,
+    input  proc_t                 spill_done_proc,
+    input  logic [           3:0] spill_done_tag,
+    input  logic                  spill_done_err
 );
 
   localparam int ADDR_W = $clog2(ncb_max(KMAX) / 8);
@@ -93,6 +140,9 @@ module hk_rx_lint
   hk_bind_if bind_bus ();
   hk_post_if post_bus ();
   hk_ctx_if ctx_bus ();
+  hk_ctx_if sb_ctx_bus ();
+  hk_dma_rd_if refill_bus ();
+  hk_dma_wr_if spill_bus ();
   hk_evt_if rm_evt_bus ();
   hk_evt_if sb_evt_bus ();
   hk_kill_if kill_bus ();
@@ -143,6 +193,50 @@ module hk_rx_lint
   assign ctx_req_handle = ctx_bus.req_handle;
   assign ctx_bus.rsp_valid = ctx_rsp_valid;
   assign ctx_bus.rsp_ctx = ctx_rsp_ctx;
+
+  assign sb_ctx_req_valid = sb_ctx_bus.req_valid;
+  assign sb_ctx_bus.req_ready = sb_ctx_req_ready;
+  assign sb_ctx_req_handle = sb_ctx_bus.req_handle;
+  assign sb_ctx_bus.rsp_valid = sb_ctx_rsp_valid;
+  assign sb_ctx_bus.rsp_ctx = sb_ctx_rsp_ctx;
+
+  assign refill_req_valid = refill_bus.req_valid;
+  assign refill_bus.req_ready = refill_req_ready;
+  assign refill_req_addr = refill_bus.req_addr;
+  assign refill_req_beats = refill_bus.req_beats;
+  assign refill_req_ofs = refill_bus.req_ofs;
+  assign refill_req_handle = refill_bus.req_handle;
+  assign refill_req_tag = refill_bus.req_tag;
+  assign refill_bus.data_valid = refill_data_valid;
+  assign refill_bus.data = refill_data;
+  assign refill_bus.data_ofs = refill_data_ofs;
+  assign refill_bus.data_handle = refill_data_handle;
+  assign refill_bus.data_tag = refill_data_tag;
+  assign refill_bus.data_err = refill_data_err;
+  assign refill_bus.done_valid = refill_done_valid;
+  assign refill_bus.done_handle = refill_done_handle;
+  assign refill_bus.done_tag = refill_done_tag;
+  assign refill_bus.done_err = refill_done_err;
+
+  assign spill_req_valid = spill_bus.req_valid;
+  assign spill_bus.req_ready = spill_req_ready;
+  assign spill_req_addr = spill_bus.req_addr;
+  assign spill_req_beats = spill_bus.req_beats;
+  assign spill_req_handle = spill_bus.req_handle;
+  assign spill_req_spill = spill_bus.req_spill;
+  assign spill_req_proc = spill_bus.req_proc;
+  assign spill_req_tag = spill_bus.req_tag;
+  assign spill_data_valid = spill_bus.data_valid;
+  assign spill_bus.data_ready = spill_data_ready;
+  assign spill_data = spill_bus.data;
+  assign spill_data_strb = spill_bus.data_strb;
+  assign spill_data_last = spill_bus.data_last;
+  assign spill_bus.done_valid = spill_done_valid;
+  assign spill_bus.done_handle = spill_done_handle;
+  assign spill_bus.done_spill = spill_done_spill;
+  assign spill_bus.done_proc = spill_done_proc;
+  assign spill_bus.done_tag = spill_done_tag;
+  assign spill_bus.done_err = spill_done_err;
 
   // the job queue takes every event
   assign rm_evt_valid = rm_evt_bus.valid;
@@ -203,7 +297,10 @@ module hk_rx_lint
       .sbrd(sbrd_bus),
       .evt(sb_evt_bus),
       .kill(kill_bus),
-      .csr(csr_bus)
+      .csr(csr_bus),
+      .ctx(sb_ctx_bus),
+      .refill(refill_bus),
+      .spill(spill_bus)
   );
 
 endmodule

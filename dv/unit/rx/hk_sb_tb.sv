@@ -26,6 +26,9 @@ module hk_sb_tb;
   hk_evt_if evt_bus ();
   hk_kill_if kill_bus ();
   hk_csr_if csr_bus ();
+  hk_ctx_if ctx_bus ();
+  hk_dma_rd_if refill_bus ();
+  hk_dma_wr_if spill_bus ();
 
   hk_softbuf #(
       .LLR_W(LLR_W),
@@ -39,7 +42,10 @@ module hk_sb_tb;
       .sbrd(sbrd_bus),
       .evt(evt_bus),
       .kill(kill_bus),
-      .csr(csr_bus)
+      .csr(csr_bus),
+      .ctx(ctx_bus),
+      .refill(refill_bus),
+      .spill(spill_bus)
   );
 
   // reference images of the two slots under test
@@ -64,6 +70,21 @@ module hk_sb_tb;
   assign csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
   assign csr_bus.ecc_inject_double = 1'b0;
   assign csr_bus.ecc_inject_arm = 1'b0;
+
+  // two new-data jobs never spill or refill, so the context is all the soft buffer reads
+  assign ctx_bus.req_ready = 1'b1;
+  assign refill_bus.req_ready = 1'b0;
+  assign refill_bus.data_valid = 1'b0;
+  assign refill_bus.done_valid = 1'b0;
+  assign spill_bus.req_ready = 1'b0;
+  assign spill_bus.data_ready = 1'b0;
+  assign spill_bus.done_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    ctx_bus.rsp_valid <= rst_n && ctx_bus.req_valid;
+    ctx_bus.rsp_ctx <= '0;
+    ctx_bus.rsp_ctx.ncb <= K0_W'(ncb_max(KMAX));
+  end
 
   initial begin
     clk = 1'b0;

@@ -1,0 +1,144 @@
+module hk_softbuf_spill
+  import hk_pkg::*;
+  import hk_softbuf_pkg::*;
+#(
+    parameter  int CODE_W = 55,
+    parameter  int ADDR_W = 12,
+    localparam int SLOT_W = SB_SLOT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // spill order from the slot control
+    input  logic                     start_valid,
+    input  logic [       SLOT_W-1:0] start_slot,
+    input  proc_t                    start_proc,
+    input  logic [ SPILL_ADDR_W-1:0] start_addr,
+    input  logic [IMAGE_WORDS_W-1:0] start_words,
+    output logic                     busy,
+
+    // bank reads, data one cycle later
+    output logic                  rd_valid,
+    output logic [  SLOT_W-1:0]   rd_slot,
+    output logic [  ADDR_W-1:0]   rd_addr,
+    input  logic [  CODE_W-1:0]   rd_code,
+
+    // the last word has left the bank, then the last write response is in
+    output logic              drained,
+    output logic [SLOT_W-1:0] drained_slot,
+    output logic              done_valid,
+    output proc_t             done_proc,
+    output logic              done_err,
+
+           hk_dma_wr_if.client dma
+);
+
+  localparam int DEPTH = 4;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int ENTRY_W = CODE_W + 1;
+
+  logic                     active_q;
+  logic                     req_pending_q;
+  logic                     reading_q;
+  logic [       SLOT_W-1:0] slot_q;
+  proc_t                    proc_q;
+  logic [ SPILL_ADDR_W-1:0] addr_q;
+  logic [IMAGE_WORDS_W-1:0] words_q;
+  logic [IMAGE_WORDS_W-1:0] next_q;
+  logic                     read_q;
+  logic                     read_last_q;
+  logic                     read_last;
+  logic                     fifo_in_ready;
+  logic                     fifo_out_valid;
+  logic [      ENTRY_W-1:0] fifo_out_data;
+  logic [      COUNT_W-1:0] fifo_count;
+  logic                     room;
+  logic                     response;
+
+  assign busy = active_q;
+
+  // words are read only while the buffer has room for them, so no read is lost to backpressure
+  assign room = COUNT_W'(fifo_count) + COUNT_W'(read_q) < COUNT_W'(DEPTH);
+  assign rd_valid = rst_n && reading_q && room;
+  assign rd_slot = slot_q;
+  assign rd_addr = ADDR_W'(next_q);
+  assign read_last = next_q == words_q - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q      <= 1'b0;
+      req_pending_q <= 1'b0;
+      reading_q     <= 1'b0;
+      read_q        <= 1'b0;
+      read_last_q   <= 1'b0;
+    end else begin
+      read_q      <= rd_valid;
+      read_last_q <= rd_valid && read_last;
+      if (start_valid && !active_q) begin
+        active_q      <= 1'b1;
+        req_pending_q <= 1'b1;
+        reading_q     <= 1'b1;
+      end else begin
+        if (dma.req_valid && dma.req_ready) req_pending_q <= 1'b0;
+        if (rd_valid && read_last) reading_q <= 1'b0;
+        if (response) active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid && !active_q) begin
+      slot_q  <= start_slot;
+      proc_q  <= start_proc;
+      addr_q  <= start_addr;
+      words_q <= start_words;
+      next_q  <= '0;
+    end else if (rd_valid) begin
+      next_q <= next_q + 1'b1;
+    end
+  end
+
+  assign drained = read_last_q;
+  assign drained_slot = slot_q;
+
+  // raw code words, check bits included
+  hk_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(DEPTH)
+  ) u_words (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_q),
+      .in_ready(fifo_in_ready),
+      .in_data({read_last_q, rd_code}),
+      .out_valid(fifo_out_valid),
+      .out_ready(dma.data_ready),
+      .out_data(fifo_out_data),
+      .count(fifo_count)
+  );
+
+  // write request, by process and not by job
+  assign dma.req_valid = rst_n && req_pending_q;
+  assign dma.req_addr = {addr_q, 4'b0};
+  assign dma.req_beats = DMA_LEN_W'(words_q);
+  assign dma.req_handle = '0;
+  assign dma.req_spill = 1'b1;
+  assign dma.req_proc = proc_q;
+  assign dma.req_tag = '0;
+
+  assign dma.data_valid = rst_n && fifo_out_valid;
+  assign dma.data = AXI_DATA_W'(fifo_out_data[CODE_W-1:0]);
+  assign dma.data_strb = '1;
+  assign dma.data_last = fifo_out_data[CODE_W];
+
+  // the response can only follow the last beat, which follows the drain
+  assign response = active_q && dma.done_valid && dma.done_spill;
+  assign done_valid = response;
+  assign done_proc = proc_q;
+  assign done_err = dma.done_err;
+
+  // the buffer has room for every read, see room above
+  logic unused_fields;
+  assign unused_fields = ^{fifo_in_ready, dma.done_handle, dma.done_proc, dma.done_tag};
+
+endmodule
