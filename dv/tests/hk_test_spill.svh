@@ -521,6 +521,7 @@ task hk_top_tests::spill_refill();
                    ));
 
   // retransmissions in another order and on other rings, half of them in 8PSK
+  hk_tb_log::note("retransmissions");
   for (int n = 0; n < count; n++) order.push_back(n);
   order.shuffle();
   round = {};
@@ -543,6 +544,31 @@ task hk_top_tests::spill_refill();
   hk_tb_log::note(
       $sformatf("%0d areas written, %0d read", bench.watch.areas_written(), bench.watch.areas_read()
       ));
+
+  // new data once more, then every retransmission posted before any of its
+  // bursts, which arrive in the reverse of posting order
+  round = {};
+  foreach (words[n]) begin
+    words[n].cfg.tag = env.new_tag();
+    words[n].cfg.data_addr = longint'(env.new_buffer((words[n].cfg.k - words[n].cfg.filler) / 8));
+    round.push_back(bench.first_job(words[n], env.esn0_for(words[n].cfg, 2.0)));
+    env.submit(round[n], n % 4);
+  end
+  env.wait_jobs(round, 300000, "second new data");
+  bench.settle();
+
+  round = {};
+  foreach (words[n]) begin
+    round.push_back(bench.retransmission(
+                    words[n], words[n].cfg.ncb() / 3, 1536, env.esn0_for(words[n].cfg, 2.0)));
+    round[n].auto_burst = 1'b0;
+    env.submit(round[n], n % 4);
+  end
+  foreach (round[n]) env.wait_fetched(round[n]);
+  hk_tb_log::note("every retransmission posted, bursts follow in reverse order");
+  for (int n = round.size() - 1; n >= 0; n--) env.source.push(round[n].burst);
+  env.wait_jobs(round, 400000, "retransmissions with reversed bursts");
+  bench.settle();
   env.finish();
 endtask
 

@@ -16,12 +16,13 @@ TOP_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/mode
 
 TOP_DIRECTED := directed reset regs invalid job_errors cq_full abort_reuse silent reverse short_b2b \
   throughput encode
-TOP_DIRECTED += retx spill spill_race refill_ecc spill_err refill_err
+TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err
 TOP_RANDOM := random
 
 TOP_SMALL := directed random
 
 TESTS += $(addprefix top_,$(TOP_DIRECTED) $(TOP_RANDOM)) $(addprefix top_small_,$(TOP_SMALL))
+TESTS += top_spill
 
 # $(call top_build,build folder,parameter overrides)
 define top_build
@@ -54,6 +55,8 @@ endef
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))
 $(foreach test,$(TOP_SMALL),$(eval $(call top_test,top_small_$(test),$(TOP_SMALL_SIM),$(test),1)))
+# spill traffic runs on two seeds
+$(eval $(call top_test,top_spill,$(TOP_SIM),spill,1 2))
 
 # the shipped default build and the layout build
 LINT_CFGS += top_default top_small
