@@ -45,7 +45,7 @@ class hk_spill_write;
 endclass
 
 // Follows every transfer to the spill areas. A read of an area while a write
-// to it is open is the refill race of design review finding 4.
+// to it is open would refill an image that is still being written.
 class hk_spill_watch;
 
   virtual hk_axi_bus_if vif;
@@ -644,6 +644,13 @@ task hk_top_tests::spill_race();
   if (victim.reads == 0) begin
     hk_tb_log::note("the image was not read back, so no refill followed the spill");
   end else begin
+    hk_tb_log::note($sformatf(
+                    "spill from %0d, retransmission fetched at %0d, last response %0d, refill from %0d",
+                    victim.first_write_cycle,
+                    retx.fetch_cycle,
+                    victim.response_before_read,
+                    victim.first_read_cycle
+                    ));
     hk_tb_log::check(retx.fetch_cycle < victim.response_before_read, $sformatf(
                      "retransmission fetched at %0d, after the last spill response at %0d",
                      retx.fetch_cycle,
@@ -714,7 +721,8 @@ task hk_top_tests::refill_ecc();
   double_area = bench.watch.areas[spilled[0]];
   single_area = bench.watch.areas[spilled[1]];
 
-  // bits 0 and 1 of a beat fall in one stored word
+  // The image format belongs to the block, so bits 0 and 1 of a written beat
+  // are taken to fall in one stored word.
   double_beat = double_area.beats_written[double_area.beats_written.size()/2];
   single_beat = single_area.beats_written[single_area.beats_written.size()/3];
   env.mem.write_byte(double_beat, env.mem.read_byte(double_beat) ^ 8'h03);
