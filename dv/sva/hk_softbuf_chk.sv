@@ -317,12 +317,13 @@ module hk_softbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       spill_start |-> slot_state_q[spill_slot] == SLOT_IMAGE && oldest_image(spill_slot));
 
-  // at most SB_SLOTS - 2 prefetched slots, refills of posted jobs included
+  // at most SB_SLOTS - 2 prefetched slots, refills of posted jobs included, and a refill made
+  // for a bound burst is not a prefetch
   function automatic int prefetched();
     int count;
     count = 0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_state_q[s] == SLOT_PREP || (slot_state_q[s] == SLOT_FILL && !slot_fill_bound_q[s])) count++;
+      if (slot_state_q[s] inside {SLOT_PREP, SLOT_FILL} && !slot_fill_bound_q[s]) count++;
     end
     return count;
   endfunction

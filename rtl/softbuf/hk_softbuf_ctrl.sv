@@ -116,20 +116,19 @@ module hk_softbuf_ctrl
   logic        [  SLOTS-1:0]              slot_fill_bound_q;
   logic        [  SLOTS-1:0]              slot_fill_killed_q;
 
-  // bind and post requests being served
+  // bind request being served
   logic                                   bind_busy_q;
   handle_t                                bind_handle_q;
   proc_t                                  bind_proc_q;
   logic                                   bind_new_q;
+
+  // context and refill outcome of the bound job
   logic                                   bind_ctx_sent_q;
   logic                                   bind_ctx_have_q;
   spill_addr_t                            bind_addr_q;
   words_t                                 bind_words_q;
   logic                                   bind_fill_err_q;
-  logic                                   post_busy_q;
-  handle_t                                post_handle_q;
-  proc_t                                  post_proc_q;
-  logic                                   post_new_q;
+  logic                                   bind_killed_q;
 
   // process table
   proc_t       [  READS-1:0]              table_rd_proc;
@@ -169,6 +168,7 @@ module hk_softbuf_ctrl
   logic                                   bind_fill_go;
   logic                                   bind_spill_go;
   logic                                   bind_ctx_wait;
+  logic                                   bind_kill;
   logic                                   fill_end_q;
 
   // slot classes
@@ -183,7 +183,7 @@ module hk_softbuf_ctrl
       is_fill[s] = slot_state_q[s] == SLOT_FILL;
       prep_hit[s] = is_prep[s] && slot_handle_q[s] == bind_handle_q;
       prep_killed[s] = is_prep[s] && kill[slot_handle_q[s]];
-      if (is_prep[s] || (is_fill[s] && !slot_fill_bound_q[s])) prep_count++;
+      if ((is_prep[s] || is_fill[s]) && !slot_fill_bound_q[s]) prep_count++;
     end
   end
 
@@ -251,7 +251,8 @@ module hk_softbuf_ctrl
       bind_wait = bind_spilled;
     end
     bind_ctx_wait = bind_ctx_sent_q && !bind_ctx_have_q;
-    bind_ready = bind_busy_q && bind_ctx_have_q && !kill[bind_handle_q];
+    bind_kill = bind_killed_q || kill[bind_handle_q];
+    bind_ready = bind_busy_q && bind_ctx_have_q && !bind_kill;
     bind_go = bind_ready && (bind_lost || (bind_found && !bind_wait));
     bind_fill_go = bind_ready && !bind_lost && bind_spilled && bind_found && !fill_busy && !fill_end_q;
     bind_spill_go = bind_ready && !bind_lost && !bind_resident && !bind_hold && !bind_found
@@ -266,6 +267,12 @@ module hk_softbuf_ctrl
   proc_t                                  loc_rd_proc;
   spill_addr_t                            loc_rd_addr;
   words_t                                 loc_rd_words;
+
+  // post request being served
+  logic                                   post_busy_q;
+  handle_t                                post_handle_q;
+  proc_t                                  post_proc_q;
+  logic                                   post_new_q;
 
   // post decision
   logic                                   post_found;
@@ -412,7 +419,7 @@ module hk_softbuf_ctrl
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
-  assign op_drop = rst_n && bind_busy_q && kill[bind_handle_q] && !bind_ctx_wait && !op_release
+  assign op_drop = rst_n && bind_busy_q && bind_kill && !bind_ctx_wait && !op_release
       && !op_close;
   assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop;
@@ -539,6 +546,7 @@ module hk_softbuf_ctrl
             slot_err_q[s]    <= 1'b0;
             slot_addr_q[s]   <= bind_addr_q;
             slot_words_q[s]  <= bind_words_q;
+            slot_fill_bound_q[s] <= 1'b0;
             touched = 1'b1;
           end else if (prep_hit[s]) begin
             // a prefetch made for this job that the bind did not use
@@ -550,6 +558,7 @@ module hk_softbuf_ctrl
           slot_state_q[s]  <= SLOT_PREP;
           slot_proc_q[s]   <= post_proc_q;
           slot_handle_q[s] <= post_handle_q;
+          slot_fill_bound_q[s] <= 1'b0;
           touched = 1'b1;
         end
 
@@ -683,14 +692,18 @@ module hk_softbuf_ctrl
       bind_ctx_sent_q <= 1'b0;
       bind_ctx_have_q <= 1'b0;
       bind_fill_err_q <= 1'b0;
+      bind_killed_q   <= 1'b0;
     end else if (bind_req_valid && bind_req_ready) begin
       bind_busy_q     <= 1'b1;
       bind_ctx_sent_q <= 1'b0;
       bind_ctx_have_q <= 1'b0;
       bind_fill_err_q <= 1'b0;
+      bind_killed_q   <= 1'b0;
     end else if (op_bind || op_drop) begin
       bind_busy_q <= 1'b0;
     end else begin
+      // the kill can be lifted while the context read is out, because the job was never taken
+      if (bind_busy_q && kill[bind_handle_q]) bind_killed_q <= 1'b1;
       if (ctx_req_valid && ctx_req_ready) bind_ctx_sent_q <= 1'b1;
       if (ctx_rsp_valid) bind_ctx_have_q <= 1'b1;
       if (op_fill_end && fill_live && fill_bound && !fill_killed && fill_end_err_q
@@ -713,7 +726,7 @@ module hk_softbuf_ctrl
   end
 
   // a killed job asks for no context, so no answer can reach the next bind
-  assign ctx_req_valid = rst_n && bind_busy_q && !bind_ctx_sent_q && !kill[bind_handle_q];
+  assign ctx_req_valid = rst_n && bind_busy_q && !bind_ctx_sent_q && !bind_kill;
   assign ctx_req_handle = bind_handle_q;
 
   assign bind_ack_valid = op_bind;

@@ -40,6 +40,9 @@ module hk_rx_tb;
   hk_evt_if sb_evt_bus ();
   hk_kill_if kill_bus ();
   hk_csr_if csr_bus ();
+  hk_ctx_if sb_ctx_bus ();
+  hk_dma_rd_if refill_bus ();
+  hk_dma_wr_if spill_bus ();
 
   logic  release_valid;
   proc_t release_proc;
@@ -76,7 +79,10 @@ module hk_rx_tb;
       .sbrd(sbrd_bus),
       .evt(sb_evt_bus),
       .kill(kill_bus),
-      .csr(csr_bus)
+      .csr(csr_bus),
+      .ctx(sb_ctx_bus),
+      .refill(refill_bus),
+      .spill(spill_bus)
   );
 
   // test state
@@ -98,6 +104,30 @@ module hk_rx_tb;
   int word_pct;
   int ctx_delay_max;
   bit llr_busy;
+
+  // spill memory and where each process's image is, as the bench expects it
+  logic [AXI_DATA_W-1:0] spill_mem[longint];
+  bit spilling[NUM_PROC];
+  bit in_memory[NUM_PROC];
+  bit lost[NUM_PROC];
+  longint spilled_at[NUM_PROC];
+  longint spill_addr_of[NUM_PROC];
+  int spill_gen[NUM_PROC];
+  int spill_gen_at_start[NUM_PROC];
+  longint spill_end_time[NUM_PROC];
+  int resident_q[$];
+  int spill_log[$];
+  int refill_log[$];
+  bit check_lru;
+  int spill_ready_pct;
+  int spill_delay_next;
+  bit spill_fail_next;
+  bit refill_fail_next;
+  int flip_proc;
+  int flip_word;
+  int flip_bits;
+  int spills_done;
+  int refills_done;
 
   // decoder stub
   rx_job loading;
@@ -206,6 +236,7 @@ module hk_rx_tb;
     c.k0 = k0;
     c.proc = proc;
     c.new_data = new_data;
+    c.spill_addr = spill_base(proc);
     c.random_perm();
     return c;
   endfunction
@@ -216,7 +247,13 @@ module hk_rx_tb;
     c.randomize_valid(KMAX, NUM_MAP);
     c.proc = proc;
     c.new_data = new_data;
+    c.spill_addr = spill_base(proc);
     return c;
+  endfunction
+
+  // every process has its own 64 KB of spill memory
+  function automatic longint spill_base(int proc);
+    return 64'h0000_4000_0000 + longint'(proc) * 64'h1_0000;
   endfunction
 
   // a retransmission keeps the code of the process's first job
@@ -311,9 +348,13 @@ module hk_rx_tb;
       image[p].image = j.next_image;
       image_valid[p] = 1;
       image_known[p] = 1;
+      use_resident(p);
     end else if (j.bound) begin
       image_valid[p] = 0;
       image_known[p] = 1;
+      forget_resident(p);
+    end else if (j.refilled) begin
+      in_memory[p] = 1;
     end
     @(negedge clk);
     kill_vec[j.handle] = 1'b1;
@@ -325,6 +366,7 @@ module hk_rx_tb;
   task automatic post(rx_job j);
     j.handle = free_handle();
     by_handle[j.handle] = j;
+    spill_addr_of[j.cfg.proc] = j.cfg.spill_addr;
     @(negedge clk);
     post_bus.valid = 1'b1;
     post_bus.handle = handle_t'(j.handle);
@@ -343,6 +385,9 @@ module hk_rx_tb;
     release_valid  = 1'b0;
     image_valid[p] = 0;
     image_known[p] = 1;
+    lost[p] = 0;
+    in_memory[p] = 0;
+    forget_resident(p);
   endtask
 
   // context port of the rate matcher, answered in order after a random delay
@@ -370,6 +415,238 @@ module hk_rx_tb;
           ctx_bus.rsp_ctx   = make_ctx(j.cfg);
         end
       end
+    end
+  end
+
+  // context port of the soft buffer, answered in order after a random delay
+  initial begin
+    sb_ctx_bus.req_ready = 1'b0;
+    sb_ctx_bus.rsp_valid = 1'b0;
+    sb_ctx_bus.rsp_ctx   = '0;
+    forever begin
+      @(negedge clk);
+      sb_ctx_bus.rsp_valid = 1'b0;
+      sb_ctx_bus.req_ready = rst_n && chance(70);
+      @(posedge clk);
+      if (rst_n && sb_ctx_bus.req_valid && sb_ctx_bus.req_ready) begin
+        rx_job j;
+        int delay;
+        j = by_handle[sb_ctx_bus.req_handle];
+        if (j == null) begin
+          fail($sformatf("softbuf context read of free handle %0d", sb_ctx_bus.req_handle));
+        end else begin
+          delay = rand_range(1, ctx_delay_max);
+          @(negedge clk);
+          sb_ctx_bus.req_ready = 1'b0;
+          repeat (delay - 1) @(negedge clk);
+          sb_ctx_bus.rsp_valid = 1'b1;
+          sb_ctx_bus.rsp_ctx   = make_ctx(j.cfg);
+        end
+      end
+    end
+  end
+
+  // least recently used order of the images the bench expects on chip
+  function automatic void forget_resident(int p);
+    foreach (resident_q[i]) begin
+      if (resident_q[i] == p) begin
+        resident_q.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void use_resident(int p);
+    forget_resident(p);
+    resident_q.push_back(p);
+  endfunction
+
+  // a spill takes the process's whole image to the address of its latest job
+  function automatic void spill_begin(int p, longint base, int beats);
+    spill_log.push_back(p);
+    check(!spilling[p], $sformatf("spill of process %0d while its last spill runs", p));
+    check(image_valid[p] && image_known[p], $sformatf("spill of process %0d, which has no image", p));
+    check(base == spill_addr_of[p] >> 4, $sformatf(
+          "spill of process %0d to beat %0h, its address is %0h", p, base, spill_addr_of[p]));
+    if (image_valid[p]) begin
+      check(beats == image[p].image.size() / 8, $sformatf(
+            "spill of process %0d: %0d beats for %0d positions", p, beats, image[p].image.size()));
+    end
+    if (check_lru) begin
+      check(resident_q.size() != 0 && resident_q[0] == p, $sformatf(
+            "spill of process %0d, the least recently used image is process %0d", p,
+            resident_q.size() != 0 ? resident_q[0] : -1));
+    end
+    forget_resident(p);
+    spilling[p] = 1;
+    spill_gen_at_start[p] = spill_gen[p];
+  endfunction
+
+  function automatic void spill_end(int p, longint base, int beats, bit failed);
+    spilling[p] = 0;
+    spill_end_time[p] = cycle;
+    spills_done++;
+    if (spill_gen[p] != spill_gen_at_start[p]) return;
+    if (failed) begin
+      lost[p] = image_valid[p];
+      in_memory[p] = 0;
+    end else begin
+      in_memory[p] = 1;
+      spilled_at[p] = base;
+      if (flip_proc == p) begin
+        // data bits of one stored word, to be found by secded after the refill
+        for (int b = 0; b < flip_bits; b++) spill_mem[base+flip_word][b] ^= 1'b1;
+        flip_proc = -1;
+      end
+    end
+  endfunction
+
+  // a refill reads the image back from where it was spilled, never before the spill ended
+  function automatic void refill_begin(rx_job j, longint base, int beats);
+    int p;
+    p = j.cfg.proc;
+    refill_log.push_back(p);
+    j.refilled = 1;
+    check(in_memory[p] && !spilling[p], $sformatf(
+          "refill of process %0d, whose image is not in memory (spilling %0d)", p, spilling[p]));
+    check(base == spilled_at[p], $sformatf("refill of process %0d from beat %0h, spilled to %0h", p,
+                                           base, spilled_at[p]));
+    check(beats == j.cfg.ncb() / 8, $sformatf("refill of process %0d: %0d beats", p, beats));
+    in_memory[p] = 0;
+  endfunction
+
+  // dma write client of the spill: request, data with random backpressure, then the response
+  initial begin
+    spill_bus.req_ready   = 1'b0;
+    spill_bus.data_ready  = 1'b0;
+    spill_bus.done_valid  = 1'b0;
+    spill_bus.done_handle = '0;
+    spill_bus.done_spill  = 1'b0;
+    spill_bus.done_proc   = '0;
+    spill_bus.done_tag    = '0;
+    spill_bus.done_err    = 1'b0;
+    forever begin
+      longint base;
+      int beats;
+      int p;
+      int sent;
+      int delay;
+      bit failed;
+      @(negedge clk);
+      spill_bus.req_ready = rst_n && chance(60);
+      @(posedge clk);
+      if (!(rst_n && spill_bus.req_valid && spill_bus.req_ready)) continue;
+      base  = longint'(spill_bus.req_addr >> 4);
+      beats = int'(spill_bus.req_beats);
+      p     = int'(spill_bus.req_proc);
+      check(spill_bus.req_spill && spill_bus.req_addr[3:0] == 4'h0, "spill request form");
+      spill_begin(p, base, beats);
+      @(negedge clk);
+      spill_bus.req_ready = 1'b0;
+      sent = 0;
+      while (sent < beats && rst_n) begin
+        spill_bus.data_ready = chance(spill_ready_pct);
+        @(posedge clk);
+        if (rst_n && spill_bus.data_valid && spill_bus.data_ready) begin
+          spill_mem[base+sent] = spill_bus.data;
+          check(spill_bus.data_last == (sent == beats - 1), $sformatf(
+                "spill of process %0d: last flag on beat %0d of %0d", p, sent, beats));
+          check(spill_bus.data_strb == '1, "spill beats write every byte");
+          sent++;
+        end
+        @(negedge clk);
+      end
+      spill_bus.data_ready = 1'b0;
+      delay = spill_delay_next > 0 ? spill_delay_next : rand_range(1, 60);
+      spill_delay_next = 0;
+      repeat (delay) if (rst_n) @(negedge clk);
+      if (!rst_n) begin
+        spilling[p] = 0;
+        continue;
+      end
+      failed = spill_fail_next;
+      spill_fail_next = 0;
+      spill_bus.done_valid = 1'b1;
+      spill_bus.done_spill = 1'b1;
+      spill_bus.done_proc = proc_t'(p);
+      spill_bus.done_err = failed;
+      spill_end(p, base, beats, failed);
+      @(negedge clk);
+      spill_bus.done_valid = 1'b0;
+    end
+  end
+
+  // dma read client of the refill: beats of 16-beat bursts in a shuffled order, then the status
+  initial begin
+    refill_bus.req_ready   = 1'b0;
+    refill_bus.data_valid  = 1'b0;
+    refill_bus.data        = '0;
+    refill_bus.data_ofs    = '0;
+    refill_bus.data_handle = '0;
+    refill_bus.data_tag    = '0;
+    refill_bus.data_err    = 1'b0;
+    refill_bus.done_valid  = 1'b0;
+    refill_bus.done_handle = '0;
+    refill_bus.done_tag    = '0;
+    refill_bus.done_err    = 1'b0;
+    forever begin
+      longint base;
+      int beats;
+      int handle;
+      int bursts[$];
+      int bad_beat;
+      bit failed;
+      bit dropped;
+      rx_job j;
+      @(negedge clk);
+      refill_bus.req_ready = rst_n && chance(60);
+      @(posedge clk);
+      if (!(rst_n && refill_bus.req_valid && refill_bus.req_ready)) continue;
+      base = longint'(refill_bus.req_addr >> 4);
+      beats = int'(refill_bus.req_beats);
+      handle = int'(refill_bus.req_handle);
+      check(refill_bus.req_ofs == '0, "refill starts at word 0");
+      j = by_handle[handle];
+      if (j == null) begin
+        fail($sformatf("refill for free handle %0d", handle));
+        continue;
+      end
+      refill_begin(j, base, beats);
+      failed = refill_fail_next;
+      refill_fail_next = 0;
+      bad_beat = failed ? $urandom_range(beats - 1) : -1;
+      if (failed) j.refill_err = 1;
+      @(negedge clk);
+      refill_bus.req_ready = 1'b0;
+      for (int b = 0; b < (beats + 15) / 16; b++) bursts.push_back(b);
+      bursts.shuffle();
+      dropped = 0;
+      foreach (bursts[i]) begin
+        if (kill_vec[handle] || !rst_n) begin
+          dropped = 1;
+          break;
+        end
+        for (int w = 16 * bursts[i]; w < beats && w < 16 * bursts[i] + 16; w++) begin
+          while (chance(20)) @(negedge clk);
+          if (!spill_mem.exists(base + w)) fail($sformatf("refill reads beat %0h never written", base + w));
+          refill_bus.data_valid = 1'b1;
+          refill_bus.data = spill_mem.exists(base + w) ? spill_mem[base+w] : '0;
+          refill_bus.data_ofs = DMA_OFS_W'(w);
+          refill_bus.data_handle = handle_t'(handle);
+          refill_bus.data_err = w == bad_beat;
+          @(negedge clk);
+          refill_bus.data_valid = 1'b0;
+          refill_bus.data_err = 1'b0;
+        end
+      end
+      if (!rst_n) continue;
+      repeat (rand_range(1, 8)) @(negedge clk);
+      refill_bus.done_valid = 1'b1;
+      refill_bus.done_handle = handle_t'(handle);
+      refill_bus.done_err = failed || dropped;
+      refills_done++;
+      @(negedge clk);
+      refill_bus.done_valid = 1'b0;
     end
   end
 
@@ -402,11 +679,26 @@ module hk_rx_tb;
     j.acked = 1;
     j.ack_err = bind_bus.ack_err;
     j.slot = int'(bind_bus.ack_slot);
+    spill_gen[j.cfg.proc]++;
     if (j.ack_err) begin
       j.status = int'(bind_bus.ack_status);
       j.demap_done = 1;
+      if (j.refill_err) begin
+        check(j.status == int'(ST_AXI_ERR), $sformatf("job %0d: failed refill ends with %0d", j.id,
+                                                      j.status));
+      end else begin
+        check(!j.cfg.new_data && lost[j.cfg.proc] && j.status == int'(ST_BUF_LOST), $sformatf(
+              "job %0d: bind error %0d, process lost %0d", j.id, j.status, lost[j.cfg.proc]));
+      end
+      lost[j.cfg.proc] = 0;
+      in_memory[j.cfg.proc] = 0;
       return;
     end
+    check(j.cfg.new_data || !lost[j.cfg.proc], $sformatf(
+          "job %0d: retransmission of a lost process was not refused", j.id));
+    lost[j.cfg.proc] = 0;
+    in_memory[j.cfg.proc] = 0;
+    use_resident(j.cfg.proc);
     expected(j);
     qm = j.cfg.qm();
     llr_busy = 1;
@@ -670,6 +962,7 @@ module hk_rx_tb;
             image[j.cfg.proc].image = j.next_image;
             image_valid[j.cfg.proc] = 1;
             image_known[j.cfg.proc] = 1;
+            use_resident(j.cfg.proc);
           end
         end
       end
@@ -1098,7 +1391,11 @@ module hk_rx_tb;
     for (int p = 0; p < NUM_PROC; p++) begin
       image_valid[p] = 0;
       image_known[p] = 1;
+      spilling[p] = 0;
+      in_memory[p] = 0;
+      lost[p] = 0;
     end
+    resident_q = {};
     foreach (jobs[i]) jobs[i].finished = 1;
     wait (!llr_busy);
     c = make_cfg(512, 1, 0, 2, 1, 0, 2 * 515, 0, 61, 1);
@@ -1145,6 +1442,224 @@ module hk_rx_tb;
     release_all();
   endtask
 
+  // spill and refill
+
+  hk_job_cfg first_of[int];
+
+  function automatic hk_job_cfg small_cfg(int proc, int modulation);
+    hk_job_cfg c;
+    int k;
+    k = 8 * rand_range(8, 96);
+    c = make_cfg(k, 1, modulation, rand_range(2, 4), $urandom_range(1), 0, 0, 0, proc, 1);
+    c.e = c.qm() * rand_range(c.stream_len() / c.qm(), 2 * c.stream_len() / c.qm());
+    c.k0 = $urandom_range(c.ncb() - 1);
+    first_of[proc] = c;
+    return c;
+  endfunction
+
+  function automatic hk_job_cfg small_retx(int proc);
+    hk_job_cfg c;
+    c = retx_cfg(first_of[proc], 0, 0, $urandom_range(2));
+    c.e = c.qm() * rand_range(c.k / 2 / c.qm() + 1, 2 * c.stream_len() / c.qm());
+    c.k0 = $urandom_range(c.ncb() - 1);
+    return c;
+  endfunction
+
+  // a new process takes a slot, which spills the least recently used image
+  task automatic new_process(int proc);
+    int earlier;
+    earlier = spill_log.size();
+    run_one(make_job(small_cfg(proc, $urandom_range(2)), 0));
+    check(spill_log.size() == earlier + 1, $sformatf("process %0d made %0d spills", proc,
+                                                    spill_log.size() - earlier));
+  endtask
+
+  task automatic test_spill();
+    int victim;
+    int earlier;
+    rx_job j;
+    rx_job r;
+    rx_job jobs[$];
+    test_name = "spill";
+    knobs(0, 100, 100);
+    release_all();
+    check_lru = 1;
+
+    // four images take every slot, then each new process spills the oldest
+    earlier = spill_log.size();
+    for (int p = 24; p < 28; p++) run_one(make_job(small_cfg(p, p % 3), 0));
+    check(spill_log.size() == earlier, "no spill while a slot is free");
+    for (int p = 28; p < 32; p++) begin
+      new_process(p);
+      check(spill_log[$] == p - 4, $sformatf("process %0d spilled, expected %0d", spill_log[$], p - 4));
+    end
+
+    // the spilled images come back bit-exact, and each refill spills the oldest image again
+    for (int p = 24; p < 28; p++) begin
+      earlier = refill_log.size();
+      run_one(make_job(small_retx(p), 0));
+      check(refill_log.size() == earlier + 1 && refill_log[$] == p, $sformatf(
+            "retransmission of process %0d refilled it", p));
+    end
+
+    // a refill waits for the last response of the spill of its own process
+    victim = resident_q[0];
+    spill_delay_next = 3000;
+    j = make_job(small_cfg(32, 0), 0);
+    post(j);
+    while (!spilling[victim]) @(posedge clk);
+    r = make_job(small_retx(victim), 0);
+    post(r);
+    jobs = '{r, j};
+    burst_q.push_back(r);
+    burst_q.push_back(j);
+    wait_done(jobs, 200000);
+    expect_loaded(r);
+    expect_loaded(j);
+    check(r.start_time > spill_end_time[victim], "refill after the last spill response");
+
+    // the same with a write port that accepts a beat only now and then
+    spill_ready_pct = 15;
+    for (int p = 28; p < 32; p++) begin
+      if (image_valid[p] && in_memory[p]) run_one(make_job(small_retx(p), 0));
+    end
+    spill_ready_pct = 80;
+    check_lru = 0;
+    release_all();
+  endtask
+
+  task automatic test_spill_errors();
+    int p;
+    int corr_before;
+    int uncorr_before;
+    longint found;
+    rx_job j;
+    rx_job jobs[$];
+    test_name = "spill_errors";
+    knobs(0, 100, 100);
+    release_all();
+    for (int q = 33; q < 37; q++) run_one(make_job(small_cfg(q, 1), 0));
+
+    // a refill that fails after the burst bound ends the job with AXI_ERR and leaves no image
+    p = resident_q[0];
+    new_process(37);
+    refill_fail_next = 1;
+    j = make_job(small_retx(p), 0);
+    run_one_killed(j);
+    check(j.killed && j.bound && j.status == int'(ST_AXI_ERR), $sformatf(
+          "failed refill at bind (status %0d)", j.status));
+    check(!image_valid[p], "a failed refill of a bound job leaves no image");
+    run_one(make_job(small_retx(p), 0));
+
+    // a failed prefetch refill ends the posted job, and the image stays in memory
+    p = resident_q[0];
+    new_process(38);
+    release_image(resident_q[0]);
+    refill_fail_next = 1;
+    j = make_job(small_retx(p), 0);
+    post(j);
+    jobs = '{j};
+    wait_done(jobs, 20000);
+    check(j.killed && !j.bound && j.refilled && j.status == int'(ST_AXI_ERR), $sformatf(
+          "failed prefetch refill (status %0d)", j.status));
+    check(in_memory[p] && image_valid[p], "the image of a job that never bound stays spilled");
+    refill_again(p);
+
+    // one flipped bit in a spilled word is corrected once and counted
+    p = resident_q[0];
+    flip_proc = p;
+    flip_word = $urandom_range(first_of[p].ncb() / 8 - 1);
+    flip_bits = 1;
+    new_process(39);
+    corr_before = corr_pulses;
+    j = make_job(small_retx(p), 0);
+    run_one(j);
+    check(j.ecc_corr == 1 && corr_pulses == corr_before + 1, $sformatf(
+          "single-bit error in a refilled word: %0d job events, %0d counts", j.ecc_corr,
+          corr_pulses - corr_before));
+
+    // two flipped bits end the job with ECC_ERR soon after the word is read
+    p = resident_q[0];
+    flip_proc = p;
+    flip_word = $urandom_range(first_of[p].ncb() / 8 - 1);
+    flip_bits = 2;
+    new_process(40);
+    uncorr_before = uncorr_pulses;
+    j = make_job(small_retx(p), 0);
+    found = -1;
+    fork
+      begin
+        do @(posedge clk); while (!(u_softbuf.cmb_uncorr || u_softbuf.ld_uncorr));
+        found = cycle;
+      end
+    join_none
+    run_one_killed(j);
+    check(j.killed && j.status == int'(ST_ECC_ERR), $sformatf(
+          "double-bit error in a refilled word (status %0d)", j.status));
+    check(uncorr_pulses > uncorr_before, "double-bit error counted");
+    check(found >= 0 && j.kill_time - found < 2000, $sformatf(
+          "error reported %0d cycles after the read", j.kill_time - found));
+    run_one(make_job(small_retx(p), 0));
+
+    // a failed spill loses the image, and the next retransmission ends with BUF_LOST
+    p = resident_q[0];
+    spill_fail_next = 1;
+    new_process(41);
+    check(lost[p], "failed spill marks the process lost");
+    j = make_job(small_retx(p), 0);
+    run_one_killed(j);
+    check(j.killed && j.status == int'(ST_BUF_LOST), $sformatf("retransmission of a lost image (status %0d)",
+                                                               j.status));
+    run_one(make_job(small_retx(p), 0));
+    release_all();
+  endtask
+
+  // a process whose prefetch failed refills at its next retransmission
+  task automatic refill_again(int p);
+    int earlier;
+    earlier = refill_log.size();
+    run_one(make_job(small_retx(p), 0));
+    check(refill_log.size() == earlier + 1, $sformatf("process %0d refilled again", p));
+  endtask
+
+  // more processes than slots, so images move out and back while jobs overlap
+  task automatic test_spill_random(int batches);
+    test_name = "spill_random";
+    for (int b = 0; b < batches; b++) begin
+      rx_job jobs[$];
+      rx_job order[$];
+      int procs[$];
+      int count;
+      count = rand_range(1, 3);
+      procs = '{52, 53, 54, 55, 56, 57, 58, 59};
+      procs.shuffle();
+      for (int i = 0; i < count; i++) begin
+        hk_job_cfg c;
+        rx_job j;
+        int q;
+        q = procs[i];
+        if (first_of.exists(q) && image_known[q] && chance(70)) c = small_retx(q);
+        else c = small_cfg(q, $urandom_range(2));
+        j = make_job(c, chance(10) ? 3 : 0);
+        if (chance(6)) j.kill_at_symbol = rand_range(1, j.symbols());
+        else if (chance(5)) j.kill_at_word = rand_range(1, 40);
+        jobs.push_back(j);
+      end
+      spill_ready_pct = rand_range(20, 100);
+      knobs(chance(50) ? 0 : rand_range(1, 30), rand_range(20, 100), rand_range(30, 100));
+      order = jobs;
+      order.shuffle();
+      foreach (order[i]) post(order[i]);
+      order.shuffle();
+      foreach (order[i]) burst_q.push_back(order[i]);
+      wait_done(jobs, 600000);
+      foreach (jobs[i]) if (!jobs[i].killed) expect_loaded(jobs[i]);
+    end
+    spill_ready_pct = 80;
+    knobs(0, 100, 100);
+    release_all();
+  endtask
+
   // cases the tests are meant to reach, counted from inside the units
   typedef enum int {
     REACH_PREFETCH,
@@ -1166,6 +1681,11 @@ module hk_rx_tb;
     REACH_QUEUE_KILLED,
     REACH_LOAD_DRAIN,
     REACH_WORD_STALL,
+    REACH_SPILL,
+    REACH_SPILL_STALL,
+    REACH_REFILL_PREFETCH,
+    REACH_REFILL_BIND,
+    REACH_REFILL_WAIT,
     REACH_COUNT
   } reach_e;
 
@@ -1174,12 +1694,11 @@ module hk_rx_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_found) reach[REACH_PREFETCH]++;
-      if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_found && u_softbuf.u_ctrl.post_evict)
-        reach[REACH_PREFETCH_EVICT]++;
+      if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_spill) reach[REACH_PREFETCH_EVICT]++;
       if (u_softbuf.u_ctrl.op_bind && u_softbuf.u_ctrl.is_prep[u_softbuf.u_ctrl.bind_slot]
           && !u_softbuf.u_ctrl.prep_hit[u_softbuf.u_ctrl.bind_slot])
         reach[REACH_TAKEOVER]++;
-      if (u_softbuf.u_ctrl.op_bind && u_softbuf.u_ctrl.bind_evict) reach[REACH_BIND_EVICT]++;
+      if (u_softbuf.u_ctrl.op_spill) reach[REACH_BIND_EVICT]++;
       if (u_softbuf.u_ctrl.bind_busy_q && !u_softbuf.u_ctrl.bind_found) reach[REACH_BIND_WAIT]++;
       if (|u_softbuf.u_ctrl.prep_killed) reach[REACH_PREP_KILLED]++;
       if (cmb_bus.valid && !cmb_bus.ready) reach[REACH_PORT_STALL]++;
@@ -1200,6 +1719,13 @@ module hk_rx_tb;
         reach[REACH_QUEUE_KILLED]++;
       if (u_ratematch.u_load.state_q == 3'd4) reach[REACH_LOAD_DRAIN]++;
       if (load_bus.word_valid && !load_bus.word_ready) reach[REACH_WORD_STALL]++;
+      if (u_softbuf.spill_start) reach[REACH_SPILL]++;
+      if (spill_bus.data_valid && !spill_bus.data_ready) reach[REACH_SPILL_STALL]++;
+      if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_refill) reach[REACH_REFILL_PREFETCH]++;
+      if (u_softbuf.u_ctrl.op_bind_fill) reach[REACH_REFILL_BIND]++;
+      if (u_softbuf.u_ctrl.bind_busy_q && u_softbuf.u_ctrl.bind_hold
+          && u_softbuf.u_ctrl.table_rd_state[0] == hk_softbuf_pkg::PROC_SPILLING)
+        reach[REACH_REFILL_WAIT]++;
     end
   end
 
@@ -1280,6 +1806,8 @@ module hk_rx_tb;
     csr_bus.ecc_inject_double = 1'b0;
     csr_bus.ecc_inject_arm = 1'b0;
     ctx_delay_max = 6;
+    spill_ready_pct = 80;
+    flip_proc = -1;
     knobs(0, 100, 100);
     for (int p = 0; p < NUM_PROC; p++) begin
       image_valid[p] = 0;
@@ -1308,6 +1836,9 @@ module hk_rx_tb;
     if (tests == "all" || tests == "reset") test_reset();
     if (tests == "all" || tests == "random") test_random(random_count);
     if (tests == "all" || tests == "concurrent") test_concurrent(random_count / 2);
+    if (tests == "all" || tests == "spill") test_spill();
+    if (tests == "all" || tests == "spill_errors") test_spill_errors();
+    if (tests == "all" || tests == "spill_random") test_spill_random(random_count);
     settle();
     report_reach(tests == "all");
 

@@ -40,6 +40,8 @@ package hk_rx_tb_pkg;
     longint kill_time;
     int status;
     int ecc_corr;
+    bit refilled;
+    bit refill_err;
     int symbols_sent;
     int words_loaded;
     longint first_beat_time = -1;
