@@ -115,6 +115,152 @@ and hk_ram_1r1w.
      - 2 × 8 × 1,024, in flops
      - 16,384
 
+Soft buffer
+-----------
+
+hk_softbuf holds SB_SLOTS slot banks, each one maximum image of NCB_MAX / 8
+words in its own single-port RAM. A word holds 8 consecutive circular buffer
+positions, lane 0 in the low bits, followed by its SECDED check bits
+(8·LLR_W + 7 bits at LLR_W = 5 to 7, 72 bits at LLR_W = 8). A
+word not written since its slot was last cleared reads as the all-zero code
+word. Every bank enable is held low while rst_n is low.
+
+A slot serves one client at a time. Combine and load reach only a bound slot,
+a spill reads only a slot in SPILL, and a refill writes only a slot in FILL.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - holds nothing
+   * - IMAGE
+     - holds the image of a process whose job has ended
+   * - PREP
+     - prefetched for a posted job: cleared at bind, or holding the image of
+       the job's process
+   * - BOUND
+     - held by a bound burst, which combines and then loads
+   * - CLOSE
+     - load pass ended or job killed, waiting for accesses and events to drain
+   * - SPILL
+     - being read out to memory
+   * - FILL
+     - being written from memory
+
+The process table keeps one entry per process ID.
+
+.. list-table:: Process states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - EMPTY
+     - no image, a retransmission starts from zeros
+   * - RESIDENT
+     - image in the named slot
+   * - SPILLING
+     - spill started, last write response not yet received
+   * - SPILLED
+     - image in memory at the recorded spill location
+   * - FILLING
+     - refill into the named slot in progress
+   * - LOST
+     - the spill failed, the next retransmission ends with BUF_LOST
+
+Slot choice
+~~~~~~~~~~~
+
+A bound burst takes the slot of its own process image or its own prefetch.
+Otherwise it takes a free slot, then a prefetched slot of another job that
+holds no image. When no slot is left, the least recently used IMAGE slot is
+spilled and the burst waits for it to drain. Slots that are bound, closing,
+prefetched or being refilled are never spilled. Recency is updated when a
+burst binds a slot and when a slot closes.
+
+A posted job prefetches while fewer than SB_SLOTS − 2 slots are prefetched
+(refills for posted jobs included). It takes its resident image, a free slot
+(to be cleared at bind), or a free slot refilled from memory when its process
+is spilled. When no slot is free it starts a spill of the least recently used
+image instead and leaves the slot to its bind. A post never waits.
+
+Spill
+~~~~~
+
+One spill runs at a time. The slot goes to SPILL and its process to SPILLING,
+and the spill location (the SPILL_ADDR of the job that last bound the image,
+and the image size Ncb/8 words) is recorded for the process. One write
+request of Ncb/8 beats is made on the spill client of hk_dma, with the process
+ID in place of a job handle, so a job kill never drops it and it is not
+counted as a write of any job. Words are read out at one per cycle while the
+write port accepts, through a 4-entry buffer whose free space gates every read.
+The slot becomes FREE in the cycle after its last word is read. The process
+becomes SPILLED on the write response, or LOST when the response reports an
+error or the transfer timed out. A process that has meanwhile been bound with
+new data or released keeps its new state.
+
+.. list-table:: Spill image in memory
+   :header-rows: 1
+
+   * - Address
+     - Bits
+     - Content
+   * - SPILL_ADDR + 16·i
+     - CODE_W − 1 : 0
+     - code word i of the image, raw, check bits included
+   * - SPILL_ADDR + 16·i
+     - 127 : CODE_W
+     - zero
+
+An image of Ncb positions takes 2·Ncb bytes, within the 2·NCB_MAX bytes the
+specification asks software to provide. At K = 6,144 an image is 2,400 words,
+so a spill or a refill with an accepting bus takes about 2,400 cycles.
+
+Refill
+~~~~~~
+
+One refill runs at a time, on the job handle of the retransmission that needs
+it. The slot is cleared and goes to FILL, the process goes to FILLING, and one
+read of Ncb/8 beats is made from the recorded location. Read beats carry their
+word offset and are written one cycle after they arrive, in any order. When
+the read has ended and the last word is in the bank, the slot becomes a
+prefetched slot of that job holding the image, and the bind takes it as a
+resident image. The combine stream, and so tready, waits until then.
+
+A retransmission whose process is SPILLING waits until the last spill response
+before its refill is started, so a refill never reads an image still being
+written. A refill is never started for any other process state, and the
+bound checker asserts it.
+
+Errors
+~~~~~~
+
+Refilled words are not checked on arrival. A single-bit error is corrected by
+the combine or load read that first meets the word, the corrected word is
+written back, and the count goes to ECC_SB_CORR and to the job. A double-bit
+error ends the job with ECC_ERR through the same path as any stored word, and
+the process has no image afterwards.
+
+.. list-table:: Spill and refill failures
+   :header-rows: 1
+
+   * - Failure
+     - Job
+     - Process afterwards
+   * - spill write error or time-out
+     - none
+     - LOST, the next retransmission ends with BUF_LOST and leaves EMPTY
+   * - refill read error, burst bound
+     - AXI_ERR, at the bind
+     - EMPTY
+   * - refill read error, prefetch before the burst bound
+     - AXI_ERR, as an error event of the posted job
+     - SPILLED, image untouched
+   * - job killed during its refill
+     - as killed
+     - EMPTY when its burst had bound, else SPILLED
+
 Budgets
 -------
 

@@ -59,21 +59,21 @@ module hk_softbuf_chk
     input logic        [   SLOTS-1:0]             slot_fill_bound_q,
 
     // spill and refill
-    input logic                                   spill_start,
-    input logic        [  SLOT_W-1:0]             spill_slot,
-    input proc_t                                  spill_proc,
-    input logic                                   spill_busy,
-    input logic                                   spill_drained,
-    input logic        [  SLOT_W-1:0]             spill_drained_slot,
-    input logic                                   fill_start,
-    input logic        [  SLOT_W-1:0]             fill_slot,
-    input proc_t                                  fill_proc,
-    input logic                                   fill_busy,
-    input logic                                   sp_valid,
-    input logic        [  SLOT_W-1:0]             sp_slot,
-    input logic                                   fill_valid,
-    input logic        [  SLOT_W-1:0]             fill_wr_slot,
-    input logic        [   SLOTS-1:0]             ram_en
+    input logic               spill_start,
+    input logic  [SLOT_W-1:0] spill_slot,
+    input proc_t              spill_proc,
+    input logic               spill_busy,
+    input logic               spill_drained,
+    input logic  [SLOT_W-1:0] spill_drained_slot,
+    input logic               fill_start,
+    input logic  [SLOT_W-1:0] fill_slot,
+    input proc_t              fill_proc,
+    input logic               fill_busy,
+    input logic               sp_valid,
+    input logic  [SLOT_W-1:0] sp_slot,
+    input logic               fill_valid,
+    input logic  [SLOT_W-1:0] fill_wr_slot,
+    input logic  [ SLOTS-1:0] ram_en
 );
 
   // accesses per slot port this cycle
@@ -195,9 +195,11 @@ module hk_softbuf_chk
         slot_state_q[s]
     ) == SLOT_FREE && slot_state_q[s] inside {SLOT_PREP, SLOT_BOUND, SLOT_FILL}) || ($past(
         slot_state_q[s]
-    ) == SLOT_IMAGE && slot_state_q[s] inside {SLOT_FREE, SLOT_PREP, SLOT_BOUND, SLOT_SPILL}) || ($past(
+    ) == SLOT_IMAGE && slot_state_q[s] inside {SLOT_FREE, SLOT_PREP, SLOT_BOUND, SLOT_SPILL}) ||
+        ($past(
         slot_state_q[s]
-    ) == SLOT_PREP && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_BOUND, SLOT_FILL}) || ($past(
+    ) == SLOT_PREP && slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_BOUND, SLOT_FILL}) ||
+        ($past(
         slot_state_q[s]
     ) == SLOT_BOUND && slot_state_q[s] == SLOT_CLOSE) || ($past(
         slot_state_q[s]
@@ -209,9 +211,15 @@ module hk_softbuf_chk
 
     // a spilled slot is let go only once its last word has been read out
     a_spill_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && $past(slot_state_q[s]) == SLOT_SPILL && slot_state_q[s] != SLOT_SPILL |->
-        $past(spill_drained) && $past(spill_drained_slot) == SLOT_W'(s));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        slot_state_q[s]
+    ) == SLOT_SPILL && slot_state_q[s] != SLOT_SPILL |-> $past(
+        spill_drained
+    ) && $past(
+        spill_drained_slot
+    ) == SLOT_W'(s));
 
     // spill reads and refill writes stay on their own slot
     a_spill_read_owner :
@@ -292,7 +300,9 @@ module hk_softbuf_chk
     // one spill at a time, held until its last write response
     a_spilling_engine :
     assert property (@(posedge clk) disable iff (!rst_n)
-        table_state_q[p] == PROC_SPILLING |-> spill_busy || $past(spill_busy));
+        table_state_q[p] == PROC_SPILLING |-> spill_busy || $past(
+        spill_busy
+    ));
   end
 
   // a refill reads only an image whose spill has had its last response
@@ -315,7 +325,9 @@ module hk_softbuf_chk
 
   a_spill_lru :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spill_start |-> slot_state_q[spill_slot] == SLOT_IMAGE && oldest_image(spill_slot));
+      spill_start |-> slot_state_q[spill_slot] == SLOT_IMAGE && oldest_image(
+      spill_slot
+  ));
 
   // at most SB_SLOTS - 2 prefetched slots, refills of posted jobs included, and a refill made
   // for a bound burst is not a prefetch

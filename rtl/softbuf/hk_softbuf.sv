@@ -9,60 +9,60 @@ module hk_softbuf
     localparam int DATA_W = 8 * LLR_W,
     localparam int CODE_W = DATA_W + hk_secded_pkg::secded_check_w(DATA_W)
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          hk_bind_if.softbuf binding,
-          hk_post_if.softbuf post,
-          hk_cmb_if.dst      cmb,
-          hk_sbrd_if.dst     sbrd,
-          hk_evt_if.unit     evt,
-          hk_kill_if.unit    kill,
-          hk_csr_if.softbuf  csr,
-          hk_ctx_if.unit     ctx,
+    input logic               clk,
+    input logic               rst_n,
+          hk_bind_if.softbuf  binding,
+          hk_post_if.softbuf  post,
+          hk_cmb_if.dst       cmb,
+          hk_sbrd_if.dst      sbrd,
+          hk_evt_if.unit      evt,
+          hk_kill_if.unit     kill,
+          hk_csr_if.softbuf   csr,
+          hk_ctx_if.unit      ctx,
           hk_dma_rd_if.client refill,
           hk_dma_wr_if.client spill
 );
 
-  logic [ SB_SLOTS-1:0] slot_clear;
-  logic                 cmb_discard;
-  logic [ SB_SLOTS-1:0] slot_busy;
-  logic                 hold;
-  logic                 cmb_corr;
-  logic                 cmb_uncorr;
-  logic [SB_SLOT_W-1:0] cmb_ecc_slot;
-  logic                 ld_corr;
-  logic                 ld_uncorr;
-  logic [SB_SLOT_W-1:0] ld_ecc_slot;
-  logic                 inject_arm;
+  logic    [     SB_SLOTS-1:0] slot_clear;
+  logic                        cmb_discard;
+  logic    [     SB_SLOTS-1:0] slot_busy;
+  logic                        hold;
+  logic                        cmb_corr;
+  logic                        cmb_uncorr;
+  logic    [    SB_SLOT_W-1:0] cmb_ecc_slot;
+  logic                        ld_corr;
+  logic                        ld_uncorr;
+  logic    [    SB_SLOT_W-1:0] ld_ecc_slot;
+  logic                        inject_arm;
 
   // spill and refill
-  logic                     spill_start;
-  logic [    SB_SLOT_W-1:0] spill_slot;
-  proc_t                    spill_proc;
-  logic [ SPILL_ADDR_W-1:0] spill_addr;
-  logic [IMAGE_WORDS_W-1:0] spill_words;
-  logic                     spill_busy;
-  logic                     spill_rd_valid;
-  logic [    SB_SLOT_W-1:0] spill_rd_slot;
-  logic [       ADDR_W-1:0] spill_rd_addr;
-  logic [       CODE_W-1:0] spill_rd_code;
-  logic                     spill_drained;
-  logic [    SB_SLOT_W-1:0] spill_drained_slot;
-  logic                     spill_done;
-  proc_t                    spill_done_proc;
-  logic                     spill_done_err;
-  logic                     fill_start;
-  logic [    SB_SLOT_W-1:0] fill_slot;
-  handle_t                  fill_handle;
-  logic [ SPILL_ADDR_W-1:0] fill_addr;
-  logic [IMAGE_WORDS_W-1:0] fill_words;
-  logic                     fill_busy;
-  logic                     fill_wr_valid;
-  logic [    SB_SLOT_W-1:0] fill_wr_slot;
-  logic [       ADDR_W-1:0] fill_wr_addr;
-  logic [       CODE_W-1:0] fill_wr_code;
-  logic                     fill_done;
-  logic                     fill_done_err;
+  logic                        spill_start;
+  logic    [    SB_SLOT_W-1:0] spill_slot;
+  proc_t                       spill_proc;
+  logic    [ SPILL_ADDR_W-1:0] spill_addr;
+  logic    [IMAGE_WORDS_W-1:0] spill_words;
+  logic                        spill_busy;
+  logic                        spill_rd_valid;
+  logic    [    SB_SLOT_W-1:0] spill_rd_slot;
+  logic    [       ADDR_W-1:0] spill_rd_addr;
+  logic    [       CODE_W-1:0] spill_rd_code;
+  logic                        spill_drained;
+  logic    [    SB_SLOT_W-1:0] spill_drained_slot;
+  logic                        spill_done;
+  proc_t                       spill_done_proc;
+  logic                        spill_done_err;
+  logic                        fill_start;
+  logic    [    SB_SLOT_W-1:0] fill_slot;
+  handle_t                     fill_handle;
+  logic    [ SPILL_ADDR_W-1:0] fill_addr;
+  logic    [IMAGE_WORDS_W-1:0] fill_words;
+  logic                        fill_busy;
+  logic                        fill_wr_valid;
+  logic    [    SB_SLOT_W-1:0] fill_wr_slot;
+  logic    [       ADDR_W-1:0] fill_wr_addr;
+  logic    [       CODE_W-1:0] fill_wr_code;
+  logic                        fill_done;
+  logic                        fill_done_err;
 
   assign inject_arm = csr.ecc_inject_arm && csr.ecc_inject_mem == ECC_MEM_SOFTBUF;
 

@@ -21,12 +21,12 @@ module hk_softbuf_ctrl
     output status_e              bind_ack_status,
 
     // spill address and image size of a bound job
-    output logic                     ctx_req_valid,
-    input  logic                     ctx_req_ready,
-    output handle_t                  ctx_req_handle,
-    input  logic                     ctx_rsp_valid,
-    input  logic [ SPILL_ADDR_W-1:0] ctx_spill_addr,
-    input  logic [IMAGE_WORDS_W-1:0] ctx_words,
+    output logic                        ctx_req_valid,
+    input  logic                        ctx_req_ready,
+    output handle_t                     ctx_req_handle,
+    input  logic                        ctx_rsp_valid,
+    input  logic    [ SPILL_ADDR_W-1:0] ctx_spill_addr,
+    input  logic    [IMAGE_WORDS_W-1:0] ctx_words,
 
     // posted jobs
     input  logic    post_valid,
@@ -47,27 +47,27 @@ module hk_softbuf_ctrl
     input logic [JOB_SLOTS-1:0] kill,
 
     // spill engine
-    output logic                     spill_start,
-    output logic [       SLOT_W-1:0] spill_slot,
-    output proc_t                    spill_proc,
-    output logic [ SPILL_ADDR_W-1:0] spill_addr,
-    output logic [IMAGE_WORDS_W-1:0] spill_words,
-    input  logic                     spill_busy,
-    input  logic                     spill_drained,
-    input  logic [       SLOT_W-1:0] spill_drained_slot,
-    input  logic                     spill_done,
-    input  proc_t                    spill_done_proc,
-    input  logic                     spill_done_err,
+    output logic                      spill_start,
+    output logic  [       SLOT_W-1:0] spill_slot,
+    output proc_t                     spill_proc,
+    output logic  [ SPILL_ADDR_W-1:0] spill_addr,
+    output logic  [IMAGE_WORDS_W-1:0] spill_words,
+    input  logic                      spill_busy,
+    input  logic                      spill_drained,
+    input  logic  [       SLOT_W-1:0] spill_drained_slot,
+    input  logic                      spill_done,
+    input  proc_t                     spill_done_proc,
+    input  logic                      spill_done_err,
 
     // refill engine
-    output logic                     fill_start,
-    output logic [       SLOT_W-1:0] fill_slot,
-    output handle_t                  fill_handle,
-    output logic [ SPILL_ADDR_W-1:0] fill_addr,
-    output logic [IMAGE_WORDS_W-1:0] fill_words,
-    input  logic                     fill_busy,
-    input  logic                     fill_done,
-    input  logic                     fill_done_err,
+    output logic                        fill_start,
+    output logic    [       SLOT_W-1:0] fill_slot,
+    output handle_t                     fill_handle,
+    output logic    [ SPILL_ADDR_W-1:0] fill_addr,
+    output logic    [IMAGE_WORDS_W-1:0] fill_words,
+    input  logic                        fill_busy,
+    input  logic                        fill_done,
+    input  logic                        fill_done_err,
 
     // datapath
     output logic    [ SLOTS-1:0] slot_clear,
@@ -101,75 +101,75 @@ module hk_softbuf_ctrl
   typedef logic [IMAGE_WORDS_W-1:0] words_t;
 
   // slot records
-  slot_state_e [  SLOTS-1:0]              slot_state_q;
-  proc_t       [  SLOTS-1:0]              slot_proc_q;
-  handle_t     [  SLOTS-1:0]              slot_handle_q;
-  logic        [  SLOTS-1:0]              slot_image_q;
-  logic        [  SLOTS-1:0]              slot_failed_q;
-  logic        [  SLOTS-1:0]              slot_ended_q;
-  logic        [  SLOTS-1:0]              slot_killed_q;
-  logic        [  SLOTS-1:0]              slot_err_q;
-  logic        [  SLOTS-1:0][COUNT_W-1:0] slot_corr_q;
-  logic        [  SLOTS-1:0][ RANK_W-1:0] lru_rank_q;
-  spill_addr_t [  SLOTS-1:0]              slot_addr_q;
-  words_t      [  SLOTS-1:0]              slot_words_q;
-  logic        [  SLOTS-1:0]              slot_fill_bound_q;
-  logic        [  SLOTS-1:0]              slot_fill_killed_q;
+  slot_state_e [SLOTS-1:0]              slot_state_q;
+  proc_t       [SLOTS-1:0]              slot_proc_q;
+  handle_t     [SLOTS-1:0]              slot_handle_q;
+  logic        [SLOTS-1:0]              slot_image_q;
+  logic        [SLOTS-1:0]              slot_failed_q;
+  logic        [SLOTS-1:0]              slot_ended_q;
+  logic        [SLOTS-1:0]              slot_killed_q;
+  logic        [SLOTS-1:0]              slot_err_q;
+  logic        [SLOTS-1:0][COUNT_W-1:0] slot_corr_q;
+  logic        [SLOTS-1:0][ RANK_W-1:0] lru_rank_q;
+  spill_addr_t [SLOTS-1:0]              slot_addr_q;
+  words_t      [SLOTS-1:0]              slot_words_q;
+  logic        [SLOTS-1:0]              slot_fill_bound_q;
+  logic        [SLOTS-1:0]              slot_fill_killed_q;
 
   // bind request being served
-  logic                                   bind_busy_q;
-  handle_t                                bind_handle_q;
-  proc_t                                  bind_proc_q;
-  logic                                   bind_new_q;
+  logic                                 bind_busy_q;
+  handle_t                              bind_handle_q;
+  proc_t                                bind_proc_q;
+  logic                                 bind_new_q;
 
   // context and refill outcome of the bound job
-  logic                                   bind_ctx_sent_q;
-  logic                                   bind_ctx_have_q;
-  spill_addr_t                            bind_addr_q;
-  words_t                                 bind_words_q;
-  logic                                   bind_fill_err_q;
-  logic                                   bind_killed_q;
+  logic                                 bind_ctx_sent_q;
+  logic                                 bind_ctx_have_q;
+  spill_addr_t                          bind_addr_q;
+  words_t                               bind_words_q;
+  logic                                 bind_fill_err_q;
+  logic                                 bind_killed_q;
 
   // process table
-  proc_t       [  READS-1:0]              table_rd_proc;
-  proc_state_e [  READS-1:0]              table_rd_state;
-  slot_t       [  READS-1:0]              table_rd_slot;
+  proc_t       [READS-1:0]              table_rd_proc;
+  proc_state_e [READS-1:0]              table_rd_state;
+  slot_t       [READS-1:0]              table_rd_slot;
 
   // slot classes
-  logic        [  SLOTS-1:0]              is_free;
-  logic        [  SLOTS-1:0]              is_image;
-  logic        [  SLOTS-1:0]              is_prep;
-  logic        [  SLOTS-1:0]              is_bound;
-  logic        [  SLOTS-1:0]              is_close;
-  logic        [  SLOTS-1:0]              is_fill;
-  logic        [  SLOTS-1:0]              prep_hit;
-  logic        [  SLOTS-1:0]              prep_killed;
-  int unsigned                            prep_count;
+  logic        [SLOTS-1:0]              is_free;
+  logic        [SLOTS-1:0]              is_image;
+  logic        [SLOTS-1:0]              is_prep;
+  logic        [SLOTS-1:0]              is_bound;
+  logic        [SLOTS-1:0]              is_close;
+  logic        [SLOTS-1:0]              is_fill;
+  logic        [SLOTS-1:0]              prep_hit;
+  logic        [SLOTS-1:0]              prep_killed;
+  int unsigned                          prep_count;
 
   // victim choice
-  logic                                   free_any;
-  slot_t                                  free_slot;
-  logic                                   old_any;
-  slot_t                                  old_slot;
-  logic                                   take_any;
-  slot_t                                  take_slot;
+  logic                                 free_any;
+  slot_t                                free_slot;
+  logic                                 old_any;
+  slot_t                                old_slot;
+  logic                                 take_any;
+  slot_t                                take_slot;
 
   // bind decision
-  logic                                   bind_lost;
-  logic                                   bind_resident;
-  logic                                   bind_spilled;
-  logic                                   bind_hold;
-  logic                                   bind_wait;
-  logic                                   bind_found;
-  slot_t                                  bind_slot;
-  logic                                   bind_keep;
-  logic                                   bind_ready;
-  logic                                   bind_go;
-  logic                                   bind_fill_go;
-  logic                                   bind_spill_go;
-  logic                                   bind_ctx_wait;
-  logic                                   bind_kill;
-  logic                                   fill_end_q;
+  logic                                 bind_lost;
+  logic                                 bind_resident;
+  logic                                 bind_spilled;
+  logic                                 bind_hold;
+  logic                                 bind_wait;
+  logic                                 bind_found;
+  slot_t                                bind_slot;
+  logic                                 bind_keep;
+  logic                                 bind_ready;
+  logic                                 bind_go;
+  logic                                 bind_fill_go;
+  logic                                 bind_spill_go;
+  logic                                 bind_ctx_wait;
+  logic                                 bind_kill;
+  logic                                 fill_end_q;
 
   // slot classes
   always_comb begin
@@ -260,69 +260,69 @@ module hk_softbuf_ctrl
   end
 
   // process table writes and spill locations
-  logic        [        1:0]              table_wr_valid;
-  proc_t       [        1:0]              table_wr_proc;
-  proc_state_e [        1:0]              table_wr_state;
-  slot_t       [        1:0]              table_wr_slot;
-  proc_t                                  loc_rd_proc;
-  spill_addr_t                            loc_rd_addr;
-  words_t                                 loc_rd_words;
+  logic        [        1:0] table_wr_valid;
+  proc_t       [        1:0] table_wr_proc;
+  proc_state_e [        1:0] table_wr_state;
+  slot_t       [        1:0] table_wr_slot;
+  proc_t                     loc_rd_proc;
+  spill_addr_t               loc_rd_addr;
+  words_t                    loc_rd_words;
 
   // post request being served
-  logic                                   post_busy_q;
-  handle_t                                post_handle_q;
-  proc_t                                  post_proc_q;
-  logic                                   post_new_q;
+  logic                      post_busy_q;
+  handle_t                   post_handle_q;
+  proc_t                     post_proc_q;
+  logic                      post_new_q;
 
   // post decision
-  logic                                   post_found;
-  slot_t                                  post_slot;
-  logic                                   post_refill;
-  logic                                   post_spill;
-  logic                                   post_go;
+  logic                      post_found;
+  slot_t                     post_slot;
+  logic                      post_refill;
+  logic                      post_spill;
+  logic                      post_go;
 
   // release, close and engine ends
-  logic                                   release_resident;
-  slot_t                                  release_slot;
-  logic        [  SLOTS-1:0]              close_ready;
-  logic                                   close_any;
-  slot_t                                  close_slot;
-  logic                                   fill_live;
-  logic                                   fill_killed;
-  logic                                   fill_bound;
-  logic                                   fill_ok;
+  logic                      release_resident;
+  slot_t                     release_slot;
+  logic        [  SLOTS-1:0] close_ready;
+  logic                      close_any;
+  slot_t                     close_slot;
+  logic                      fill_live;
+  logic                      fill_killed;
+  logic                      fill_bound;
+  logic                      fill_ok;
 
   // operations this cycle, one table operation at most
-  logic                                   op_release;
-  logic                                   op_close;
-  logic                                   op_bind;
-  logic                                   op_bind_fill;
-  logic                                   op_drop;
-  logic        [  SLOTS-1:0]              close_drops;
-  logic                                   op_fill_end;
-  logic                                   op_fill_evt;
-  logic                                   op_spill_end;
-  logic                                   op_spill;
-  logic                                   op_post;
-  logic                                   op_err;
-  logic                                   op_corr;
-  slot_t                                  err_slot;
-  slot_t                                  corr_slot;
-  logic        [  SLOTS-1:0]              err_ready;
-  logic        [  SLOTS-1:0]              corr_ready;
+  logic                      op_release;
+  logic                      op_close;
+  logic                      op_bind;
+  logic                      op_bind_fill;
+  logic                      op_drop;
+  logic        [  SLOTS-1:0] close_drops;
+  logic                      op_fill_end;
+  logic                      op_fill_evt;
+  logic                      op_spill_end;
+  logic                      op_spill;
+  logic                      op_post;
+  logic                      op_err;
+  logic                      op_corr;
+  slot_t                     err_slot;
+  slot_t                     corr_slot;
+  logic        [  SLOTS-1:0] err_ready;
+  logic        [  SLOTS-1:0] corr_ready;
 
   // engine results waiting for the process table
-  logic                                   spill_end_q;
-  proc_t                                  spill_end_proc_q;
-  logic                                   spill_end_err_q;
-  logic                                   fill_end_err_q;
-  slot_t                                  fill_slot_q;
+  logic                      spill_end_q;
+  proc_t                     spill_end_proc_q;
+  logic                      spill_end_err_q;
+  logic                      fill_end_err_q;
+  slot_t                     fill_slot_q;
 
-  logic        [  SLOTS-1:0]              slot_clear_q;
+  logic        [  SLOTS-1:0] slot_clear_q;
 
   // csr pulses still owed
-  logic        [COUNT_W-1:0]              corr_owed_q;
-  logic        [COUNT_W-1:0]              uncorr_owed_q;
+  logic        [COUNT_W-1:0] corr_owed_q;
+  logic        [COUNT_W-1:0] uncorr_owed_q;
 
   hk_proc_table u_table (
       .clk(clk),
@@ -419,8 +419,7 @@ module hk_softbuf_ctrl
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
-  assign op_drop = rst_n && bind_busy_q && bind_kill && !bind_ctx_wait && !op_release
-      && !op_close;
+  assign op_drop = rst_n && bind_busy_q && bind_kill && !bind_ctx_wait && !op_release && !op_close;
   assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop;
   assign op_fill_evt = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
@@ -555,8 +554,8 @@ module hk_softbuf_ctrl
           end
         end
         if (op_post && post_found && post_slot == slot_t'(s)) begin
-          slot_state_q[s]  <= SLOT_PREP;
-          slot_proc_q[s]   <= post_proc_q;
+          slot_state_q[s] <= SLOT_PREP;
+          slot_proc_q[s] <= post_proc_q;
           slot_handle_q[s] <= post_handle_q;
           slot_fill_bound_q[s] <= 1'b0;
           touched = 1'b1;

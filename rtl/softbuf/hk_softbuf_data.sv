@@ -47,14 +47,14 @@ module hk_softbuf_data #(
     output logic injected,
 
     // spill reads and refill writes, each on a slot no other client uses
-    input  logic                         sp_valid,
-    input  logic [SLOT_W-1:0]            sp_slot,
-    input  logic [ADDR_W-1:0]            sp_addr,
-    output logic [       CODE_W-1:0]     sp_code,
-    input  logic                         fill_valid,
-    input  logic [SLOT_W-1:0]            fill_slot,
-    input  logic [ADDR_W-1:0]            fill_addr,
-    input  logic [       CODE_W-1:0]     fill_code
+    input  logic              sp_valid,
+    input  logic [SLOT_W-1:0] sp_slot,
+    input  logic [ADDR_W-1:0] sp_addr,
+    output logic [CODE_W-1:0] sp_code,
+    input  logic              fill_valid,
+    input  logic [SLOT_W-1:0] fill_slot,
+    input  logic [ADDR_W-1:0] fill_addr,
+    input  logic [CODE_W-1:0] fill_code
 );
 
   localparam logic signed [LLR_W:0] LLR_MAX = (LLR_W + 1)'((1 << (LLR_W - 1)) - 1);

@@ -10,12 +10,12 @@ module hk_softbuf_refill
     input logic rst_n,
 
     // refill order from the slot control, read on the job's handle
-    input  logic                     start_valid,
-    input  logic [       SLOT_W-1:0] start_slot,
-    input  handle_t                  start_handle,
-    input  logic [ SPILL_ADDR_W-1:0] start_addr,
-    input  logic [IMAGE_WORDS_W-1:0] start_words,
-    output logic                     busy,
+    input  logic                        start_valid,
+    input  logic    [       SLOT_W-1:0] start_slot,
+    input  handle_t                     start_handle,
+    input  logic    [ SPILL_ADDR_W-1:0] start_addr,
+    input  logic    [IMAGE_WORDS_W-1:0] start_words,
+    output logic                        busy,
 
     // bank writes
     output logic              wr_valid,
@@ -27,22 +27,22 @@ module hk_softbuf_refill
     output logic done_valid,
     output logic done_err,
 
-           hk_dma_rd_if.client dma
+    hk_dma_rd_if.client dma
 );
 
-  logic                     active_q;
-  logic                     req_pending_q;
-  logic                     ended_q;
-  logic                     err_q;
-  logic [       SLOT_W-1:0] slot_q;
-  handle_t                  handle_q;
-  logic [ SPILL_ADDR_W-1:0] addr_q;
-  logic [IMAGE_WORDS_W-1:0] words_q;
-  logic                     beat_q;
-  logic [       ADDR_W-1:0] beat_addr_q;
-  logic [       CODE_W-1:0] beat_code_q;
-  logic                     beat;
-  logic                     finish;
+  logic                        active_q;
+  logic                        req_pending_q;
+  logic                        ended_q;
+  logic                        err_q;
+  logic    [       SLOT_W-1:0] slot_q;
+  handle_t                     handle_q;
+  logic    [ SPILL_ADDR_W-1:0] addr_q;
+  logic    [IMAGE_WORDS_W-1:0] words_q;
+  logic                        beat_q;
+  logic    [       ADDR_W-1:0] beat_addr_q;
+  logic    [       CODE_W-1:0] beat_code_q;
+  logic                        beat;
+  logic                        finish;
 
   assign busy = active_q;
 
@@ -70,7 +70,7 @@ module hk_softbuf_refill
   assign wr_code  = beat_code_q;
 
   // the end waits for the last word to be in the bank
-  assign finish = ended_q && !beat_q && !beat;
+  assign finish   = ended_q && !beat_q && !beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,7 +116,7 @@ module hk_softbuf_refill
   assign dma.req_tag = '0;
 
   logic unused_fields;
-  assign unused_fields = ^{dma.data[AXI_DATA_W-1:CODE_W], dma.data_handle, dma.data_tag, dma.done_handle,
+  assign unused_fields = ^{dma.data[AXI_DATA_W-1:CODE_W], dma.data_ofs, dma.data_handle, dma.data_tag, dma.done_handle,
                            dma.done_tag};
 
 endmodule

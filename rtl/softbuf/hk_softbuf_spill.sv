@@ -10,50 +10,50 @@ module hk_softbuf_spill
     input logic rst_n,
 
     // spill order from the slot control
-    input  logic                     start_valid,
-    input  logic [       SLOT_W-1:0] start_slot,
-    input  proc_t                    start_proc,
-    input  logic [ SPILL_ADDR_W-1:0] start_addr,
-    input  logic [IMAGE_WORDS_W-1:0] start_words,
-    output logic                     busy,
+    input  logic                      start_valid,
+    input  logic  [       SLOT_W-1:0] start_slot,
+    input  proc_t                     start_proc,
+    input  logic  [ SPILL_ADDR_W-1:0] start_addr,
+    input  logic  [IMAGE_WORDS_W-1:0] start_words,
+    output logic                      busy,
 
     // bank reads, data one cycle later
-    output logic                  rd_valid,
-    output logic [  SLOT_W-1:0]   rd_slot,
-    output logic [  ADDR_W-1:0]   rd_addr,
-    input  logic [  CODE_W-1:0]   rd_code,
+    output logic              rd_valid,
+    output logic [SLOT_W-1:0] rd_slot,
+    output logic [ADDR_W-1:0] rd_addr,
+    input  logic [CODE_W-1:0] rd_code,
 
     // the last word has left the bank, then the last write response is in
-    output logic              drained,
-    output logic [SLOT_W-1:0] drained_slot,
-    output logic              done_valid,
-    output proc_t             done_proc,
-    output logic              done_err,
+    output logic               drained,
+    output logic  [SLOT_W-1:0] drained_slot,
+    output logic               done_valid,
+    output proc_t              done_proc,
+    output logic               done_err,
 
-           hk_dma_wr_if.client dma
+    hk_dma_wr_if.client dma
 );
 
   localparam int DEPTH = 4;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int ENTRY_W = CODE_W + 1;
 
-  logic                     active_q;
-  logic                     req_pending_q;
-  logic                     reading_q;
-  logic [       SLOT_W-1:0] slot_q;
-  proc_t                    proc_q;
-  logic [ SPILL_ADDR_W-1:0] addr_q;
-  logic [IMAGE_WORDS_W-1:0] words_q;
-  logic [IMAGE_WORDS_W-1:0] next_q;
-  logic                     read_q;
-  logic                     read_last_q;
-  logic                     read_last;
-  logic                     fifo_in_ready;
-  logic                     fifo_out_valid;
-  logic [      ENTRY_W-1:0] fifo_out_data;
-  logic [      COUNT_W-1:0] fifo_count;
-  logic                     room;
-  logic                     response;
+  logic                      active_q;
+  logic                      req_pending_q;
+  logic                      reading_q;
+  logic  [       SLOT_W-1:0] slot_q;
+  proc_t                     proc_q;
+  logic  [ SPILL_ADDR_W-1:0] addr_q;
+  logic  [IMAGE_WORDS_W-1:0] words_q;
+  logic  [IMAGE_WORDS_W-1:0] next_q;
+  logic                      read_q;
+  logic                      read_last_q;
+  logic                      read_last;
+  logic                      fifo_in_ready;
+  logic                      fifo_out_valid;
+  logic  [      ENTRY_W-1:0] fifo_out_data;
+  logic  [      COUNT_W-1:0] fifo_count;
+  logic                      room;
+  logic                      response;
 
   assign busy = active_q;
 

@@ -382,7 +382,7 @@ module hk_rx_tb;
     release_valid = 1'b1;
     release_proc  = proc_t'(p);
     @(negedge clk);
-    release_valid  = 1'b0;
+    release_valid = 1'b0;
     image_valid[p] = 0;
     image_known[p] = 1;
     lost[p] = 0;
@@ -465,7 +465,8 @@ module hk_rx_tb;
   function automatic void spill_begin(int p, longint base, int beats);
     spill_log.push_back(p);
     check(!spilling[p], $sformatf("spill of process %0d while its last spill runs", p));
-    check(image_valid[p] && image_known[p], $sformatf("spill of process %0d, which has no image", p));
+    check(image_valid[p] && image_known[p], $sformatf("spill of process %0d, which has no image", p
+          ));
     check(base == spill_addr_of[p] >> 4, $sformatf(
           "spill of process %0d to beat %0h, its address is %0h", p, base, spill_addr_of[p]));
     if (image_valid[p]) begin
@@ -474,8 +475,10 @@ module hk_rx_tb;
     end
     if (check_lru) begin
       check(resident_q.size() != 0 && resident_q[0] == p, $sformatf(
-            "spill of process %0d, the least recently used image is process %0d", p,
-            resident_q.size() != 0 ? resident_q[0] : -1));
+            "spill of process %0d, the least recently used image is process %0d",
+            p,
+            resident_q.size() != 0 ? resident_q[0] : -1
+            ));
     end
     forget_resident(p);
     spilling[p] = 1;
@@ -491,7 +494,7 @@ module hk_rx_tb;
       lost[p] = image_valid[p];
       in_memory[p] = 0;
     end else begin
-      in_memory[p] = 1;
+      in_memory[p]  = 1;
       spilled_at[p] = base;
       if (flip_proc == p) begin
         // data bits of one stored word, to be found by secded after the refill
@@ -509,8 +512,8 @@ module hk_rx_tb;
     j.refilled = 1;
     check(in_memory[p] && !spilling[p], $sformatf(
           "refill of process %0d, whose image is not in memory (spilling %0d)", p, spilling[p]));
-    check(base == spilled_at[p], $sformatf("refill of process %0d from beat %0h, spilled to %0h", p,
-                                           base, spilled_at[p]));
+    check(base == spilled_at[p], $sformatf(
+          "refill of process %0d from beat %0h, spilled to %0h", p, base, spilled_at[p]));
     check(beats == j.cfg.ncb() / 8, $sformatf("refill of process %0d: %0d beats", p, beats));
     in_memory[p] = 0;
   endfunction
@@ -602,8 +605,8 @@ module hk_rx_tb;
       refill_bus.req_ready = rst_n && chance(60);
       @(posedge clk);
       if (!(rst_n && refill_bus.req_valid && refill_bus.req_ready)) continue;
-      base = longint'(refill_bus.req_addr >> 4);
-      beats = int'(refill_bus.req_beats);
+      base   = longint'(refill_bus.req_addr >> 4);
+      beats  = int'(refill_bus.req_beats);
       handle = int'(refill_bus.req_handle);
       check(refill_bus.req_ofs == '0, "refill starts at word 0");
       j = by_handle[handle];
@@ -628,7 +631,8 @@ module hk_rx_tb;
         end
         for (int w = 16 * bursts[i]; w < beats && w < 16 * bursts[i] + 16; w++) begin
           while (chance(20)) @(negedge clk);
-          if (!spill_mem.exists(base + w)) fail($sformatf("refill reads beat %0h never written", base + w));
+          if (!spill_mem.exists(base + w))
+            fail($sformatf("refill reads beat %0h never written", base + w));
           refill_bus.data_valid = 1'b1;
           refill_bus.data = spill_mem.exists(base + w) ? spill_mem[base+w] : '0;
           refill_bus.data_ofs = DMA_OFS_W'(w);
@@ -636,7 +640,7 @@ module hk_rx_tb;
           refill_bus.data_err = w == bad_beat;
           @(negedge clk);
           refill_bus.data_valid = 1'b0;
-          refill_bus.data_err = 1'b0;
+          refill_bus.data_err   = 1'b0;
         end
       end
       if (!rst_n) continue;
@@ -684,8 +688,8 @@ module hk_rx_tb;
       j.status = int'(bind_bus.ack_status);
       j.demap_done = 1;
       if (j.refill_err) begin
-        check(j.status == int'(ST_AXI_ERR), $sformatf("job %0d: failed refill ends with %0d", j.id,
-                                                      j.status));
+        check(j.status == int'(ST_AXI_ERR), $sformatf(
+              "job %0d: failed refill ends with %0d", j.id, j.status));
       end else begin
         check(!j.cfg.new_data && lost[j.cfg.proc] && j.status == int'(ST_BUF_LOST), $sformatf(
               "job %0d: bind error %0d, process lost %0d", j.id, j.status, lost[j.cfg.proc]));
@@ -1470,8 +1474,8 @@ module hk_rx_tb;
     int earlier;
     earlier = spill_log.size();
     run_one(make_job(small_cfg(proc, $urandom_range(2)), 0));
-    check(spill_log.size() == earlier + 1, $sformatf("process %0d made %0d spills", proc,
-                                                    spill_log.size() - earlier));
+    check(spill_log.size() == earlier + 1, $sformatf(
+          "process %0d made %0d spills", proc, spill_log.size() - earlier));
   endtask
 
   task automatic test_spill();
@@ -1486,12 +1490,13 @@ module hk_rx_tb;
     check_lru = 1;
 
     // four images take every slot, then each new process spills the oldest
-    earlier = spill_log.size();
+    earlier   = spill_log.size();
     for (int p = 24; p < 28; p++) run_one(make_job(small_cfg(p, p % 3), 0));
     check(spill_log.size() == earlier, "no spill while a slot is free");
     for (int p = 28; p < 32; p++) begin
       new_process(p);
-      check(spill_log[$] == p - 4, $sformatf("process %0d spilled, expected %0d", spill_log[$], p - 4));
+      check(spill_log[$] == p - 4, $sformatf(
+            "process %0d spilled, expected %0d", spill_log[$], p - 4));
     end
 
     // the spilled images come back bit-exact, and each refill spills the oldest image again
@@ -1575,8 +1580,10 @@ module hk_rx_tb;
     j = make_job(small_retx(p), 0);
     run_one(j);
     check(j.ecc_corr == 1 && corr_pulses == corr_before + 1, $sformatf(
-          "single-bit error in a refilled word: %0d job events, %0d counts", j.ecc_corr,
-          corr_pulses - corr_before));
+          "single-bit error in a refilled word: %0d job events, %0d counts",
+          j.ecc_corr,
+          corr_pulses - corr_before
+          ));
 
     // two flipped bits end the job with ECC_ERR soon after the word is read
     p = resident_q[0];
@@ -1608,8 +1615,8 @@ module hk_rx_tb;
     check(lost[p], "failed spill marks the process lost");
     j = make_job(small_retx(p), 0);
     run_one_killed(j);
-    check(j.killed && j.status == int'(ST_BUF_LOST), $sformatf("retransmission of a lost image (status %0d)",
-                                                               j.status));
+    check(j.killed && j.status == int'(ST_BUF_LOST), $sformatf(
+          "retransmission of a lost image (status %0d)", j.status));
     run_one(make_job(small_retx(p), 0));
     release_all();
   endtask
