@@ -11,7 +11,9 @@ class hk_spill_area;
   int reads;
   int read_errors;
   int early_reads;
+  bit silent;
   longint unsigned first_write_cycle;
+  longint unsigned last_write_cycle;
   longint unsigned last_response_cycle;
   longint unsigned first_read_cycle;
   longint unsigned response_before_read;
@@ -79,11 +81,21 @@ class hk_spill_watch;
     return areas[index];
   endfunction
 
+  // writes to memory that never answers are left to time out
   function int writes_open();
     int open;
     open = 0;
-    foreach (areas[proc]) open += areas[proc].writes_open;
+    foreach (areas[proc]) if (!areas[proc].silent) open += areas[proc].writes_open;
     return open;
+  endfunction
+
+  function bit timed_out(int limit);
+    foreach (areas[proc]) begin
+      if (areas[proc].silent && areas[proc].writes > 0 &&
+          hk_tb_log::cycle <= areas[proc].last_write_cycle + longint'(limit))
+        return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function int areas_written();
@@ -152,6 +164,7 @@ class hk_spill_watch;
                        ));
     end
     if (write.area.writes == 0) write.area.first_write_cycle = hk_tb_log::cycle;
+    write.area.last_write_cycle = hk_tb_log::cycle;
     write.area.writes++;
     write.area.writes_open++;
     write_area[int'(vif.awid)] = write.area;
@@ -238,6 +251,7 @@ class hk_spill_bench;
 
   hk_tb_env env;
   hk_spill_watch watch;
+  bit need_idle = 1'b1;
 
   function new(hk_tb_env env);
     this.env = env;
@@ -345,18 +359,21 @@ class hk_spill_bench;
     env.model.image_lost[proc] = state[2];
   endfunction
 
-  // no job in the block, nothing open on the bus
+  // No job in the block and nothing open on the bus. A write that never
+  // answers holds its ID, so the block need not read as idle after one.
   task settle(int limit = 4000);
     bit [31:0] value;
+    bit quiet;
     int waited;
     waited = 0;
     do begin
       env.wait_cycles(20);
       env.apb.read(REG_STATUS, value);
       waited += 20;
-    end while ((!value[2] || watch.writes_open() != 0) && waited < limit);
-    hk_tb_log::check(value[2] == 1'b1 && watch.writes_open() == 0, $sformatf(
-                     "block not idle %0d cycles after its jobs ended", limit));
+      quiet = (value[2] || !need_idle) && watch.writes_open() == 0 &&
+          watch.timed_out(DMA_TIMEOUT_DEFAULT + 20);
+    end while (!quiet && waited < limit);
+    hk_tb_log::check(quiet, $sformatf("block not idle %0d cycles after its jobs ended", limit));
   endtask
 
   // Sends the burst of a job whose refill may fail before the burst binds.
@@ -794,40 +811,48 @@ task hk_top_tests::refill_ecc();
   env.finish();
 endtask
 
-// One process spills into memory that answers SLVERR.
+// One process spills into memory that answers SLVERR, another into memory
+// that never answers.
 task hk_top_tests::spill_error();
   hk_spill_bench bench;
   hk_codeword words[$];
-  hk_codeword lost_word;
+  hk_codeword lost_words[2];
   hk_codeword retx_order[$];
   hk_tb_job round[$];
   hk_tb_job job;
-  hk_axi_region failing;
-  hk_spill_area lost_area;
+  hk_spill_area lost_areas[2];
+  region_kind_e kinds[2] = '{REGION_SLVERR, REGION_SILENT};
   int procs[$];
 
   env.power_up();
   bench = new(env);
   bench.start();
+  bench.need_idle = 1'b0;
+  env.check_idle = 1'b0;
+  env.monitor.live_limits = 1'b0;
   env.setup_ring(0, 8, 8);
   env.setup_ring(1, 8, 8);
   env.setup_ring(2, 8, 8);
 
-  begin
+  foreach (lost_words[m]) begin
     hk_job_cfg cfg;
+    hk_axi_region failing;
     cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
-    lost_word = bench.codeword(cfg);
-    lost_area = bench.watch.areas[cfg.proc];
-    failing = new(lost_area.base, lost_area.size, REGION_SLVERR);
+    lost_words[m] = bench.codeword(cfg);
+    lost_areas[m] = bench.watch.areas[cfg.proc];
+    lost_areas[m].silent = kinds[m] == REGION_SILENT;
+    failing = new(lost_areas[m].base, lost_areas[m].size, kinds[m]);
     env.slave.add_region(failing);
-    job = bench.first_job(lost_word, env.esn0_for(cfg, 2.0));
-    env.submit(job, 0);
+    job = bench.first_job(lost_words[m], env.esn0_for(cfg, 2.0));
+    env.submit(job, m);
     round.push_back(job);
-    env.wait_jobs(round, 100000, "new data on the failing process");
+    env.wait_jobs(round, 100000, "new data on the failing processes");
   end
 
-  // more images until that one is spilled
-  for (int n = 0; n < 3 * SB_SLOTS && lost_area.writes == 0; n++) begin
+  // more images until both are spilled
+  for (
+      int n = 0; n < 3 * SB_SLOTS && (lost_areas[0].writes == 0 || lost_areas[1].writes == 0); n++
+  ) begin
     hk_job_cfg cfg;
     cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
     words.push_back(bench.codeword(cfg));
@@ -835,34 +860,39 @@ task hk_top_tests::spill_error();
     job = bench.first_job(words[n], env.esn0_for(cfg, 2.0));
     env.submit(job, n % 3);
     round.push_back(job);
-    if (n >= SB_SLOTS - 1) begin
+    if (n >= SB_SLOTS - 3) begin
       env.wait_jobs(round, 200000, "new data");
       bench.settle();
     end
   end
   env.wait_jobs(round, 200000, "new data");
   bench.settle();
-  if (lost_area.writes == 0) begin
-    hk_tb_log::error($sformatf("process %0d was never spilled", lost_area.proc));
-    env.finish();
-    return;
+  foreach (lost_areas[m]) begin
+    if (lost_areas[m].writes == 0) begin
+      hk_tb_log::error($sformatf("process %0d was never spilled", lost_areas[m].proc));
+      env.finish();
+      return;
+    end
+    env.model.lose(lost_areas[m].proc);
   end
-  hk_tb_log::check(lost_area.write_errors > 0, $sformatf(
-                   "no spill write of process %0d failed", lost_area.proc));
-  env.model.lose(lost_area.proc);
+  hk_tb_log::check(lost_areas[0].write_errors > 0, $sformatf(
+                   "no spill write of process %0d failed", lost_areas[0].proc));
+  hk_tb_log::check(lost_areas[1].writes_open == lost_areas[1].writes, $sformatf(
+                   "a spill write of process %0d was answered", lost_areas[1].proc));
   foreach (procs[n]) begin
     hk_tb_log::check(bench.watch.areas[procs[n]].write_errors == 0, $sformatf(
-                     "spill of process %0d failed outside the error region", procs[n]));
+                     "spill of process %0d failed outside the error regions", procs[n]));
   end
 
-  // One at a time, so that every spill has answered before the next
-  // prediction. The lost process comes second.
+  // One at a time, so that every spill has ended before the next prediction.
+  // The lost processes come second and last.
   retx_order = words;
-  retx_order.insert(1, lost_word);
+  retx_order.insert(1, lost_words[0]);
+  retx_order.push_back(lost_words[1]);
   foreach (retx_order[n]) begin
     job = bench.retransmission(retx_order[n], retx_order[n].cfg.ncb() / 2, 1800,
                                env.esn0_for(retx_order[n].cfg, 2.0));
-    if (retx_order[n] == lost_word) begin
+    if (retx_order[n] == lost_words[0] || retx_order[n] == lost_words[1]) begin
       hk_tb_log::check(job.expected.status == ST_BUF_LOST, "the model does not give BUF_LOST");
     end
     env.submit(job, n % 3);
@@ -871,11 +901,14 @@ task hk_top_tests::spill_error();
     bench.settle();
   end
 
-  // the lost mark is gone, and the next retransmission starts from zeros
-  job = bench.retransmission(lost_word, 0, 2400, env.esn0_for(lost_word.cfg, 2.0));
-  env.submit(job, 1);
-  round = {job};
-  env.wait_jobs(round, 100000, "retransmission after BUF_LOST");
+  // the lost marks are gone, and the next retransmissions start from zeros
+  round = {};
+  foreach (lost_words[m]) begin
+    job = bench.retransmission(lost_words[m], 0, 2400, env.esn0_for(lost_words[m].cfg, 2.0));
+    env.submit(job, m);
+    round.push_back(job);
+  end
+  env.wait_jobs(round, 100000, "retransmissions after BUF_LOST");
   env.finish();
 endtask
 
