@@ -137,7 +137,7 @@ module hk_softbuf_spill
   assign done_proc = proc_q;
   assign done_err = dma.done_err;
 
-  // the buffer has room for every read, see room above
+  // reads wait for room, so the buffer never refuses a word
   logic unused_fields;
   assign unused_fields = ^{fifo_in_ready, dma.done_handle, dma.done_proc, dma.done_tag};
 
