@@ -635,8 +635,9 @@ task hk_top_tests::spill_race();
   while (victim == null && waited < 30000) begin
     env.wait_cycles(1);
     waited++;
-    foreach (procs[n])
-    if (bench.watch.areas[procs[n]].writes > 0) victim = bench.watch.areas[procs[n]];
+    foreach (procs[n]) begin
+      if (bench.watch.areas[procs[n]].writes > 0) victim = bench.watch.areas[procs[n]];
+    end
   end
   if (victim == null) begin
     hk_tb_log::error("no image was spilled for a fifth process");
@@ -1000,5 +1001,116 @@ task hk_top_tests::refill_error();
   round = {job};
   env.wait_jobs(round, 100000, "retransmission after the failed refill");
   env.wait_jobs(others, 100000, "jobs on another ring");
+  env.finish();
+endtask
+
+// A ring is aborted while the image of another ring's process is being spilled
+// to make room for the aborted ring's job. The spill belongs to the process,
+// so it must run to its end and the retransmission must find the image.
+task hk_top_tests::spill_abort();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_codeword cause_word;
+  hk_tb_job round[$];
+  hk_tb_job cause;
+  hk_tb_job retx;
+  hk_axi_region slow;
+  hk_spill_area victim;
+  longint unsigned abort_cycle;
+  int writes_at_abort;
+  int procs[$];
+  int waited;
+  bit [31:0] value;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  slow = new(env.SPILL_AREA, env.SPILL_STRIDE * NUM_PROC, REGION_SLOW_B, 150, 300);
+  env.slave.add_region(slow);
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+
+  for (int n = 0; n < SB_SLOTS; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], 0);
+  end
+  env.wait_jobs(round, 200000, "new data");
+  bench.settle();
+
+  // new data on ring 1 needs a slot
+  begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    cause_word = bench.codeword(cfg);
+    cause = bench.first_job(cause_word, env.esn0_for(cfg, 2.0));
+    cause.expected = env.model.record(cfg, 0, ST_ABORTED);
+    env.model.invalidate(cfg.proc);
+    cause.auto_burst = 1'b0;
+    env.submit(cause, 1);
+  end
+
+  // The spill may start when the job is posted or when its burst binds. A job
+  // killed before its burst arrives is no longer posted, so the burst is then
+  // dropped and counted.
+  env.wait_fetched(cause);
+  waited = 0;
+  victim = null;
+  while (victim == null && waited < 30000) begin
+    env.wait_cycles(1);
+    waited++;
+    if (waited == 3000) env.source.push(cause.burst);
+    foreach (procs[n]) begin
+      if (bench.watch.areas[procs[n]].writes > 0) victim = bench.watch.areas[procs[n]];
+    end
+  end
+  if (victim == null) begin
+    hk_tb_log::error("no image was spilled for the job of ring 1");
+    env.finish();
+    return;
+  end
+
+  env.apb.write(env.rings[1].reg_addr(RING_CTRL), 32'((env.rings[1].cap << 8) | 2));
+  abort_cycle = hk_tb_log::cycle;
+  writes_at_abort = victim.writes;
+  hk_tb_log::note(
+      $sformatf(
+      "process %0d spilling, ring 1 aborted after %0d spill writes", victim.proc, writes_at_abort));
+  if (waited < 3000) begin
+    hk_tb_log::note("the job was killed before its burst, which is sent and dropped");
+    env.send_stray(cause.burst);
+  end
+  round = {cause};
+  env.wait_jobs(round, 20000, "aborted job");
+  hk_tb_log::check(cause.done_cycle <= abort_cycle + 2000, $sformatf(
+                   "ABORTED record %0d cycles after the abort", cause.done_cycle - abort_cycle));
+  bench.settle();
+
+  hk_tb_log::check(victim.spilled() && victim.writes > writes_at_abort, $sformatf(
+                   "spill of process %0d: %0d writes before the abort, %0d in all, %0d failed",
+                   victim.proc,
+                   writes_at_abort,
+                   victim.writes,
+                   victim.write_errors
+                   ));
+  env.apb.read(env.rings[1].reg_addr(RING_STATUS), value);
+  hk_tb_log::check(value[0] == 1'b1, $sformatf(
+                   "ring 1 RING_STATUS reads %08h after the abort", value));
+  env.apb.write(env.rings[1].reg_addr(RING_STATUS), 32'h1);
+
+  // the spilled process is whole
+  foreach (words[n]) begin
+    if (words[n].cfg.proc == victim.proc) begin
+      retx = bench.retransmission(words[n], words[n].cfg.ncb() / 2, 1800,
+                                  env.esn0_for(words[n].cfg, 2.0));
+    end
+  end
+  hk_tb_log::check(retx.expected.status == ST_OK, "the model does not decode the retransmission");
+  env.submit(retx, 0);
+  round = {retx};
+  env.wait_jobs(round, 100000, "retransmission after the abort");
   env.finish();
 endtask

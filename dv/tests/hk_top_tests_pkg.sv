@@ -89,6 +89,7 @@ package hk_top_tests_pkg;
         "refill_ecc": refill_ecc();
         "spill_err": spill_error();
         "refill_err": refill_error();
+        "spill_abort": spill_abort();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -121,6 +122,7 @@ package hk_top_tests_pkg;
     extern task refill_ecc();
     extern task spill_error();
     extern task refill_error();
+    extern task spill_abort();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);

@@ -16,7 +16,7 @@ TOP_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/mode
 
 TOP_DIRECTED := directed reset regs invalid job_errors cq_full abort_reuse silent reverse short_b2b \
   throughput encode
-TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err
+TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
 TOP_RANDOM := random
 
 TOP_SMALL := directed random
