@@ -10,7 +10,6 @@ class hk_spill_area;
   int write_errors;
   int reads;
   int read_errors;
-  int early_reads;
   bit silent;
   longint unsigned first_write_cycle;
   longint unsigned last_write_cycle;
@@ -60,15 +59,12 @@ class hk_spill_watch;
   local hk_spill_write owed[$];
 
   function new(virtual hk_axi_bus_if vif, int kmax);
+    longint unsigned size;
     this.vif = vif;
+    size = longint'(2 * ncb_max(kmax));
     foreach (areas[proc]) begin
-      areas[proc] = new(
-          proc,
-          hk_tb_env::SPILL_AREA + hk_tb_env::SPILL_STRIDE * longint'(proc),
-          longint'(2 * ncb_max(
-              kmax
-          ))
-      );
+      areas[proc] =
+          new(proc, hk_tb_env::SPILL_AREA + hk_tb_env::SPILL_STRIDE * longint'(proc), size);
       may_spill[proc] = 1'b0;
     end
   endfunction
@@ -207,7 +203,6 @@ class hk_spill_watch;
     area.reads++;
     hk_tb_log::checks++;
     if (area.writes_open > 0) begin
-      area.early_reads++;
       hk_tb_log::error($sformatf(
                        "read of %h in the spill area of process %0d while %0d of its spill writes are open",
                        addr,
