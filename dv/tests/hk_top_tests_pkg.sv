@@ -115,6 +115,13 @@ package hk_top_tests_pkg;
         "saturate": saturate();
         "abort_writes": abort_writes();
         "kmax": kmax_blocks();
+        "retx": retx_combining();
+        "spill": spill_refill();
+        "spill_race": spill_race();
+        "refill_ecc": refill_ecc();
+        "spill_err": spill_error();
+        "refill_err": refill_error();
+        "spill_abort": spill_abort();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -150,6 +157,13 @@ package hk_top_tests_pkg;
     extern task saturate();
     extern task abort_writes();
     extern task kmax_blocks();
+    extern task retx_combining();
+    extern task spill_refill();
+    extern task spill_race();
+    extern task refill_ecc();
+    extern task spill_error();
+    extern task refill_error();
+    extern task spill_abort();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
@@ -199,5 +213,6 @@ package hk_top_tests_pkg;
   `include "hk_test_ecc.svh"
   `include "hk_test_accuracy.svh"
   `include "hk_test_corners.svh"
+  `include "hk_test_spill.svh"
 
 endpackage
