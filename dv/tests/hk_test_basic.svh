@@ -8,8 +8,8 @@ task hk_top_tests::directed();
   env.power_up();
   env.setup_ring(0, 8, 8, CAP_MAX, 3'b001);
 
-  // QPSK, K = 1,024, 8 states, one engine, rate 1/3
-  cfg = env.decode_cfg(1024, 1, 3, 0, 1.0 / 3.0);
+  // QPSK, K = 1,024, 8 states, rate 1/3, on one engine where the bank depth allows
+  cfg = env.decode_cfg(1024, fewest_engines(1024), 3, 0, 1.0 / 3.0);
   job = env.decode_job(cfg, env.esn0_for(cfg, 1.5));
   hk_tb_log::note($sformatf(
                   "model: status %0d crc_ok %0d half_iters %0d nonconv %0d",
