@@ -57,7 +57,11 @@ the README.
      - data corruption
      - The process is marked spilling until the last write response of its
        spill and its refill waits. A failed spill marks the process lost.
-     - not yet written, because spill and refill are not built
+     - top_spill_race (the retransmission is posted as its process starts
+       spilling, with write responses 250 to 450 cycles late, and the bus
+       watcher fails any read of a spill area before its last write
+       response) and top_spill_err (a spill into SLVERR memory and one into
+       memory that never answers, each process ending with BUF_LOST)
    * - 5
      - At LLR_W = 6 and 16 states with every LLR saturated, the two ACS
        candidates differed by up to 625, beyond half the 10-bit range.
@@ -67,7 +71,8 @@ the README.
        and known states held by reachable flags.
      - map_llr5, map_llr6 and map_llr8 (saturated section, 16 states at the
        engine), with the candidate-gap, spread and modulo assertions of
-       hk_map_chk. The top-level case is not yet written.
+       hk_map_chk, and top_map16_saturate, top_saturate, top_map3_saturate
+       and top_map1_saturate (LLR_W 5, 6, 7 and 8 at the top level)
    * - 6
      - Job N's final hard-decision buffer waited on a stalled output write
        while job N + 2's first half-iteration wrote the same buffer.
@@ -90,7 +95,8 @@ the README.
      - missed requirement
      - Three hard-decision buffers above NUM_MAP = 8, and separate check and
        output lanes.
-     - dec_m16 (NUM_MAP = 16 decoder core with every stop rule)
+     - dec_m16 (NUM_MAP = 16 decoder core with every stop rule) and
+       top_map16_crc_first (K = 8,192 at P = 16 stops after half-iteration 1)
    * - 9
      - With a cap of four jobs in flight per ring, the seventh burst of the
        throughput case found its descriptor unfetched and was dropped.
@@ -102,7 +108,8 @@ the README.
        power-of-two engine count.
      - missed requirement
      - L_MAX = KMAX / 2^⌊log2 NUM_MAP⌋.
-     - dec_m12 (NUM_MAP = 12 decoder core decoding K = 8,192 at P = 8)
+     - dec_m12 (NUM_MAP = 12 decoder core decoding K = 8,192 at P = 8),
+       top_map12_kmax and top_map3_kmax (K = KMAX at the top level)
    * - 11
      - Decoder 2's first half-iteration ignored decoder 1's extrinsic values.
      - lost half-iteration
@@ -146,7 +153,8 @@ the README.
      - Spill writes carry the process ID, are not dropped by a job kill, do
        not count as the job's writes, and a spill error marks only that
        process lost.
-     - not yet written, because spill is not built
+     - top_spill_abort (the ring whose job caused a spill is aborted, the
+       spill completes and the spilled process decodes bit-exact)
    * - S5
      - An abort while the modulator held tready low could neither withdraw the
        presented label nor wait for it within the bound, and the next block's
