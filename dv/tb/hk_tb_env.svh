@@ -46,6 +46,9 @@ class hk_tb_env;
   local longint unsigned data_next;
   local int next_tag;
 
+  // tags kept for stray bursts, never given to a job
+  bit stray_tags[int];
+
   function new(int num_map, int kmax, int llr_w, longint unsigned seed, virtual hk_tb_ctl_if ctl,
                virtual hk_tb_apb_if apb_vif, virtual hk_tb_sym_if sym_vif,
                virtual hk_tb_lbl_if lbl_vif, virtual hk_axi_bus_if bus);
@@ -197,6 +200,7 @@ class hk_tb_env;
   // allocation
 
   function bit tag_in_use(int tag);
+    if (stray_tags.exists(tag)) return 1'b1;
     foreach (jobs[i]) begin
       if (jobs[i].is_decode() && !jobs[i].done && (jobs[i].cfg.tag & 'hffff) == tag) return 1'b1;
     end
@@ -213,6 +217,13 @@ class hk_tb_env;
   function int new_tag();
     do next_tag = (next_tag + 1) & 'hffff; while (tag_in_use(next_tag));
     return next_tag;
+  endfunction
+
+  function int new_stray_tag();
+    int tag;
+    tag = new_tag();
+    stray_tags[tag] = 1'b1;
+    return tag;
   endfunction
 
   function int new_proc();
@@ -354,6 +365,32 @@ class hk_tb_env;
       job.burst.sym_i.push_back(int'($urandom_range(4095)) - 2048);
       job.burst.sym_q.push_back(int'($urandom_range(4095)) - 2048);
     end
+    predict(job);
+    return job;
+  endfunction
+
+  // A retransmission must carry the codeword of its process, so the caller
+  // keeps the payload and gives it again.
+  function hk_tb_job decode_payload(hk_job_cfg cfg, bit payload[$], real esn0_db);
+    hk_tb_job job;
+    int d0[$];
+    int d1[$];
+    int d2[$];
+    int w[$];
+    int bits[$];
+    int pos[$];
+    int lbl[$];
+    real variance;
+    job = new(cfg);
+    model.code.encode(cfg, payload, d0, d1, d2);
+    model.code.circular(cfg, d0, d1, d2, w);
+    model.code.transmit(cfg, w, bits, pos);
+    model.code.labels(cfg, bits, lbl);
+    variance = hk_channel_model::sigma2(cfg, esn0_db);
+    job.burst = new();
+    job.burst.tag = cfg.tag & 'hffff;
+    job.burst.nv = hk_channel_model::nv_from_sigma2(variance);
+    channel.burst(cfg, lbl, variance, job.burst.sym_i, job.burst.sym_q);
     predict(job);
     return job;
   endfunction

@@ -5,8 +5,15 @@ class hk_tb_stats;
   longint unsigned nonconv;
   longint unsigned half_iters;
   longint unsigned bits;
+  longint unsigned ecc_corr;
 
   function void clear();
+    clear_registers();
+    ecc_corr = 0;
+  endfunction
+
+  // the six that STAT_CLEAR zeroes
+  function void clear_registers();
     jobs_ok = 0;
     jobs_err = 0;
     crc_fail = 0;
@@ -81,7 +88,7 @@ class hk_tb_scoreboard;
       check_output(job);
     end
 
-    count(ring.index, job, rec);
+    count(ring.index, job, expected);
     finished.push_back(job);
   endfunction
 
@@ -111,17 +118,31 @@ class hk_tb_scoreboard;
     end
   endfunction
 
+  // Counts follow the expected record, so a wrong record does not move the
+  // statistics check along with it.
   function void count(int ring, hk_tb_job job, hk_cpl_rec rec);
+    stats[ring].ecc_corr += longint'(rec.ecc_corr);
     if (rec.status != ST_OK) begin
-      stats[ring].jobs_err++;
+      stats[ring].jobs_err = saturate(stats[ring].jobs_err + 1);
       return;
     end
-    stats[ring].jobs_ok++;
+    stats[ring].jobs_ok = saturate(stats[ring].jobs_ok + 1);
     if (!job.is_decode()) return;
-    if (job.cfg.crc_sel != 0 && !rec.crc_ok) stats[ring].crc_fail++;
-    if (rec.nonconv) stats[ring].nonconv++;
-    stats[ring].half_iters += longint'(rec.half_iters);
-    stats[ring].bits += longint'(job.cfg.k - job.cfg.filler);
+    if (job.cfg.crc_sel != 0 && !rec.crc_ok) stats[ring].crc_fail = saturate(stats[ring].crc_fail + 1);
+    if (rec.nonconv) stats[ring].nonconv = saturate(stats[ring].nonconv + 1);
+    stats[ring].half_iters = saturate(stats[ring].half_iters + longint'(rec.half_iters));
+    stats[ring].bits = saturate(stats[ring].bits + longint'(job.cfg.k - job.cfg.filler));
+  endfunction
+
+  static function longint unsigned saturate(longint unsigned value);
+    return value > 64'hffff_ffff ? 64'hffff_ffff : value;
+  endfunction
+
+  function longint unsigned ecc_corr_total();
+    longint unsigned total;
+    total = 0;
+    foreach (stats[r]) total += stats[r].ecc_corr;
+    return total;
   endfunction
 
 endclass

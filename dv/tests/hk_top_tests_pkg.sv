@@ -83,6 +83,8 @@ package hk_top_tests_pkg;
         "short_b2b": short_b2b();
         "throughput": throughput();
         "encode": encode_loop();
+        "rings": rings();
+        "reset_rings": reset_rings();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -109,6 +111,8 @@ package hk_top_tests_pkg;
     extern task short_b2b();
     extern task throughput();
     extern task encode_loop();
+    extern task rings();
+    extern task reset_rings();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
@@ -125,5 +129,6 @@ package hk_top_tests_pkg;
   `include "hk_test_recovery.svh"
   `include "hk_test_throughput.svh"
   `include "hk_test_encode.svh"
+  `include "hk_test_rings.svh"
 
 endpackage

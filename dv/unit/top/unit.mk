@@ -62,3 +62,30 @@ LINT_PARAMS_top_default := -GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6
 LINT_TOP_top_small := hk_tdec
 LINT_FILES_top_small := $(TOP_RTL_LIST)
 LINT_PARAMS_top_small := $(TOP_SMALL_PARAMS)
+
+# eight rings at once, on fixed seeds in CI and on many more in the soak run
+TOP_RINGS_SEEDS ?= 1 2 3
+TOP_RINGS_JOBS ?= 200
+TOP_RINGS_CYCLES_PER_JOB := 20000
+SOAK_SEEDS ?= 101 102 103 104 105 106 107 108 109 110
+SOAK_JOBS ?= 2000
+SOAK_ARGS ?=
+
+TESTS += top_rings top_reset_rings
+
+# $(call rings_run,seeds,jobs,extra arguments)
+define rings_run
+	failed=0; for seed in $(1); do \
+	  $(TOP_SIM) +verilator+seed+$$seed +verilator+rand+reset+2 +TEST=rings +SEED=$$seed \
+	    +JOBS=$(2) +WATCHDOG=$$(( $(2) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(3) || failed=1; \
+	done; exit $$failed
+endef
+
+.PHONY: run-top_rings soak
+run-top_rings: $(TOP_SIM)
+	$(call rings_run,$(TOP_RINGS_SEEDS),$(TOP_RINGS_JOBS),)
+
+soak: $(TOP_SIM)
+	$(call rings_run,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))
+
+$(eval $(call top_test,top_reset_rings,$(TOP_SIM),reset_rings,1))
