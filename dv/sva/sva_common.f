@@ -2,3 +2,4 @@ dv/sva/hk_ram_sp_chk.sv
 dv/sva/hk_ram_1r1w_chk.sv
 dv/sva/hk_fifo_chk.sv
 dv/sva/hk_skid_chk.sv
+dv/sva/hk_secded_chk.sv
