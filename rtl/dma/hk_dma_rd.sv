@@ -46,8 +46,6 @@ module hk_dma_rd
   localparam int CLIENT_W = $clog2(CLIENTS);
   localparam int SLOTS = AXI_RD_LIVE;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int LIVE_W = $clog2(SLOTS + 1);
-  localparam int ID_W = $clog2(AXI_RD_IDS);
   localparam int CTX = CLIENTS * CTX_DEPTH;
   localparam int CTX_W = $clog2(CTX);
   localparam int INFO_W = 4;
@@ -57,95 +55,63 @@ module hk_dma_rd
   localparam int END_TIMEOUT = 1;
 
   // request registers, one per client
-  logic                          active_q           [CLIENTS];
-  logic        [BEAT_ADDR_W-1:0] addr_q             [CLIENTS];
-  logic        [  DMA_LEN_W-1:0] remaining_q        [CLIENTS];
-  logic        [  DMA_OFS_W-1:0] ofs_q              [CLIENTS];
-  handle_t                       handle_q           [CLIENTS];
-  logic        [            3:0] tag_q              [CLIENTS];
-  logic        [      CTX_W-1:0] ctx_q              [CLIENTS];
+  logic                      active_q           [CLIENTS];
+  logic    [BEAT_ADDR_W-1:0] addr_q             [CLIENTS];
+  logic    [  DMA_LEN_W-1:0] remaining_q        [CLIENTS];
+  logic    [  DMA_OFS_W-1:0] ofs_q              [CLIENTS];
+  handle_t                   handle_q           [CLIENTS];
+  logic    [            3:0] tag_q              [CLIENTS];
+  logic    [      CTX_W-1:0] ctx_q              [CLIENTS];
 
-  // transaction slots
-  slot_state_e                   slot_state_q       [  SLOTS];
-  logic        [       ID_W-1:0] slot_id_q          [  SLOTS];
-  logic        [   CLIENT_W-1:0] slot_client_q      [  SLOTS];
-  logic        [      CTX_W-1:0] slot_ctx_q         [  SLOTS];
-  logic        [  DMA_OFS_W-1:0] slot_ofs_q         [  SLOTS];
-  logic        [     BEAT_W-1:0] slot_beat_q        [  SLOTS];
-  handle_t                       slot_handle_q      [  SLOTS];
-  logic        [            3:0] slot_tag_q         [  SLOTS];
-  logic                          slot_err_q         [  SLOTS];
+  // per slot beat position
+  logic    [  DMA_OFS_W-1:0] slot_ofs_q         [  SLOTS];
+  logic    [     BEAT_W-1:0] slot_beat_q        [  SLOTS];
+  logic    [            3:0] slot_tag_q         [  SLOTS];
 
   // context table
-  logic                          alloc_ready        [CLIENTS];
-  logic        [      CTX_W-1:0] alloc_index        [CLIENTS];
-  logic                          alloc_valid        [CLIENTS];
-  logic        [     INFO_W-1:0] alloc_info         [CLIENTS];
-  logic                          create_valid       [CLIENTS];
-  logic        [      CTX_W-1:0] create_index       [CLIENTS];
-  logic                          close_valid        [CLIENTS];
-  logic        [      CTX_W-1:0] close_index        [CLIENTS];
-  logic                          close_err          [CLIENTS];
-  logic                          end_valid          [   ENDS];
-  logic        [      CTX_W-1:0] end_index          [   ENDS];
-  logic                          end_err            [   ENDS];
-  handle_t                       alloc_handle       [CLIENTS];
-  logic                          alloc_job          [CLIENTS];
-  logic        [        CTX-1:0] ctx_failed;
-  logic        [  JOB_SLOTS-1:0] unused_job_pending;
+  logic                      alloc_ready        [CLIENTS];
+  logic    [      CTX_W-1:0] alloc_index        [CLIENTS];
+  logic                      alloc_valid        [CLIENTS];
+  logic    [     INFO_W-1:0] alloc_info         [CLIENTS];
+  logic                      create_valid       [CLIENTS];
+  logic    [      CTX_W-1:0] create_index       [CLIENTS];
+  logic                      close_valid        [CLIENTS];
+  logic    [      CTX_W-1:0] close_index        [CLIENTS];
+  logic                      close_err          [CLIENTS];
+  logic                      end_valid          [   ENDS];
+  logic    [      CTX_W-1:0] end_index          [   ENDS];
+  logic                      end_err            [   ENDS];
+  handle_t                   alloc_handle       [CLIENTS];
+  logic                      alloc_job          [CLIENTS];
+  logic    [        CTX-1:0] ctx_failed;
+  logic    [  JOB_SLOTS-1:0] unused_job_pending;
 
   // issue
-  logic        [      LEN_W-1:0] cand_len           [CLIENTS];
-  logic                          cand_final         [CLIENTS];
-  logic                          stop               [CLIENTS];
-  logic                          eligible           [CLIENTS];
-  logic                          grant              [CLIENTS];
-  logic        [   CLIENT_W-1:0] grant_client;
-  logic                          chosen;
-  logic                          issue;
-  logic        [   CLIENT_W-1:0] rr_q;
-  int                            rotated;
-  logic        [      SLOTS-1:0] slot_live;
-  logic        [     LIVE_W-1:0] other_now;
-  logic        [     LIVE_W-1:0] other_prev_q;
-  logic        [     LIVE_W-1:0] other_count;
-  logic                          issued_q;
-  logic                          issued_other_q;
-  handle_t                       issued_handle_q;
-  handle_t                       handle_next        [CLIENTS];
-  logic        [     LIVE_W-1:0] job_now            [CLIENTS];
-  logic        [     LIVE_W-1:0] job_prev_q         [CLIENTS];
-  logic        [     LIVE_W-1:0] job_count          [CLIENTS];
-  logic                          slot_avail;
-  logic        [     SLOT_W-1:0] slot_pick;
-  logic                          id_avail;
-  logic        [       ID_W-1:0] id_pick;
-  logic                          ar_load;
-  logic                          ar_valid_q;
-  logic        [     SLOT_W-1:0] ar_slot_q;
-  logic                          ar_accept;
+  logic    [      LEN_W-1:0] cand_len           [CLIENTS];
+  logic                      cand_final         [CLIENTS];
+  logic                      cand_valid         [CLIENTS];
+  logic                      cand_job           [CLIENTS];
+  logic                      stop               [CLIENTS];
+  logic                      grant              [CLIENTS];
+  handle_t                   handle_next        [CLIENTS];
+  logic    [   CLIENT_W-1:0] grant_client;
+  logic                      issue;
+  logic    [     SLOT_W-1:0] slot_pick;
+  logic                      unused_ar_accept;
 
   // response
-  logic        [      SLOTS-1:0] hit;
-  logic        [      SLOTS-1:0] expire;
-  logic                          beat_valid_q;
-  logic        [      SLOTS-1:0] beat_hit_q;
-  logic        [       ID_W-1:0] beat_id_q;
-  logic        [ AXI_DATA_W-1:0] beat_data_q;
-  logic                          beat_err_q;
-  logic                          beat_last_q;
-  logic                          beat_live;
-  logic        [     SLOT_W-1:0] beat_slot;
-  logic                          beat_end;
-  logic                          release_valid;
-  logic                          timeout_valid;
-  logic        [     SLOT_W-1:0] timeout_slot;
-  logic                          out_valid_q        [CLIENTS];
-  logic        [ AXI_DATA_W-1:0] out_data_q;
-  logic        [  DMA_OFS_W-1:0] out_ofs_q;
-  handle_t                       out_handle_q;
-  logic        [            3:0] out_tag_q;
-  logic                          out_err_q;
+  logic    [ AXI_DATA_W-1:0] beat_data_q;
+  logic                      beat_live;
+  logic    [     SLOT_W-1:0] beat_slot;
+  logic                      beat_err;
+  logic    [   CLIENT_W-1:0] beat_client;
+  handle_t                   beat_handle;
+  logic                      out_valid_q        [CLIENTS];
+  logic    [ AXI_DATA_W-1:0] out_data_q;
+  logic    [  DMA_OFS_W-1:0] out_ofs_q;
+  handle_t                   out_handle_q;
+  logic    [            3:0] out_tag_q;
+  logic                      out_err_q;
 
   // request intake
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
@@ -161,34 +127,10 @@ module hk_dma_rd
 
     // a killed job or a request with a failed burst issues nothing more
     assign stop[c] = active_q[c] && (kill[handle_q[c]] || ctx_failed[ctx_q[c]]);
+    assign cand_valid[c] = active_q[c] && !stop[c];
+    assign cand_job[c] = 1'b1;
 
     assign handle_next[c] = alloc_valid[c] ? req_handle[c] : handle_q[c];
-
-    always_comb begin
-      job_now[c] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        job_now[c] = job_now[c] + LIVE_W'(slot_live[s] && slot_handle_q[s] == handle_next[c]);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        job_prev_q[c] <= '0;
-      end else begin
-        job_prev_q[c] <= job_now[c];
-      end
-    end
-
-    assign job_count[c] = job_prev_q[c] + LIVE_W'(issued_q && issued_handle_q == handle_q[c]);
-
-    // one live read is kept for descriptor fetch
-    always_comb begin
-      eligible[c] = active_q[c] && !stop[c] && slot_avail && id_avail;
-      eligible[c] = eligible[c] && job_count[c] < LIVE_W'(JOB_RD_LIVE);
-      if (c != int'(DMA_RD_DESC)) begin
-        eligible[c] = eligible[c] && other_count < LIVE_W'(AXI_RD_LIVE - 1);
-      end
-    end
 
     assign create_valid[c] = grant[c];
     assign create_index[c] = ctx_q[c];
@@ -254,221 +196,68 @@ module hk_dma_rd
       .done_err(done_err)
   );
 
-  // the slot table holds the live limit, as an expired transaction gives up its
-  // slot, and only the kept slot needs a count
-  always_comb begin
-    other_now  = '0;
-    slot_avail = 1'b0;
-    slot_pick  = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_live[s] = slot_state_q[s] == SLOT_ISSUED || slot_state_q[s] == SLOT_ACTIVE ||
-          slot_state_q[s] == SLOT_LAST;
-      other_now = other_now + LIVE_W'(slot_live[s] && slot_client_q[s] != CLIENT_W'(DMA_RD_DESC));
-    end
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_q[s] == SLOT_FREE) begin
-        slot_avail = 1'b1;
-        slot_pick  = SLOT_W'(s);
-      end
-    end
-  end
-
-  // limits use last cycle's counts plus last cycle's issue, which can only
-  // overcount and costs one cycle after a slot frees
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      other_prev_q   <= '0;
-      issued_q       <= 1'b0;
-      issued_other_q <= 1'b0;
-    end else begin
-      other_prev_q   <= other_now;
-      issued_q       <= issue;
-      issued_other_q <= issue && grant_client != CLIENT_W'(DMA_RD_DESC);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      issued_handle_q <= handle_q[grant_client];
-    end
-  end
-
-  assign other_count = other_prev_q + LIVE_W'(issued_other_q);
-
-  // round-robin among eligible clients, with arready gating only the result to
-  // keep it off the arbitration path
-  always_comb begin
-    chosen = 1'b0;
-    rotated = 0;
-    grant_client = rr_q;
-    for (int step = 0; step < CLIENTS; step++) begin
-      rotated = int'(rr_q) + step;
-      if (rotated >= CLIENTS) begin
-        rotated = rotated - CLIENTS;
-      end
-      if (!chosen && eligible[rotated]) begin
-        chosen = 1'b1;
-        grant_client = CLIENT_W'(rotated);
-      end
-    end
-    issue = chosen && ar_load;
-    for (int c = 0; c < CLIENTS; c++) begin
-      grant[c] = issue && grant_client == CLIENT_W'(c);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rr_q <= '0;
-    end else if (issue) begin
-      rr_q <= grant_client == CLIENT_W'(CLIENTS - 1) ? '0 : grant_client + 1'b1;
-    end
-  end
-
-  hk_dma_ids #(
-      .IDS(AXI_RD_IDS)
-  ) u_ids (
+  // one live read is kept for descriptor fetch
+  hk_dma_slots #(
+      .SLOTS   (SLOTS),
+      .IDS     (AXI_RD_IDS),
+      .CLIENTS (CLIENTS),
+      .CTX_W   (CTX_W),
+      .RESERVED(int'(DMA_RD_DESC)),
+      .JOB_LIVE(JOB_RD_LIVE)
+  ) u_slots (
       .clk(clk),
       .rst_n(rst_n),
-      .avail(id_avail),
-      .id(id_pick),
-      .take(issue),
-      .release_valid(release_valid),
-      .release_id(beat_id_q),
-      .exhausted(ids_exhausted)
+      .limit(limit),
+      .ids_exhausted(ids_exhausted),
+      .cand_valid(cand_valid),
+      .cand_addr(addr_q),
+      .cand_len(cand_len),
+      .cand_ctx(ctx_q),
+      .cand_handle(handle_q),
+      .count_handle(handle_next),
+      .cand_job(cand_job),
+      .grant(grant),
+      .issue(issue),
+      .grant_client(grant_client),
+      .slot_pick(slot_pick),
+      .addr_id(m_axi_arid),
+      .addr(m_axi_araddr),
+      .addr_len(m_axi_arlen),
+      .addr_valid(m_axi_arvalid),
+      .addr_ready(m_axi_arready),
+      .addr_accept(unused_ar_accept),
+      .resp_valid(m_axi_rvalid),
+      .resp_id(m_axi_rid),
+      .resp_code(m_axi_rresp),
+      .resp_last(m_axi_rlast),
+      .beat_live(beat_live),
+      .beat_slot(beat_slot),
+      .beat_err(beat_err),
+      .beat_client(beat_client),
+      .beat_handle(beat_handle),
+      .resp_end_valid(end_valid[END_RESPONSE]),
+      .resp_end_index(end_index[END_RESPONSE]),
+      .resp_end_err(end_err[END_RESPONSE]),
+      .timeout_valid(end_valid[END_TIMEOUT]),
+      .timeout_index(end_index[END_TIMEOUT])
   );
 
-  // address channel
-  assign ar_accept = ar_valid_q && m_axi_arready;
-  assign ar_load   = !ar_valid_q || m_axi_arready;
+  assign end_err[END_TIMEOUT] = 1'b1;
+  assign m_axi_rready = rst_n;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      m_axi_arid   <= AXI_ID_W'(id_pick);
-      m_axi_araddr <= {addr_q[grant_client], BEAT_SHIFT'(0)};
-      m_axi_arlen  <= 8'(cand_len[grant_client] - 1'b1);
-      ar_slot_q    <= slot_pick;
-    end
-  end
-
-  assign m_axi_arvalid = ar_valid_q && rst_n;
-  assign m_axi_rready  = rst_n;
-
-  // response match on the bus, so the timer stops in the cycle of the last beat
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      hit[s] = m_axi_rvalid && rst_n && slot_state_q[s] == SLOT_ACTIVE &&
-          slot_id_q[s] == ID_W'(m_axi_rid);
-    end
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_timer
-    hk_dma_timer u_timer (
-        .clk(clk),
-        .rst_n(rst_n),
-        .start(ar_accept && ar_slot_q == SLOT_W'(s)),
-        .stop(hit[s] && m_axi_rlast),
-        .limit(limit),
-        .expire(expire[s])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else begin
-      beat_valid_q <= m_axi_rvalid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    beat_hit_q  <= hit;
-    beat_id_q   <= ID_W'(m_axi_rid);
     beat_data_q <= m_axi_rdata;
-    beat_err_q  <= m_axi_rresp == AXI_RESP_SLVERR || m_axi_rresp == AXI_RESP_DECERR;
-    beat_last_q <= m_axi_rlast;
   end
 
-  // beat routing by slot
-  always_comb begin
-    beat_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (beat_hit_q[s]) begin
-        beat_slot = SLOT_W'(s);
-      end
-    end
-    beat_live = beat_valid_q && |beat_hit_q &&
-        (slot_state_q[beat_slot] == SLOT_ACTIVE || slot_state_q[beat_slot] == SLOT_LAST);
-    beat_end = beat_live && beat_last_q;
-    release_valid = beat_valid_q && beat_last_q;
-  end
-
-  // one expired slot is retired per cycle
-  always_comb begin
-    timeout_valid = 1'b0;
-    timeout_slot  = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_q[s] == SLOT_EXPIRED) begin
-        timeout_valid = 1'b1;
-        timeout_slot  = SLOT_W'(s);
-      end
-    end
-  end
-
-  assign end_valid[END_RESPONSE] = beat_end;
-  assign end_index[END_RESPONSE] = slot_ctx_q[beat_slot];
-  assign end_err[END_RESPONSE]   = slot_err_q[beat_slot] || beat_err_q;
-  assign end_valid[END_TIMEOUT]  = timeout_valid;
-  assign end_index[END_TIMEOUT]  = slot_ctx_q[timeout_slot];
-  assign end_err[END_TIMEOUT]    = 1'b1;
-
-  // slot table
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_state_q[s] <= SLOT_FREE;
-      end
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (issue && slot_pick == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_ISSUED;
-        end else if (ar_accept && ar_slot_q == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_ACTIVE;
-        end else if (hit[s] && m_axi_rlast) begin
-          slot_state_q[s] <= SLOT_LAST;
-        end else if (expire[s]) begin
-          slot_state_q[s] <= SLOT_EXPIRED;
-        end else if (beat_end && beat_slot == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_FREE;
-        end else if (timeout_valid && timeout_slot == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_FREE;
-        end
-      end
-    end
-  end
-
+  // beat offsets
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (issue && slot_pick == SLOT_W'(s)) begin
-        slot_id_q[s]     <= id_pick;
-        slot_client_q[s] <= grant_client;
-        slot_ctx_q[s]    <= ctx_q[grant_client];
-        slot_ofs_q[s]    <= ofs_q[grant_client];
-        slot_beat_q[s]   <= '0;
-        slot_handle_q[s] <= handle_q[grant_client];
-        slot_tag_q[s]    <= tag_q[grant_client];
-        slot_err_q[s]    <= 1'b0;
+        slot_ofs_q[s]  <= ofs_q[grant_client];
+        slot_beat_q[s] <= '0;
+        slot_tag_q[s]  <= tag_q[grant_client];
       end else if (beat_live && beat_slot == SLOT_W'(s)) begin
         slot_beat_q[s] <= slot_beat_q[s] + 1'b1;
-        slot_err_q[s]  <= slot_err_q[s] || beat_err_q;
       end
     end
   end
@@ -481,7 +270,7 @@ module hk_dma_rd
       end
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
-        out_valid_q[c] <= beat_live && slot_client_q[beat_slot] == CLIENT_W'(c);
+        out_valid_q[c] <= beat_live && beat_client == CLIENT_W'(c);
       end
     end
   end
@@ -490,9 +279,9 @@ module hk_dma_rd
     if (beat_live) begin
       out_data_q   <= beat_data_q;
       out_ofs_q    <= slot_ofs_q[beat_slot] + DMA_OFS_W'(slot_beat_q[beat_slot]);
-      out_handle_q <= slot_handle_q[beat_slot];
+      out_handle_q <= beat_handle;
       out_tag_q    <= slot_tag_q[beat_slot];
-      out_err_q    <= beat_err_q;
+      out_err_q    <= beat_err;
     end
   end
 

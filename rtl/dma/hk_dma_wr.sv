@@ -53,8 +53,6 @@ module hk_dma_wr
   localparam int CLIENT_W = $clog2(CLIENTS);
   localparam int SLOTS = AXI_WR_LIVE;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int LIVE_W = $clog2(SLOTS + 1);
-  localparam int ID_W = $clog2(AXI_WR_IDS);
   localparam int CTX = CLIENTS * CTX_DEPTH;
   localparam int CTX_W = $clog2(CTX);
   localparam int BUF_W = BUFS > 1 ? $clog2(BUFS) : 1;
@@ -77,104 +75,74 @@ module hk_dma_wr
   } info_t;
 
   // context table
-  logic                            alloc_ready        [    CLIENTS];
-  logic        [        CTX_W-1:0] alloc_index        [    CLIENTS];
-  logic                            alloc_valid        [    CLIENTS];
-  handle_t                         alloc_handle       [    CLIENTS];
-  logic                            alloc_job          [    CLIENTS];
-  logic        [       INFO_W-1:0] alloc_info         [    CLIENTS];
-  logic                            create_valid       [    CLIENTS];
-  logic        [        CTX_W-1:0] create_index       [    CLIENTS];
-  logic                            close_valid        [    CLIENTS];
-  logic        [        CTX_W-1:0] close_index        [    CLIENTS];
-  logic                            close_err          [    CLIENTS];
-  logic                            end_valid          [       ENDS];
-  logic        [        CTX_W-1:0] end_index          [       ENDS];
-  logic                            end_err            [       ENDS];
-  logic        [          CTX-1:0] ctx_failed;
-  logic        [       INFO_W-1:0] done_info          [    CLIENTS];
+  logic                        alloc_ready        [    CLIENTS];
+  logic    [        CTX_W-1:0] alloc_index        [    CLIENTS];
+  logic                        alloc_valid        [    CLIENTS];
+  handle_t                     alloc_handle       [    CLIENTS];
+  logic                        alloc_job          [    CLIENTS];
+  logic    [       INFO_W-1:0] alloc_info         [    CLIENTS];
+  logic                        create_valid       [    CLIENTS];
+  logic    [        CTX_W-1:0] create_index       [    CLIENTS];
+  logic                        close_valid        [    CLIENTS];
+  logic    [        CTX_W-1:0] close_index        [    CLIENTS];
+  logic                        close_err          [    CLIENTS];
+  logic                        end_valid          [       ENDS];
+  logic    [        CTX_W-1:0] end_index          [       ENDS];
+  logic                        end_err            [       ENDS];
+  logic    [          CTX-1:0] ctx_failed;
+  logic    [       INFO_W-1:0] done_info          [    CLIENTS];
 
   // complete bursts offered by the intakes
-  logic                            cand_valid         [    CLIENTS];
-  logic        [  BEAT_ADDR_W-1:0] cand_addr          [    CLIENTS];
-  logic        [        LEN_W-1:0] cand_len           [    CLIENTS];
-  logic        [        BUF_W-1:0] cand_buf           [    CLIENTS];
-  logic        [        CTX_W-1:0] cand_ctx           [    CLIENTS];
-  handle_t                         cand_handle        [    CLIENTS];
-  logic                            cand_job           [    CLIENTS];
-  logic                            cand_take          [    CLIENTS];
-  logic                            read_valid         [    CLIENTS];
-  logic                            read_final         [    CLIENTS];
-  logic        [       WORD_W-1:0] read_data          [    CLIENTS];
-
-  // transaction slots
-  slot_state_e                     slot_state_q       [      SLOTS];
-  logic        [         ID_W-1:0] slot_id_q          [      SLOTS];
-  logic        [     CLIENT_W-1:0] slot_client_q      [      SLOTS];
-  logic        [        CTX_W-1:0] slot_ctx_q         [      SLOTS];
-  handle_t                         slot_handle_q      [      SLOTS];
-  logic                            slot_job_q         [      SLOTS];
+  logic                        cand_valid         [    CLIENTS];
+  logic    [  BEAT_ADDR_W-1:0] cand_addr          [    CLIENTS];
+  logic    [        LEN_W-1:0] cand_len           [    CLIENTS];
+  logic    [        BUF_W-1:0] cand_buf           [    CLIENTS];
+  logic    [        CTX_W-1:0] cand_ctx           [    CLIENTS];
+  handle_t                     cand_handle        [    CLIENTS];
+  logic                        cand_job           [    CLIENTS];
+  logic                        cand_take          [    CLIENTS];
+  logic                        read_valid         [    CLIENTS];
+  logic                        read_final         [    CLIENTS];
+  logic    [       WORD_W-1:0] read_data          [    CLIENTS];
 
   // issue
-  logic                            eligible           [    CLIENTS];
-  logic        [       LIVE_W-1:0] job_count          [    CLIENTS];
-  logic        [        SLOTS-1:0] slot_live;
-  logic        [       LIVE_W-1:0] other_count;
-  logic        [       LIVE_W-1:0] other_now;
-  logic        [       LIVE_W-1:0] other_prev_q;
-  logic                            issued_other_q;
-  logic                            slot_avail;
-  logic        [       SLOT_W-1:0] slot_pick;
-  logic                            id_avail;
-  logic        [         ID_W-1:0] id_pick;
-  logic                            chosen;
-  logic                            issue;
-  logic        [     CLIENT_W-1:0] grant_client;
-  logic        [     CLIENT_W-1:0] rr_q;
-  int                              rotated;
-  logic                            aw_load;
-  logic                            aw_accept;
-  logic                            aw_valid_q;
-  logic        [       SLOT_W-1:0] aw_slot_q;
-  logic        [     CLIENT_W-1:0] aw_client_q;
-  logic        [        BUF_W-1:0] aw_buf_q;
-  logic        [        LEN_W-1:0] aw_len_q;
+  logic                        issue;
+  logic    [     CLIENT_W-1:0] grant_client;
+  logic    [       SLOT_W-1:0] unused_slot_pick;
+  logic                        aw_accept;
+  logic    [     CLIENT_W-1:0] aw_client_q;
+  logic    [        BUF_W-1:0] aw_buf_q;
+  logic    [        LEN_W-1:0] aw_len_q;
 
   // write data
-  logic        [     CLIENT_W-1:0] order_client_q     [ORDER_DEPTH];
-  logic        [        BUF_W-1:0] order_buf_q        [ORDER_DEPTH];
-  logic        [        LEN_W-1:0] order_len_q        [ORDER_DEPTH];
-  logic        [      ORDER_W-1:0] order_head_q;
-  logic        [      ORDER_W-1:0] order_tail_q;
-  logic        [ORDER_COUNT_W-1:0] order_count_q;
-  logic                            order_pop;
-  logic                            wdata_room;
-  logic        [  OUT_COUNT_W-1:0] wdata_count;
-  logic                            unused_wdata_ready;
-  logic                            engine_active_q;
-  logic        [     CLIENT_W-1:0] engine_client_q;
-  logic        [        BUF_W-1:0] engine_buf_q;
-  logic        [        LEN_W-1:0] engine_len_q;
-  logic        [       BEAT_W-1:0] engine_beat_q;
-  logic                            engine_read;
-  logic                            engine_final;
-  logic                            fetched_q;
-  logic        [     CLIENT_W-1:0] fetched_client_q;
-  logic                            fetched_last_q;
-  logic        [       WORD_W-1:0] fetched_word;
+  logic    [     CLIENT_W-1:0] order_client_q     [ORDER_DEPTH];
+  logic    [        BUF_W-1:0] order_buf_q        [ORDER_DEPTH];
+  logic    [        LEN_W-1:0] order_len_q        [ORDER_DEPTH];
+  logic    [      ORDER_W-1:0] order_head_q;
+  logic    [      ORDER_W-1:0] order_tail_q;
+  logic    [ORDER_COUNT_W-1:0] order_count_q;
+  logic                        order_pop;
+  logic                        wdata_room;
+  logic    [  OUT_COUNT_W-1:0] wdata_count;
+  logic                        unused_wdata_ready;
+  logic                        engine_active_q;
+  logic    [     CLIENT_W-1:0] engine_client_q;
+  logic    [        BUF_W-1:0] engine_buf_q;
+  logic    [        LEN_W-1:0] engine_len_q;
+  logic    [       BEAT_W-1:0] engine_beat_q;
+  logic                        engine_read;
+  logic                        engine_final;
+  logic                        fetched_q;
+  logic    [     CLIENT_W-1:0] fetched_client_q;
+  logic                        fetched_last_q;
+  logic    [       WORD_W-1:0] fetched_word;
 
   // response
-  logic        [        SLOTS-1:0] hit;
-  logic        [        SLOTS-1:0] expire;
-  logic                            resp_valid_q;
-  logic        [        SLOTS-1:0] resp_hit_q;
-  logic        [         ID_W-1:0] resp_id_q;
-  logic                            resp_err_q;
-  logic        [       SLOT_W-1:0] resp_slot;
-  logic                            resp_end;
-  logic                            timeout_valid;
-  logic        [       SLOT_W-1:0] timeout_slot;
-  logic                            resp_ours_q;
+  logic                        unused_beat_live;
+  logic    [       SLOT_W-1:0] unused_beat_slot;
+  logic                        unused_beat_err;
+  logic    [     CLIENT_W-1:0] unused_beat_client;
+  handle_t                     unused_beat_handle;
 
   // intakes
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
@@ -241,25 +209,8 @@ module hk_dma_wr
     assign end_err[2*c]   = 1'b1;
     assign end_err[2*c+1] = 1'b1;
 
-    always_comb begin
-      job_count[c] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        job_count[c] = job_count[c] +
-            LIVE_W'(slot_live[s] && slot_job_q[s] && slot_handle_q[s] == cand_handle[c]);
-      end
-    end
-
-    // one live write is kept for completion records
-    always_comb begin
-      eligible[c] = cand_valid[c] && slot_avail && id_avail;
-      eligible[c] = eligible[c] && (!cand_job[c] || job_count[c] < LIVE_W'(JOB_WR_LIVE));
-      if (c != int'(DMA_WR_CPL)) begin
-        eligible[c] = eligible[c] && other_count < LIVE_W'(AXI_WR_LIVE - 1);
-      end
-    end
-
-    assign read_valid[c] = engine_read && engine_client_q == CLIENT_W'(c);
-    assign read_final[c] = engine_final;
+    assign read_valid[c]  = engine_read && engine_client_q == CLIENT_W'(c);
+    assign read_final[c]  = engine_final;
 
   end
 
@@ -294,110 +245,63 @@ module hk_dma_wr
       .done_err(done_err)
   );
 
-  // the slot table holds the live limit, as an expired transaction gives up its
-  // slot, and only the kept slot needs a count
-  always_comb begin
-    other_now  = '0;
-    slot_avail = 1'b0;
-    slot_pick  = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_live[s] = slot_state_q[s] == SLOT_ISSUED || slot_state_q[s] == SLOT_ACTIVE ||
-          slot_state_q[s] == SLOT_LAST;
-      other_now = other_now + LIVE_W'(slot_live[s] && slot_client_q[s] != CLIENT_W'(DMA_WR_CPL));
-    end
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_q[s] == SLOT_FREE) begin
-        slot_avail = 1'b1;
-        slot_pick  = SLOT_W'(s);
-      end
-    end
-  end
-
-  // limits use last cycle's counts plus last cycle's issue, as for reads
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      other_prev_q   <= '0;
-      issued_other_q <= 1'b0;
-    end else begin
-      other_prev_q   <= other_now;
-      issued_other_q <= issue && grant_client != CLIENT_W'(DMA_WR_CPL);
-    end
-  end
-
-  assign other_count = other_prev_q + LIVE_W'(issued_other_q);
-
-  // completion records first, then round-robin, with awready gating only the
-  // result to keep it off the arbitration path
-  always_comb begin
-    chosen = 1'b0;
-    rotated = 0;
-    grant_client = CLIENT_W'(DMA_WR_CPL);
-    if (eligible[int'(DMA_WR_CPL)]) begin
-      chosen = 1'b1;
-    end else begin
-      for (int step = 0; step < CLIENTS; step++) begin
-        rotated = int'(rr_q) + step;
-        if (rotated >= CLIENTS) begin
-          rotated = rotated - CLIENTS;
-        end
-        if (!chosen && eligible[rotated]) begin
-          chosen = 1'b1;
-          grant_client = CLIENT_W'(rotated);
-        end
-      end
-    end
-    issue = chosen && aw_load;
-    for (int c = 0; c < CLIENTS; c++) begin
-      cand_take[c] = issue && grant_client == CLIENT_W'(c);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rr_q <= '0;
-    end else if (issue) begin
-      rr_q <= grant_client == CLIENT_W'(CLIENTS - 1) ? '0 : grant_client + 1'b1;
-    end
-  end
-
-  hk_dma_ids #(
-      .IDS(AXI_WR_IDS)
-  ) u_ids (
+  // completion records go first and keep one live write
+  hk_dma_slots #(
+      .SLOTS         (SLOTS),
+      .IDS           (AXI_WR_IDS),
+      .CLIENTS       (CLIENTS),
+      .CTX_W         (CTX_W),
+      .RESERVED      (int'(DMA_WR_CPL)),
+      .RESERVED_FIRST(1'b1),
+      .JOB_LIVE      (JOB_WR_LIVE)
+  ) u_slots (
       .clk(clk),
       .rst_n(rst_n),
-      .avail(id_avail),
-      .id(id_pick),
-      .take(issue),
-      .release_valid(resp_valid_q && resp_ours_q),
-      .release_id(resp_id_q),
-      .exhausted(ids_exhausted)
+      .limit(limit),
+      .ids_exhausted(ids_exhausted),
+      .cand_valid(cand_valid),
+      .cand_addr(cand_addr),
+      .cand_len(cand_len),
+      .cand_ctx(cand_ctx),
+      .cand_handle(cand_handle),
+      .count_handle(cand_handle),
+      .cand_job(cand_job),
+      .grant(cand_take),
+      .issue(issue),
+      .grant_client(grant_client),
+      .slot_pick(unused_slot_pick),
+      .addr_id(m_axi_awid),
+      .addr(m_axi_awaddr),
+      .addr_len(m_axi_awlen),
+      .addr_valid(m_axi_awvalid),
+      .addr_ready(m_axi_awready),
+      .addr_accept(aw_accept),
+      .resp_valid(m_axi_bvalid),
+      .resp_id(m_axi_bid),
+      .resp_code(m_axi_bresp),
+      .resp_last(1'b1),
+      .beat_live(unused_beat_live),
+      .beat_slot(unused_beat_slot),
+      .beat_err(unused_beat_err),
+      .beat_client(unused_beat_client),
+      .beat_handle(unused_beat_handle),
+      .resp_end_valid(end_valid[END_RESPONSE]),
+      .resp_end_index(end_index[END_RESPONSE]),
+      .resp_end_err(end_err[END_RESPONSE]),
+      .timeout_valid(end_valid[END_TIMEOUT]),
+      .timeout_index(end_index[END_TIMEOUT])
   );
 
-  // address channel
-  assign aw_accept = aw_valid_q && m_axi_awready;
-  assign aw_load   = !aw_valid_q || m_axi_awready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_load) begin
-      aw_valid_q <= issue;
-    end
-  end
+  assign end_err[END_TIMEOUT] = 1'b1;
+  assign m_axi_bready = rst_n;
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      m_axi_awid   <= AXI_ID_W'(id_pick);
-      m_axi_awaddr <= {cand_addr[grant_client], BEAT_SHIFT'(0)};
-      m_axi_awlen  <= 8'(cand_len[grant_client] - 1'b1);
-      aw_slot_q    <= slot_pick;
-      aw_client_q  <= grant_client;
-      aw_buf_q     <= cand_buf[grant_client];
-      aw_len_q     <= cand_len[grant_client];
+      aw_client_q <= grant_client;
+      aw_buf_q    <= cand_buf[grant_client];
+      aw_len_q    <= cand_len[grant_client];
     end
   end
-
-  assign m_axi_awvalid = aw_valid_q && rst_n;
 
   // bursts in address order for the data channel, at most one per write buffer
   assign order_pop = order_count_q != '0 && (!engine_active_q || engine_final);
@@ -474,107 +378,5 @@ module hk_dma_wr
       .out_data({m_axi_wlast, m_axi_wstrb, m_axi_wdata}),
       .count(wdata_count)
   );
-
-  // response match on the bus, so the timer stops in the cycle of the response
-  assign m_axi_bready = rst_n;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      hit[s] = m_axi_bvalid && rst_n && slot_state_q[s] == SLOT_ACTIVE &&
-          slot_id_q[s] == ID_W'(m_axi_bid);
-    end
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_timer
-    hk_dma_timer u_timer (
-        .clk(clk),
-        .rst_n(rst_n),
-        .start(aw_accept && aw_slot_q == SLOT_W'(s)),
-        .stop(hit[s]),
-        .limit(limit),
-        .expire(expire[s])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      resp_valid_q <= 1'b0;
-    end else begin
-      resp_valid_q <= m_axi_bvalid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    resp_hit_q  <= hit;
-    resp_id_q   <= ID_W'(m_axi_bid);
-    resp_ours_q <= m_axi_bid < AXI_ID_W'(AXI_WR_IDS);
-    resp_err_q  <= m_axi_bresp == AXI_RESP_SLVERR || m_axi_bresp == AXI_RESP_DECERR;
-  end
-
-  always_comb begin
-    resp_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (resp_hit_q[s]) begin
-        resp_slot = SLOT_W'(s);
-      end
-    end
-    resp_end = resp_valid_q && |resp_hit_q;
-  end
-
-  // one expired slot is retired per cycle
-  always_comb begin
-    timeout_valid = 1'b0;
-    timeout_slot  = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_q[s] == SLOT_EXPIRED) begin
-        timeout_valid = 1'b1;
-        timeout_slot  = SLOT_W'(s);
-      end
-    end
-  end
-
-  assign end_valid[END_RESPONSE] = resp_end;
-  assign end_index[END_RESPONSE] = slot_ctx_q[resp_slot];
-  assign end_err[END_RESPONSE]   = resp_err_q;
-  assign end_valid[END_TIMEOUT]  = timeout_valid;
-  assign end_index[END_TIMEOUT]  = slot_ctx_q[timeout_slot];
-  assign end_err[END_TIMEOUT]    = 1'b1;
-
-  // slot table
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_state_q[s] <= SLOT_FREE;
-      end
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (issue && slot_pick == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_ISSUED;
-        end else if (aw_accept && aw_slot_q == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_ACTIVE;
-        end else if (hit[s]) begin
-          slot_state_q[s] <= SLOT_LAST;
-        end else if (expire[s]) begin
-          slot_state_q[s] <= SLOT_EXPIRED;
-        end else if (resp_end && resp_slot == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_FREE;
-        end else if (timeout_valid && timeout_slot == SLOT_W'(s)) begin
-          slot_state_q[s] <= SLOT_FREE;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (issue && slot_pick == SLOT_W'(s)) begin
-        slot_id_q[s]     <= id_pick;
-        slot_client_q[s] <= grant_client;
-        slot_ctx_q[s]    <= cand_ctx[grant_client];
-        slot_handle_q[s] <= cand_handle[grant_client];
-        slot_job_q[s]    <= cand_job[grant_client];
-      end
-    end
-  end
 
 endmodule
