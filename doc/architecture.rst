@@ -94,7 +94,10 @@ Memories
 Sizes are for the default build (NUM_MAP = 8, KMAX = 8192, LLR_W = 6), where
 L_MAX = 1,024 and the longest circular buffer is 25,344 positions. Arrays above
 4,096 bits are built from the platform's RAM macros by the wrappers hk_ram_sp
-and hk_ram_1r1w.
+and hk_ram_1r1w. Every unit gates its RAM enables with ``rst_n``, because the
+addresses come from control state that is unknown until reset has been seen.
+The wrappers take ``rst_n`` as well, and their checkers assert that no RAM is
+read or written in reset.
 
 .. list-table::
    :header-rows: 1
