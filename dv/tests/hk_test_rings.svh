@@ -236,11 +236,17 @@ class hk_rings_traffic;
     return env.decode_payload(cfg, entry.payload, env.esn0_for(cfg, uniform(ebn0_low, ebn0_high)));
   endfunction
 
-  function hk_tb_job encode_job();
+  // a long block sends K of QPSK labels or more
+  function hk_tb_job encode_job(bit long_block = 1'b0);
     hk_job_cfg cfg;
     byte unsigned bytes[$];
     cfg = new();
     cfg.randomize_valid(kmax_short < env.kmax ? kmax_short : env.kmax, env.num_map);
+    if (long_block) begin
+      cfg.modulation = 0;
+      cfg.random_labels();
+      cfg.e = 2 * cfg.k + 2 * int'($urandom_range(2 * cfg.stream_len()));
+    end
     cfg.job_type = JOB_ENCODE;
     env.place(cfg);
     repeat ((cfg.k - cfg.filler) / 8) bytes.push_back(8'($urandom));
@@ -553,7 +559,7 @@ task hk_top_tests::reset_rings();
       batch.push_back(job);
       used.push_back(job.cfg.proc);
     end
-    encode = traffic.encode_job();
+    encode = traffic.encode_job(1'b1);
     env.submit(encode, 4);
     batch.push_back(encode);
     if (spill_mix != 0) begin
@@ -568,9 +574,9 @@ task hk_top_tests::reset_rings();
     end
 
     // the encode job is sending and a burst is in
-    while (!(env.sink.current.size() > 0 || encode.done)) env.wait_cycles(1);
     while (!(batch[0].burst.started || batch[0].done)) env.wait_cycles(1);
-    env.wait_cycles(int'($urandom_range(3000, 200)));
+    while (!(env.sink.current.size() > 0 || encode.done)) env.wait_cycles(1);
+    env.wait_cycles(int'($urandom_range(1500, 100)));
     hk_tb_log::note($sformatf(
                     "reset in round %0d, %0d records so far, %0d labels of the open block",
                     round,
