@@ -24,8 +24,8 @@ class hk_rings_traffic;
   real ebn0_high = 4.0;
   bit [NUM_RINGS-1:0] encode_rings;
 
-  // Without spill the block keeps at most SB_SLOTS images, so the processes
-  // that wait for a retransmission are held below that unless spill is tested.
+  // Processes that wait for a retransmission stay below SB_SLOTS, so that
+  // their images can stay on chip. The spill mix raises the limit.
   int awaiting_max = SB_SLOTS - 1;
 
   hk_rings_proc procs[int];
@@ -189,7 +189,7 @@ class hk_rings_traffic;
     return job;
   endfunction
 
-  // a job of the given kind as soon as a process allows it
+  // a new decode job as soon as a process comes free
   task wait_decode(bit long_block, output hk_tb_job job);
     job = new_decode(long_block);
     for (int waited = 0; job == null && waited < 400000; waited += 64) begin
@@ -300,13 +300,22 @@ class hk_rings_traffic;
       hk_tb_job job;
       while (!ring_has_room(target)) env.wait_cycles(16);
 
-      job = null;
-      if (encode_rings[ring] && $urandom_range(99) < encode_pct) job = encode_job();
-      else if ($urandom_range(99) < retransmit_pct) job = retransmit();
-      if (job == null) job = new_decode($urandom_range(99) < long_pct);
-      if (job == null) begin
-        env.wait_cycles(64);
-        continue;
+      // a decode job waits for a process rather than give way to an encode job
+      if (encode_rings[ring] && $urandom_range(99) < encode_pct) begin
+        job = encode_job();
+      end else begin
+        bit long_block;
+        long_block = $urandom_range(99) < long_pct;
+        job = null;
+        for (int waited = 0; job == null && waited < 400000; waited += 64) begin
+          if ($urandom_range(99) < retransmit_pct) job = retransmit();
+          if (job == null) job = new_decode(long_block);
+          if (job == null) env.wait_cycles(64);
+        end
+        if (job == null) begin
+          hk_tb_log::error($sformatf("ring %0d: no combining process came free", ring));
+          return;
+        end
       end
       tally(job);
       jobs.push_back(job);
