@@ -16,7 +16,7 @@ class hk_rings_traffic;
   int kmax_long = 8192;
   int long_pct = 5;
   int encode_pct = 30;
-  int retransmit_pct = 35;
+  int retransmit_pct = 60;
   int reuse_pct = 15;
   int stray_pct = 10;
   int gap_max = 300;
@@ -27,6 +27,10 @@ class hk_rings_traffic;
   // Processes that wait for a retransmission stay below SB_SLOTS, so that
   // their images can stay on chip. The spill mix raises the limit.
   int awaiting_max = SB_SLOTS - 1;
+
+  // Jobs a ring keeps outstanding. A shallow queue brings records back
+  // sooner, so that waiting processes come free for retransmissions.
+  int depth[NUM_RINGS];
 
   hk_rings_proc procs[int];
   hk_tb_job jobs[$];
@@ -48,6 +52,7 @@ class hk_rings_traffic;
 
   function new(hk_tb_env env);
     this.env = env;
+    foreach (depth[r]) depth[r] = 64;
   endfunction
 
   function real uniform(real low, real high);
@@ -288,7 +293,8 @@ class hk_rings_traffic;
   endfunction
 
   function bit ring_has_room(hk_tb_ring target);
-    return !target.slots.exists(target.tail) && target.pending() < target.size - 1;
+    return !target.slots.exists(target.tail) && target.pending() < target.size - 1 &&
+        target.pending() < depth[target.index];
   endfunction
 
   task ring_traffic(int ring, int count);
@@ -500,9 +506,10 @@ task hk_top_tests::rings();
   foreach (env.rings[r]) begin
     env.setup_ring(r, int'($urandom_range(16, 4)), int'($urandom_range(16, 3)),
                    int'($urandom_range(CAP_MAX, 1)), int'($urandom_range(7)));
-    hk_tb_log::note($sformatf("ring %0d: size %0d, queue %0d, cap %0d, irq enable %0d", r,
-                              env.rings[r].size, env.rings[r].cq_size, env.rings[r].cap,
-                              env.rings[r].irq_enable));
+    traffic.depth[r] = int'($urandom_range(4, 1));
+    hk_tb_log::note($sformatf("ring %0d: size %0d, queue %0d, cap %0d, irq enable %0d, depth %0d",
+                              r, env.rings[r].size, env.rings[r].cq_size, env.rings[r].cap,
+                              env.rings[r].irq_enable, traffic.depth[r]));
   end
   while ($countones(traffic.encode_rings) < 3) traffic.encode_rings[$urandom_range(NUM_RINGS-1)] = 1'b1;
   traffic.stat_clear_ring = int'($urandom_range(NUM_RINGS - 1));
