@@ -474,6 +474,8 @@ task hk_top_tests::rings();
 
   if (!$value$plusargs("JOBS=%d", total)) total = 200;
   if (!$value$plusargs("SPILL_MIX=%d", spill_mix)) spill_mix = 0;
+
+  // failing jobs are explained at the end, so the run goes on past the usual limit
   hk_tb_log::error_limit = 100;
 
   env.power_up();
@@ -515,6 +517,7 @@ task hk_top_tests::rings();
   traffic.stat_clear_ring = int'($urandom_range(NUM_RINGS - 1));
 
   foreach (per_ring[r]) per_ring[r] = total / NUM_RINGS + (r < total % NUM_RINGS ? 1 : 0);
+
   // the bench's own processes are children too, so the ring threads are counted
   finished = 0;
   foreach (per_ring[r]) begin
