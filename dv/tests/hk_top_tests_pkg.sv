@@ -122,6 +122,8 @@ package hk_top_tests_pkg;
         "spill_err": spill_error();
         "refill_err": refill_error();
         "spill_abort": spill_abort();
+        "rings": rings();
+        "reset_rings": reset_rings();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -164,6 +166,8 @@ package hk_top_tests_pkg;
     extern task spill_error();
     extern task refill_error();
     extern task spill_abort();
+    extern task rings();
+    extern task reset_rings();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
@@ -214,5 +218,6 @@ package hk_top_tests_pkg;
   `include "hk_test_accuracy.svh"
   `include "hk_test_corners.svh"
   `include "hk_test_spill.svh"
+  `include "hk_test_rings.svh"
 
 endpackage

@@ -78,6 +78,7 @@ ACCURACY_EBN0_MDB ?= 700
 accuracy-rtl: $(TOP_SIM)
 	time $(TOP_SIM) +verilator+seed+1 +verilator+rand+reset+2 +TEST=accuracy +SEED=1 \
 	  +FRAMES=$(ACCURACY_FRAMES) +EBN0_MDB=$(ACCURACY_EBN0_MDB) +FRAME_SEED=1 +WATCHDOG=5000000
+
 # corner cases at the default build
 TOP_CORNERS := short crc_first puncture saturate abort_writes
 TESTS += $(addprefix top_,$(TOP_CORNERS))
@@ -114,3 +115,30 @@ endef
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_variant,$(build))))
 $(foreach build,$(TOP_BUILDS),$(foreach test,$(TOP_TESTS_$(build)),\
   $(eval $(call top_test,top_$(build)_$(test),$(BUILD_DIR)/top_$(build)/obj/sim,$(test),1))))
+
+# eight rings at once, on fixed seeds in CI and on many more in the soak run
+TOP_RINGS_SEEDS ?= 1 2 3
+TOP_RINGS_JOBS ?= 200
+TOP_RINGS_CYCLES_PER_JOB := 20000
+SOAK_SEEDS ?= 101 102 103 104 105 106 107 108 109 110
+SOAK_JOBS ?= 2000
+SOAK_ARGS ?=
+
+TESTS += top_rings top_reset_rings
+
+# $(call rings_run,seeds,jobs,extra arguments)
+define rings_run
+	failed=0; for seed in $(1); do \
+	  $(TOP_SIM) +verilator+seed+$$seed +verilator+rand+reset+2 +TEST=rings +SEED=$$seed \
+	    +JOBS=$(2) +WATCHDOG=$$(( $(2) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(3) || failed=1; \
+	done; exit $$failed
+endef
+
+.PHONY: run-top_rings soak
+run-top_rings: $(TOP_SIM)
+	$(call rings_run,$(TOP_RINGS_SEEDS),$(TOP_RINGS_JOBS),)
+
+soak: $(TOP_SIM)
+	$(call rings_run,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))
+
+$(eval $(call top_test,top_reset_rings,$(TOP_SIM),reset_rings,1))
