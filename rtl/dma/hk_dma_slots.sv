@@ -109,8 +109,8 @@ module hk_dma_slots
   logic                       beat_end;
   logic        [  SLOT_W-1:0] timeout_slot;
 
-  // free slot and live counts; the slot table holds the live limit, as an
-  // expired transaction gives up its slot, and only the reserved slot needs a count
+  // an expired transaction gives up its slot, so the table itself holds the live
+  // limit and only the reserved slot needs a count
   always_comb begin
     other_now  = '0;
     slot_avail = 1'b0;
@@ -151,8 +151,8 @@ module hk_dma_slots
 
   assign other_count = other_prev_q + LIVE_W'(issued_other_q);
 
-  // per job counts, taken a cycle ahead for the handle the client offers next;
-  // a client whose handle changed otherwise waits one cycle for its count
+  // per-job counts are taken a cycle ahead for the handle the client offers next,
+  // and a client whose handle changed otherwise waits one cycle for its count
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
 
     always_comb begin
