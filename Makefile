@@ -39,14 +39,27 @@ VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique $(LINT_WAIVERS)
 VL_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# Every RTL simulation counts lines, branches and cover points, and each run writes its own
+# data file next to its log for make coverage. COVERAGE=0 builds without the counters.
+COVERAGE ?= 1
+VL_COVERAGE_FLAGS := $(if $(filter 0,$(COVERAGE)),,--coverage-line --coverage-user dv/coverage/coverage.vlt)
+# $(call vl_coverage_file,test,run)
+vl_coverage_file = +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage_$(2).dat
+
+# cover points of the test plan sit in dv/coverage/<unit>/ and join every build whose file
+# lists name that unit; $(call cover_files,file lists)
+cover_units = $(sort $(patsubst rtl/%/,%,$(dir $(filter rtl/%.f,$(1) $(shell cat $(1))))))
+cover_files = $(wildcard $(addprefix dv/coverage/,$(addsuffix /*.sv,$(call cover_units,$(1)))))
+
 # $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)
 define vl_test
 .PHONY: run-$(1)
 run-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(5) --top-module $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
-	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4)
-	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(6)
+	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(5) --top-module $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
+	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $(call cover_files,$(3))
+	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(6)
 endef
 
 include $(sort $(wildcard dv/unit/*/unit.mk))

@@ -32,7 +32,7 @@ run_one() {
     echo "GONE mutant $id ($file:$line no longer holds the old text)"
     return
   fi
-  (cd "$copy" && timeout "$limit" make --no-print-directory BUILD_DIR=build "run-$test" >mutant.log 2>&1)
+  (cd "$copy" && timeout "$limit" make --no-print-directory BUILD_DIR=build COVERAGE=0 "run-$test" >mutant.log 2>&1)
   local rc=$?
   if [ $rc -eq 124 ]; then
     result="TIMEOUT"

@@ -11,17 +11,21 @@ TESTS += $(addprefix jobq_,$(JOBQ_DIRECTED)) jobq_random
 
 # one build serves every test
 SHARED_SIMS += $(JOBQ_SIM)
-$(JOBQ_SIM): $(shell cat $(JOBQ_LISTS)) $(JOBQ_SOURCES) $(JOBQ_TB)/hk_jobq_tests.svh
+$(JOBQ_SIM): $(shell cat $(JOBQ_LISTS)) $(JOBQ_SOURCES) $(JOBQ_TB)/hk_jobq_tests.svh \
+  $(wildcard dv/coverage/regs_jobq/*.sv)
 	@mkdir -p $(BUILD_DIR)/jobq
-	$(VERILATOR) $(VL_TEST_FLAGS) --timescale 1ns/1ps -I$(JOBQ_TB) --top-module hk_regs_jobq_tb \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) --timescale 1ns/1ps -I$(JOBQ_TB) --top-module hk_regs_jobq_tb \
 	  --Mdir $(BUILD_DIR)/jobq/obj -o sim $(addprefix -f ,$(JOBQ_LISTS) $(MACRO_FILES) $(SVA_COMMON)) \
-	  $(JOBQ_SOURCES)
+	  $(JOBQ_SOURCES) $(call cover_files,$(JOBQ_LISTS))
 
 define jobq_test
 .PHONY: run-jobq_$(1)
 run-jobq_$(1): $(JOBQ_SIM)
+	@mkdir -p $(BUILD_DIR)/jobq_$(1)
+	@rm -f $(BUILD_DIR)/jobq_$(1)/coverage_*.dat
 	set -e; for seed in $(2); do \
-	  $(JOBQ_SIM) +verilator+seed+$$$$seed +verilator+rand+reset+2 +TEST=$(1) +SEED=$$$$seed; \
+	  $(JOBQ_SIM) +verilator+seed+$$$$seed +verilator+rand+reset+2 +TEST=$(1) +SEED=$$$$seed \
+	    $(call vl_coverage_file,jobq_$(1),$$$$seed); \
 	done
 endef
 

@@ -12,7 +12,8 @@ TOP_MODULE_FILE := $(if $(findstring rtl/top/hk_tdec.sv,$(file < $(TOP_RTL_LIST)
 TOP_CHECKERS := $(filter-out $(shell cat $(SVA_COMMON)),$(wildcard dv/sva/hk_*_chk.sv))
 
 TOP_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.svh \
-  dv/tb/*.sv dv/tb/*.svh dv/tb/axi/*.sv dv/tests/*.sv dv/tests/*.svh) $(TOP_RTL_LIST) $(TOP_TB_LIST)
+  dv/tb/*.sv dv/tb/*.svh dv/tb/axi/*.sv dv/tests/*.sv dv/tests/*.svh dv/coverage/*/*.sv) \
+  $(TOP_RTL_LIST) $(TOP_TB_LIST)
 
 TOP_DIRECTED := directed reset regs invalid job_errors cq_full abort_reuse silent reverse short_b2b \
   throughput encode
@@ -25,10 +26,10 @@ TESTS += $(addprefix top_,$(TOP_DIRECTED) $(TOP_RANDOM)) $(addprefix top_small_,
 # $(call top_build,build folder,parameter overrides)
 define top_build
 	@mkdir -p $(BUILD_DIR)/$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  $(addprefix -f ,$(TOP_RTL_LIST) $(MACRO_FILES) $(SVA_COMMON)) $(TOP_MODULE_FILE) \
-	  $(TOP_CHECKERS) -f $(TOP_TB_LIST)
+	  $(TOP_CHECKERS) $(call cover_files,$(TOP_RTL_LIST)) -f $(TOP_TB_LIST)
 endef
 
 # the default configuration runs every test, and the smallest one that
@@ -45,8 +46,11 @@ $(TOP_SMALL_SIM): $(TOP_SOURCES)
 define top_test
 .PHONY: run-$(1)
 run-$(1): $(2)
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
 	set -e; for seed in $(4); do \
-	  $(2) +verilator+seed+$$$$seed +verilator+rand+reset+2 +TEST=$(3) +SEED=$$$$seed; \
+	  $(2) +verilator+seed+$$$$seed +verilator+rand+reset+2 +TEST=$(3) +SEED=$$$$seed \
+	    $(call vl_coverage_file,$(1),$$$$seed); \
 	done
 endef
 
