@@ -10,6 +10,7 @@ prove small
 cover_small small
 
 [options]
+timeout 900
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover

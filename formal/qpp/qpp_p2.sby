@@ -12,6 +12,7 @@ l32_bmc l32 bmc
 l32_cover l32 cover
 
 [options]
+timeout 900
 bmc: mode bmc
 cover: mode cover
 l8: depth 34

@@ -11,6 +11,7 @@ l16f_bmc l16f bmc
 l16f_cover l16f cover
 
 [options]
+timeout 900
 bmc: mode bmc
 cover: mode cover
 l8: depth 37

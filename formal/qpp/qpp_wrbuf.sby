@@ -10,6 +10,7 @@ l13_bmc l13 bmc
 l13_cover l13 cover
 
 [options]
+timeout 900
 bmc: mode bmc
 cover: mode cover
 l3: depth 14

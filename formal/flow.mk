@@ -1,0 +1,16 @@
+# one-completion proof: bounded at four slots, unbounded at two, each with its cover
+FORMAL += jobq_big jobq_small
+
+.PHONY: formal-jobq_big formal-jobq_small
+formal-jobq_big:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f --prefix $(BUILD_DIR)/formal/jobq formal/jobq/jobq.sby bmc cover
+
+formal-jobq_small:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f --prefix $(BUILD_DIR)/formal/jobq formal/jobq/jobq.sby prove cover_small
+
+# sby exits nonzero on a failed, undecided or timed-out task and on a cover it cannot reach
+.PHONY: formal
+formal:
+	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh formal $(BUILD_DIR)/formal/logs $(FORMAL)
