@@ -1,12 +1,17 @@
 #!/usr/bin/env bash
 # usage: mutant_eqy.sh ID TOP WORK
 # Proves mutant ID of dv/mutants/mutants.tsv equivalent to the original RTL
-# with eqy, at module TOP. Exits 0 only on a proof.
+# with eqy, at module TOP. Exits 0 only on a proof. A mutant whose equivalence holds only
+# over reachable states has a SymbiYosys harness instead, which scripts/mutant_sby.sh runs.
 set -euo pipefail
 
 id=$1
 top=$2
 work=$3
+
+if [ -f "formal/mutants/mutant$id.sby" ]; then
+  exec scripts/mutant_sby.sh "$id" "$work"
+fi
 root=$(pwd)
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 IFS=$'\t' read -r _ unit file _ <<<"$row"
