@@ -346,6 +346,9 @@ module hk_regs_jobq_chk
     a_holders_match :
     assert property (@(posedge clk) disable iff (!rst_n) busy[h] |-> hold[h] == shadow_hold[h]);
 
+    a_free_slot_unheld :
+    assert property (@(posedge clk) disable iff (!rst_n) !busy[h] |-> shadow_hold[h] == '0);
+
     a_phase_one_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
         phase[h] == PHASE_POSTED || phase[h] == PHASE_QUEUED |-> hold[h] == '0);

@@ -374,33 +374,34 @@ module hk_jobq_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int h = 0; h < SLOTS; h++) begin
-        assert (cpl_count_q[h] <= 2'd1);
-        assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
-        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
-        assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
-        assert (busy[h] || hold_q[h] == '0);
+        a_one_record : assert (cpl_count_q[h] <= 2'd1);
+        a_release_after_record : assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
+        a_release_unheld : assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
+        a_kill_until_release : assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
+        a_free_slot_unheld : assert (busy[h] || hold_q[h] == '0);
       end
-      assert (!(wr_req_valid && wr_req_ready) || cpl_count_q[wr_req_handle] == '0);
+      a_first_record : assert (!(wr_req_valid && wr_req_ready) || cpl_count_q[wr_req_handle] == '0);
+      a_record_when_released :
       assert (!wr_req_valid || (busy[wr_req_handle] && ended[wr_req_handle]
           && hold_q[wr_req_handle] == '0));
-      assert (!alloc_valid || (!busy[free_handle] && hold_q[free_handle] == '0));
+      a_alloc_free_slot : assert (!alloc_valid || (!busy[free_handle] && hold_q[free_handle] == '0));
     end
   end
 
   // the proof reaches a written record and a released slot
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (busy_q[0] && !busy[0]);
-      cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
-      cover (alloc_valid && free_handle == '0 && cpl_seen_q[0]);
+      c_release : cover (busy_q[0] && !busy[0]);
+      c_record_and_release : cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
+      c_reuse : cover (alloc_valid && free_handle == '0 && cpl_seen_q[0]);
     end
   end
 
   // a record request waits until the beat of the last one has gone
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (!(data_owed_q && wr_req_valid));
-      assert (data_owed_q || !wr_data_valid);
+      a_beat_before_request : assert (!(data_owed_q && wr_req_valid));
+      a_beat_after_request : assert (data_owed_q || !wr_data_valid);
     end
   end
 
