@@ -179,7 +179,7 @@ def main():
         problems.append(f"branch coverage {branch_pct:.1f} % is below {LIMIT:.0f} %")
 
     # cover points of the test plan
-    plan = re.findall(r"^``(c_\w+)``", pathlib.Path(args.plan).read_text(), re.MULTILINE)
+    plan = re.findall(r"^\s*\* - ``(c_\w+)``", pathlib.Path(args.plan).read_text(), re.MULTILINE)
     if not plan:
         problems.append(f"{args.plan} lists no cover points")
     for name in plan:

@@ -375,8 +375,10 @@ module hk_jobq_formal
     if (rst_n) begin
       for (int h = 0; h < SLOTS; h++) begin
         a_one_record : assert (cpl_count_q[h] <= 2'd1);
-        a_release_after_record : assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
-        a_release_unheld : assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
+        a_release_after_record :
+        assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
+        a_release_unheld :
+        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
         a_kill_until_release : assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
         a_free_slot_unheld : assert (busy[h] || hold_q[h] == '0);
       end
@@ -384,7 +386,8 @@ module hk_jobq_formal
       a_record_when_released :
       assert (!wr_req_valid || (busy[wr_req_handle] && ended[wr_req_handle]
           && hold_q[wr_req_handle] == '0));
-      a_alloc_free_slot : assert (!alloc_valid || (!busy[free_handle] && hold_q[free_handle] == '0));
+      a_alloc_free_slot :
+      assert (!alloc_valid || (!busy[free_handle] && hold_q[free_handle] == '0));
     end
   end
 
@@ -392,7 +395,8 @@ module hk_jobq_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       c_release : cover (busy_q[0] && !busy[0]);
-      c_record_and_release : cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
+      c_record_and_release :
+      cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
       c_reuse : cover (alloc_valid && free_handle == '0 && cpl_seen_q[0]);
     end
   end

@@ -293,7 +293,8 @@ module hk_mutant20_lane_formal
       a_same_state_build_q : assert (u_mutant.u_engine.build_q == u_gold.u_engine.build_q);
       a_same_state_poly_q : assert (u_mutant.u_engine.poly_q == u_gold.u_engine.poly_q);
       a_same_state_table_q : assert (u_mutant.u_engine.table_q == u_gold.u_engine.table_q);
-      a_same_state_remainder_q : assert (u_mutant.u_engine.remainder_q == u_gold.u_engine.remainder_q);
+      a_same_state_remainder_q :
+      assert (u_mutant.u_engine.remainder_q == u_gold.u_engine.remainder_q);
       a_same_state_no_crc_q : assert (before_context || u_mutant.no_crc_q == u_gold.no_crc_q);
       a_same_state_addr_q : assert (before_context || u_mutant.addr_q == u_gold.addr_q);
       a_same_state_left_q : assert (before_context || u_mutant.left_q == u_gold.left_q);

@@ -2,37 +2,37 @@ module hk_mutant26_check_formal
   import hk_pkg::*;
   import hk_jobq_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     done_valid,
-    input fetch_done_t              done_entry,
-    input logic    [AXI_DATA_W-1:0] stage_data,
-    input logic    [ JOB_SLOTS-1:0] ended,
-    input logic                     dup_hit,
-    input logic                     proc_hit
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         done_valid,
+    input fetch_done_t                  done_entry,
+    input logic        [AXI_DATA_W-1:0] stage_data,
+    input logic        [ JOB_SLOTS-1:0] ended,
+    input logic                         dup_hit,
+    input logic                         proc_hit
 );
 
-  logic                                 done_ready;
-  logic                                 stage_read;
-  logic      [FETCH_BUF_W+BEAT_W-1:0]   stage_addr;
-  logic                                 buffer_release;
-  logic      [       FETCH_BUF_W-1:0]   buffer_released;
-  logic                                 ctx_write_valid;
-  handle_t                              ctx_write_handle;
-  job_ctx_t                             ctx_write;
-  tag_t                                 dup_tag;
-  proc_t                                check_proc;
-  logic                                 final_valid;
-  handle_t                              final_handle;
-  outcome_e                             final_outcome;
-  tag_t                                 final_tag;
-  proc_t                                final_proc;
-  logic                                 final_new_data;
-  logic                                 end_valid;
-  status_e                              end_status;
-  logic      [          DETAIL_W-1:0]   end_detail;
-  logic                                 info_valid;
-  cpl_info_t                            info;
+  logic                               done_ready;
+  logic                               stage_read;
+  logic      [FETCH_BUF_W+BEAT_W-1:0] stage_addr;
+  logic                               buffer_release;
+  logic      [       FETCH_BUF_W-1:0] buffer_released;
+  logic                               ctx_write_valid;
+  handle_t                            ctx_write_handle;
+  job_ctx_t                           ctx_write;
+  tag_t                               dup_tag;
+  proc_t                              check_proc;
+  logic                               final_valid;
+  handle_t                            final_handle;
+  outcome_e                           final_outcome;
+  tag_t                               final_tag;
+  proc_t                              final_proc;
+  logic                               final_new_data;
+  logic                               end_valid;
+  status_e                            end_status;
+  logic      [          DETAIL_W-1:0] end_detail;
+  logic                               info_valid;
+  cpl_info_t                          info;
 
   hk_desc_check u_dut (
       .clk(clk),

@@ -23,20 +23,20 @@ module hk_mutant26_formal
     input logic post_pop_valid,
     input logic [SLOT_W-1:0] post_pop_handle,
     input logic [NUM_UNITS-1:0] evt_valid,
-    input evt_kind_e evt_kind [NUM_UNITS],
-    input logic [SLOT_W-1:0] evt_handle [NUM_UNITS],
+    input evt_kind_e evt_kind[NUM_UNITS],
+    input logic [SLOT_W-1:0] evt_handle[NUM_UNITS],
     input logic [END_SOURCES-1:0] end_valid,
-    input logic [SLOT_W-1:0] end_handle [END_SOURCES],
-    input status_e end_status [END_SOURCES],
-    input logic [DETAIL_W-1:0] end_detail [END_SOURCES],
-    input logic end_crc_ok [END_SOURCES],
-    input logic end_nonconv [END_SOURCES],
-    input logic [ITER_W-1:0] end_half_iters [END_SOURCES],
+    input logic [SLOT_W-1:0] end_handle[END_SOURCES],
+    input status_e end_status[END_SOURCES],
+    input logic [DETAIL_W-1:0] end_detail[END_SOURCES],
+    input logic end_crc_ok[END_SOURCES],
+    input logic end_nonconv[END_SOURCES],
+    input logic [ITER_W-1:0] end_half_iters[END_SOURCES],
     input logic abort_kill_valid,
     input logic [SLOT_W-1:0] abort_kill_handle,
     input logic [SLOTS-1:0] wr_pending,
     input logic [RINGS-1:0] cq_blocked,
-    input logic [AXI_ADDR_W-1:0] cq_addr [RINGS],
+    input logic [AXI_ADDR_W-1:0] cq_addr[RINGS],
     input logic [RINGS-1:0] cq_phase,
     input cpl_info_t info,
     input logic wr_req_ready,
@@ -243,35 +243,48 @@ module hk_mutant26_formal
       a_same_table_busy_q : assert (u_gold.u_job_table.busy_q == u_mutant.u_job_table.busy_q);
       a_same_table_ended_q : assert (u_gold.u_job_table.ended_q == u_mutant.u_job_table.ended_q);
       a_same_table_kill_q : assert (u_gold.u_job_table.kill_q == u_mutant.u_job_table.kill_q);
-      a_same_table_cpl_done_q : assert (u_gold.u_job_table.cpl_done_q == u_mutant.u_job_table.cpl_done_q);
-      a_same_table_enc_queued_q : assert (u_gold.u_job_table.enc_queued_q == u_mutant.u_job_table.enc_queued_q);
-      a_same_table_post_queued_q : assert (u_gold.u_job_table.post_queued_q == u_mutant.u_job_table.post_queued_q);
-      a_same_table_proc_live_q : assert (u_gold.u_job_table.proc_live_q == u_mutant.u_job_table.proc_live_q);
+      a_same_table_cpl_done_q :
+      assert (u_gold.u_job_table.cpl_done_q == u_mutant.u_job_table.cpl_done_q);
+      a_same_table_enc_queued_q :
+      assert (u_gold.u_job_table.enc_queued_q == u_mutant.u_job_table.enc_queued_q);
+      a_same_table_post_queued_q :
+      assert (u_gold.u_job_table.post_queued_q == u_mutant.u_job_table.post_queued_q);
+      a_same_table_proc_live_q :
+      assert (u_gold.u_job_table.proc_live_q == u_mutant.u_job_table.proc_live_q);
       a_same_table_phase_q : assert (u_gold.u_job_table.phase_q == u_mutant.u_job_table.phase_q);
       a_same_table_hold_q : assert (u_gold.u_job_table.hold_q == u_mutant.u_job_table.hold_q);
       a_same_table_ring_q : assert (u_gold.u_job_table.ring_q == u_mutant.u_job_table.ring_q);
       a_same_table_proc_q : assert (u_gold.u_job_table.proc_q == u_mutant.u_job_table.proc_q);
       a_same_table_status_q : assert (u_gold.u_job_table.status_q == u_mutant.u_job_table.status_q);
       a_same_table_detail_q : assert (u_gold.u_job_table.detail_q == u_mutant.u_job_table.detail_q);
-      a_same_table_nonconv_q : assert (u_gold.u_job_table.nonconv_q == u_mutant.u_job_table.nonconv_q);
-      a_same_table_half_iters_q : assert (u_gold.u_job_table.half_iters_q == u_mutant.u_job_table.half_iters_q);
+      a_same_table_nonconv_q :
+      assert (u_gold.u_job_table.nonconv_q == u_mutant.u_job_table.nonconv_q);
+      a_same_table_half_iters_q :
+      assert (u_gold.u_job_table.half_iters_q == u_mutant.u_job_table.half_iters_q);
       a_same_table_ecc_q : assert (u_gold.u_job_table.ecc_q == u_mutant.u_job_table.ecc_q);
-      a_same_table_ring_jobs_q : assert (u_gold.u_job_table.ring_jobs_q == u_mutant.u_job_table.ring_jobs_q);
-      a_same_table_ring_reserved_q : assert (u_gold.u_job_table.ring_reserved_q == u_mutant.u_job_table.ring_reserved_q);
-      a_same_writer_listed_q : assert (u_gold.u_cpl_writer.listed_q == u_mutant.u_cpl_writer.listed_q);
+      a_same_table_ring_jobs_q :
+      assert (u_gold.u_job_table.ring_jobs_q == u_mutant.u_job_table.ring_jobs_q);
+      a_same_table_ring_reserved_q :
+      assert (u_gold.u_job_table.ring_reserved_q == u_mutant.u_job_table.ring_reserved_q);
+      a_same_writer_listed_q :
+      assert (u_gold.u_cpl_writer.listed_q == u_mutant.u_cpl_writer.listed_q);
       a_same_writer_tail_q : assert (u_gold.u_cpl_writer.tail_q == u_mutant.u_cpl_writer.tail_q);
       a_same_writer_head_q : assert (u_gold.u_cpl_writer.head_q == u_mutant.u_cpl_writer.head_q);
       a_same_writer_next_q : assert (u_gold.u_cpl_writer.next_q == u_mutant.u_cpl_writer.next_q);
       a_same_writer_state_q : assert (u_gold.u_cpl_writer.state_q == u_mutant.u_cpl_writer.state_q);
       a_same_writer_last_q : assert (u_gold.u_cpl_writer.last_q == u_mutant.u_cpl_writer.last_q);
-      a_same_writer_inflight_q : assert (u_gold.u_cpl_writer.inflight_q == u_mutant.u_cpl_writer.inflight_q);
+      a_same_writer_inflight_q :
+      assert (u_gold.u_cpl_writer.inflight_q == u_mutant.u_cpl_writer.inflight_q);
       a_same_writer_ring_q : assert (u_gold.u_cpl_writer.ring_q == u_mutant.u_cpl_writer.ring_q);
-      a_same_writer_handle_q : assert (u_gold.u_cpl_writer.handle_q == u_mutant.u_cpl_writer.handle_q);
-      a_same_writer_record_q : assert (u_gold.u_cpl_writer.record_q == u_mutant.u_cpl_writer.record_q);
+      a_same_writer_handle_q :
+      assert (u_gold.u_cpl_writer.handle_q == u_mutant.u_cpl_writer.handle_q);
+      a_same_writer_record_q :
+      assert (u_gold.u_cpl_writer.record_q == u_mutant.u_cpl_writer.record_q);
       a_same_writer_addr_q : assert (u_gold.u_cpl_writer.addr_q == u_mutant.u_cpl_writer.addr_q);
       a_same_writer_stat_q : assert (u_gold.u_cpl_writer.stat_q == u_mutant.u_cpl_writer.stat_q);
       a_same_writer_pass_q : assert (u_gold.u_cpl_writer.pass_q == u_mutant.u_cpl_writer.pass_q);
-      a_same_info : assert (u_gold.u_cpl_writer.u_info_ram.g_flop.mem == u_mutant.u_cpl_writer.u_info_ram.g_flop.mem);
+      a_same_info :
+      assert (u_gold.u_cpl_writer.u_info_ram.g_flop.mem == u_mutant.u_cpl_writer.u_info_ram.g_flop.mem);
       a_same_info_read :
       assert (u_gold.u_cpl_writer.u_info_ram.g_flop.rdata_q == u_mutant.u_cpl_writer.u_info_ram.g_flop.rdata_q);
     end

@@ -9,88 +9,88 @@ module hk_mutant26_side
     localparam int RING_SEL_W   = $clog2(RINGS),
     localparam int COUNT_W      = $clog2(SLOTS + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             alloc_valid,
-    input  logic          [  RING_SEL_W-1:0] alloc_ring,
-    input  logic                             final_valid,
-    input  logic          [      SLOT_W-1:0] final_handle,
-    input  outcome_e                         final_outcome,
-    input  proc_t                            final_proc,
-    input  logic                             bind_valid,
-    input  logic          [      SLOT_W-1:0] bind_handle,
-    input  logic                             dispatch_valid,
-    input  logic          [      SLOT_W-1:0] dispatch_handle,
-    input  logic                             enc_pop_valid,
-    input  logic          [      SLOT_W-1:0] enc_pop_handle,
-    input  logic                             post_pop_valid,
-    input  logic          [      SLOT_W-1:0] post_pop_handle,
-    input  logic          [   NUM_UNITS-1:0] evt_valid,
-    input  evt_kind_e                        evt_kind         [  NUM_UNITS],
-    input  logic          [      SLOT_W-1:0] evt_handle       [  NUM_UNITS],
-    input  logic          [ END_SOURCES-1:0] end_effective,
-    input  logic          [      SLOT_W-1:0] end_handle       [END_SOURCES],
-    input  status_e                          end_status       [END_SOURCES],
-    input  logic          [    DETAIL_W-1:0] end_detail       [END_SOURCES],
-    input  logic                             end_crc_ok       [END_SOURCES],
-    input  logic                             end_nonconv      [END_SOURCES],
-    input  logic          [      ITER_W-1:0] end_half_iters   [END_SOURCES],
-    input  logic                             abort_kill_valid,
-    input  logic          [      SLOT_W-1:0] abort_kill_handle,
-    input  logic          [       SLOTS-1:0] wr_pending,
-    input  logic                             ordered_valid,
-    input  logic          [      SLOT_W-1:0] ordered_handle,
-    input  logic          [       RINGS-1:0] cq_blocked,
-    input  logic          [  AXI_ADDR_W-1:0] cq_addr          [      RINGS],
-    input  logic          [       RINGS-1:0] cq_phase,
-    input  cpl_info_t                        info,
-    input  logic                             wr_req_ready,
-    input  logic                             wr_data_ready,
-    input  logic                             wr_done_valid,
-    input  logic          [             3:0] wr_done_tag,
-    input  logic                             wr_done_err,
-    output logic          [       SLOTS-1:0] busy,
-    output logic          [       SLOTS-1:0] ended,
-    output logic          [            2047:0] seen
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        alloc_valid,
+    input  logic      [ RING_SEL_W-1:0] alloc_ring,
+    input  logic                        final_valid,
+    input  logic      [     SLOT_W-1:0] final_handle,
+    input  outcome_e                    final_outcome,
+    input  proc_t                       final_proc,
+    input  logic                        bind_valid,
+    input  logic      [     SLOT_W-1:0] bind_handle,
+    input  logic                        dispatch_valid,
+    input  logic      [     SLOT_W-1:0] dispatch_handle,
+    input  logic                        enc_pop_valid,
+    input  logic      [     SLOT_W-1:0] enc_pop_handle,
+    input  logic                        post_pop_valid,
+    input  logic      [     SLOT_W-1:0] post_pop_handle,
+    input  logic      [  NUM_UNITS-1:0] evt_valid,
+    input  evt_kind_e                   evt_kind         [  NUM_UNITS],
+    input  logic      [     SLOT_W-1:0] evt_handle       [  NUM_UNITS],
+    input  logic      [END_SOURCES-1:0] end_effective,
+    input  logic      [     SLOT_W-1:0] end_handle       [END_SOURCES],
+    input  status_e                     end_status       [END_SOURCES],
+    input  logic      [   DETAIL_W-1:0] end_detail       [END_SOURCES],
+    input  logic                        end_crc_ok       [END_SOURCES],
+    input  logic                        end_nonconv      [END_SOURCES],
+    input  logic      [     ITER_W-1:0] end_half_iters   [END_SOURCES],
+    input  logic                        abort_kill_valid,
+    input  logic      [     SLOT_W-1:0] abort_kill_handle,
+    input  logic      [      SLOTS-1:0] wr_pending,
+    input  logic                        ordered_valid,
+    input  logic      [     SLOT_W-1:0] ordered_handle,
+    input  logic      [      RINGS-1:0] cq_blocked,
+    input  logic      [ AXI_ADDR_W-1:0] cq_addr          [      RINGS],
+    input  logic      [      RINGS-1:0] cq_phase,
+    input  cpl_info_t                   info,
+    input  logic                        wr_req_ready,
+    input  logic                        wr_data_ready,
+    input  logic                        wr_done_valid,
+    input  logic      [            3:0] wr_done_tag,
+    input  logic                        wr_done_err,
+    output logic      [      SLOTS-1:0] busy,
+    output logic      [      SLOTS-1:0] ended,
+    output logic      [         2047:0] seen
 );
 
   // the END_CHECK row of the end sources as the row's old or new text sets it
-  logic                        crc_ok             [END_SOURCES];
+  logic                        crc_ok            [END_SOURCES];
 
   logic                        free_valid;
-  logic      [   SLOT_W-1:0]   free_handle;
+  logic      [     SLOT_W-1:0] free_handle;
   logic                        proc_hit;
   proc_t                       cpl_done_proc;
-  logic      [    SLOTS-1:0]   kill;
-  logic      [    SLOTS-1:0]   posted;
-  logic      [    SLOTS-1:0]   queued;
-  logic      [    SLOTS-1:0]   completable;
-  logic      [RING_SEL_W-1:0]  ring_of            [SLOTS];
-  logic      [    RINGS-1:0]   ring_active;
-  logic      [    RINGS-1:0]   ring_pending;
-  logic      [  COUNT_W-1:0]   ring_jobs          [RINGS];
-  logic      [  COUNT_W-1:0]   ring_reserved      [RINGS];
+  logic      [      SLOTS-1:0] kill;
+  logic      [      SLOTS-1:0] posted;
+  logic      [      SLOTS-1:0] queued;
+  logic      [      SLOTS-1:0] completable;
+  logic      [ RING_SEL_W-1:0] ring_of           [      SLOTS];
+  logic      [      RINGS-1:0] ring_active;
+  logic      [      RINGS-1:0] ring_pending;
+  logic      [    COUNT_W-1:0] ring_jobs         [      RINGS];
+  logic      [    COUNT_W-1:0] ring_reserved     [      RINGS];
   logic                        idle;
-  logic      [   SLOT_W-1:0]   result_handle;
+  logic      [     SLOT_W-1:0] result_handle;
   status_e                     result_status;
-  logic      [ DETAIL_W-1:0]   result_detail;
+  logic      [   DETAIL_W-1:0] result_detail;
   logic                        result_crc_ok;
   logic                        result_nonconv;
-  logic      [   ITER_W-1:0]   result_half_iters;
+  logic      [     ITER_W-1:0] result_half_iters;
   logic      [ECC_COUNT_W-1:0] result_ecc;
   logic                        cpl_done_valid;
-  logic      [   SLOT_W-1:0]   cpl_done_handle;
+  logic      [     SLOT_W-1:0] cpl_done_handle;
   logic                        wr_req_valid;
-  logic      [AXI_ADDR_W-1:0]  wr_req_addr;
-  logic      [   SLOT_W-1:0]   wr_req_handle;
+  logic      [ AXI_ADDR_W-1:0] wr_req_addr;
+  logic      [     SLOT_W-1:0] wr_req_handle;
   logic      [            3:0] wr_req_tag;
   logic                        wr_data_valid;
-  logic      [AXI_DATA_W-1:0]  wr_data;
-  logic      [    RINGS-1:0]   ring_cpl_ok;
-  logic      [    RINGS-1:0]   ring_cpl_err;
+  logic      [ AXI_DATA_W-1:0] wr_data;
+  logic      [      RINGS-1:0] ring_cpl_ok;
+  logic      [      RINGS-1:0] ring_cpl_err;
   logic                        crc_pass;
   logic                        stat_valid;
-  logic      [RING_SEL_W-1:0]  stat_ring;
+  logic      [ RING_SEL_W-1:0] stat_ring;
   stat_rec_t                   stat;
 
   always_comb begin
@@ -207,11 +207,38 @@ module hk_mutant26_side
 
   // every output of the pair that leaves hk_regs_jobq's job logic; the result port between
   // the two stays inside
-  assign seen = 2048'({free_valid, free_handle, proc_hit, cpl_done_proc, kill, posted, queued,
-                       completable, ring_of[0], ring_of[SLOTS-1], ring_active, ring_pending,
-                       ring_jobs[0], ring_jobs[RINGS-1], ring_reserved[0], ring_reserved[RINGS-1],
-                       idle, cpl_done_valid, cpl_done_handle, wr_req_valid, wr_req_addr,
-                       wr_req_handle, wr_req_tag, wr_data_valid, wr_data, ring_cpl_ok,
-                       ring_cpl_err, crc_pass, stat_valid, stat_ring, stat});
+  assign seen = 2048'({
+    free_valid,
+    free_handle,
+    proc_hit,
+    cpl_done_proc,
+    kill,
+    posted,
+    queued,
+    completable,
+    ring_of[0],
+    ring_of[SLOTS-1],
+    ring_active,
+    ring_pending,
+    ring_jobs[0],
+    ring_jobs[RINGS-1],
+    ring_reserved[0],
+    ring_reserved[RINGS-1],
+    idle,
+    cpl_done_valid,
+    cpl_done_handle,
+    wr_req_valid,
+    wr_req_addr,
+    wr_req_handle,
+    wr_req_tag,
+    wr_data_valid,
+    wr_data,
+    ring_cpl_ok,
+    ring_cpl_err,
+    crc_pass,
+    stat_valid,
+    stat_ring,
+    stat
+  });
 
 endmodule

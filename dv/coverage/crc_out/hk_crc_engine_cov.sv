@@ -8,10 +8,14 @@ module hk_crc_engine_cov
 );
 
   // every CRC size, and none
-  c_crc_none : cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_NONE);
-  c_crc_16 : cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_16);
-  c_crc_24 : cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_24);
-  c_crc_32 : cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_32);
+  c_crc_none :
+  cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_NONE);
+  c_crc_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_16);
+  c_crc_24 :
+  cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_24);
+  c_crc_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) load && crc_sel == CRC_32);
 
 endmodule
 

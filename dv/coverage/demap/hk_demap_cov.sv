@@ -8,8 +8,10 @@ module hk_demap_cov
 );
 
   // a burst of every modulation
-  c_mod_qpsk : cover property (@(posedge clk) disable iff (!rst_n) start && modulation == MOD_QPSK);
-  c_mod_8psk : cover property (@(posedge clk) disable iff (!rst_n) start && modulation == MOD_8PSK);
+  c_mod_qpsk :
+  cover property (@(posedge clk) disable iff (!rst_n) start && modulation == MOD_QPSK);
+  c_mod_8psk :
+  cover property (@(posedge clk) disable iff (!rst_n) start && modulation == MOD_8PSK);
   c_mod_16apsk :
   cover property (@(posedge clk) disable iff (!rst_n) start && modulation == MOD_16APSK);
 

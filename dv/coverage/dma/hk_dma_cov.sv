@@ -21,9 +21,13 @@ module hk_dma_cov
   endfunction
 
   c_dma_rd_page_split :
-  cover property (@(posedge clk) disable iff (!rst_n) arvalid && arready && page_cut(araddr, arlen));
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && arready && page_cut(
+      araddr, arlen
+  ));
   c_dma_wr_page_split :
-  cover property (@(posedge clk) disable iff (!rst_n) awvalid && awready && page_cut(awaddr, awlen));
+  cover property (@(posedge clk) disable iff (!rst_n) awvalid && awready && page_cut(
+      awaddr, awlen
+  ));
 
 endmodule
 

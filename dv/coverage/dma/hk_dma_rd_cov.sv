@@ -19,7 +19,8 @@ module hk_dma_rd_cov #(
   end
 
   // a read waits because every read ID is in use
-  c_dma_rd_ids_exhausted : cover property (@(posedge clk) disable iff (!rst_n) waiting && slot_avail && !id_avail);
+  c_dma_rd_ids_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && slot_avail && !id_avail);
 
 endmodule
 

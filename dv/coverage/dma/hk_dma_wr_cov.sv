@@ -18,7 +18,8 @@ module hk_dma_wr_cov #(
   end
 
   // a write waits because every write ID is in use
-  c_dma_wr_ids_exhausted : cover property (@(posedge clk) disable iff (!rst_n) waiting && slot_avail && !id_avail);
+  c_dma_wr_ids_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && slot_avail && !id_avail);
 
 endmodule
 

@@ -9,10 +9,14 @@ module hk_iter_ext_cov #(
 );
 
   // corrected and uncorrectable words in both extrinsic memories
-  c_ecc_single_ext_a : cover property (@(posedge clk) disable iff (!rst_n) |single && !mem_b);
-  c_ecc_single_ext_b : cover property (@(posedge clk) disable iff (!rst_n) |single && mem_b);
-  c_ecc_double_ext_a : cover property (@(posedge clk) disable iff (!rst_n) |double && !mem_b);
-  c_ecc_double_ext_b : cover property (@(posedge clk) disable iff (!rst_n) |double && mem_b);
+  c_ecc_single_ext_a :
+  cover property (@(posedge clk) disable iff (!rst_n) |single && !mem_b);
+  c_ecc_single_ext_b :
+  cover property (@(posedge clk) disable iff (!rst_n) |single && mem_b);
+  c_ecc_double_ext_a :
+  cover property (@(posedge clk) disable iff (!rst_n) |double && !mem_b);
+  c_ecc_double_ext_b :
+  cover property (@(posedge clk) disable iff (!rst_n) |double && mem_b);
 
 endmodule
 

@@ -6,9 +6,12 @@ module hk_iter_sched_cov (
 );
 
   // every trellis size
-  c_nu2_4_states : cover property (@(posedge clk) disable iff (!rst_n) start && nu == 3'd2);
-  c_nu3_8_states : cover property (@(posedge clk) disable iff (!rst_n) start && nu == 3'd3);
-  c_nu4_16_states : cover property (@(posedge clk) disable iff (!rst_n) start && nu == 3'd4);
+  c_nu2_4_states :
+  cover property (@(posedge clk) disable iff (!rst_n) start && nu == 3'd2);
+  c_nu3_8_states :
+  cover property (@(posedge clk) disable iff (!rst_n) start && nu == 3'd3);
+  c_nu4_16_states :
+  cover property (@(posedge clk) disable iff (!rst_n) start && nu == 3'd4);
 
 endmodule
 

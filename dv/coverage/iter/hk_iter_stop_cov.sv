@@ -18,7 +18,8 @@ module hk_iter_stop_cov
   cover property (@(posedge clk) disable iff (!rst_n) stop && stable && !crc_pass && !at_max);
   c_stop_limit :
   cover property (@(posedge clk) disable iff (!rst_n) stop && at_max && !crc_pass && !stable);
-  c_stop_nonconv : cover property (@(posedge clk) disable iff (!rst_n) stop && nonconv);
+  c_stop_nonconv :
+  cover property (@(posedge clk) disable iff (!rst_n) stop && nonconv);
 
   // the crc passes after the first half-iteration
   c_stop_crc_first_half :

@@ -6,8 +6,10 @@ module hk_softbuf_cov (
 );
 
   // corrected and uncorrectable words in the soft buffer
-  c_ecc_single_softbuf : cover property (@(posedge clk) disable iff (!rst_n) corrected);
-  c_ecc_double_softbuf : cover property (@(posedge clk) disable iff (!rst_n) uncorrectable);
+  c_ecc_single_softbuf :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected);
+  c_ecc_double_softbuf :
+  cover property (@(posedge clk) disable iff (!rst_n) uncorrectable);
 
 endmodule
 

@@ -1,0 +1,378 @@
+Verification
+============
+
+The block is signed off by self-checking simulation, code coverage with the
+test plan's cover points, SymbiYosys proofs and planted faults. Every check
+runs from the Makefile, and each one fails when it cannot run, when its data
+is missing or when a proof is left undecided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 60
+
+   * - Target
+     - Checks
+   * - ``test``
+     - Unit and top-level tests, directed and random on fixed seeds, against
+       the bit-exact model, with every bound checker asserting.
+   * - ``coverage``
+     - Line and branch coverage of ``rtl/`` over the runs of ``test``, and
+       every cover point of the test plan below.
+   * - ``formal``
+     - Every SymbiYosys task of the interleaver and one-completion proofs.
+   * - ``mutants``
+     - The planted faults of ``dv/mutants/mutants.tsv``, each against its
+       test, with the proofs of equivalence for the survivors.
+
+Coverage
+--------
+
+Every RTL simulation of ``test`` is built with Verilator line, branch and
+user coverage, and each run writes its own data file next to its log
+(``build/<test>/coverage_<run>.dat``). ``make coverage`` does not simulate.
+It merges the files of the tests that passed with ``verilator_coverage``,
+writes annotated sources to ``build/coverage/annotated`` and the report to
+``build/coverage/report.txt``, and lists every missed line and branch in
+``build/coverage/missed.txt``. It fails when a test of ``TESTS`` has not run,
+when a passing test wrote no data, when line or branch coverage of ``rtl/`` is
+below 90 % or when a cover point of the test plan is never hit. A failing test
+adds no data, and the report names it.
+
+Only ``rtl/`` is measured, without the macro models in ``rtl/macros``.
+``dv/coverage/coverage.vlt`` turns line and branch counting off for the
+testbench, the model and the checkers, which keeps their cover points. A line
+counts as covered when a run reached it in any instance at any parameter set.
+Branches are the ``if`` and ``else`` arms and the ``case`` items. Exclusions
+are listed in ``dv/coverage/exclusions.tsv``, one per line with its reason,
+and an exclusion that matches no coverage point fails the target. The tests
+that simulate no RTL (the model self-tests and the register header check) are
+named in ``dv/coverage/flow.mk``.
+
+The instrumented build costs little. The top-level throughput run took 18.9 s
+of CPU time instrumented against 15.4 s without. ``COVERAGE=0`` builds without
+the counters, and the mutant runs use it.
+
+Test plan
+---------
+
+The cover points are ``cover property`` statements in the checkers of
+``dv/coverage``, one folder per unit. Each checker binds to its module, and a
+build takes the checkers of every unit that its file lists name, so unit
+benches and the top-level bench count the same points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 40
+
+   * - Cover point
+     - Bound to
+     - Event
+   * - ``c_status_ok``
+     - hk_cpl_writer
+     - A completion record with status OK is written.
+   * - ``c_status_invalid``
+     - hk_cpl_writer
+     - A record with INVALID.
+   * - ``c_status_fetch_err``
+     - hk_cpl_writer
+     - A record with FETCH_ERR.
+   * - ``c_status_dup_tag``
+     - hk_cpl_writer
+     - A record with DUP_TAG.
+   * - ``c_status_burst_len``
+     - hk_cpl_writer
+     - A record with BURST_LEN.
+   * - ``c_status_axi_err``
+     - hk_cpl_writer
+     - A record with AXI_ERR.
+   * - ``c_status_ecc_err``
+     - hk_cpl_writer
+     - A record with ECC_ERR.
+   * - ``c_status_buf_lost``
+     - hk_cpl_writer
+     - A record with BUF_LOST.
+   * - ``c_status_ilv_err``
+     - hk_cpl_writer
+     - A record with ILV_ERR.
+   * - ``c_status_aborted``
+     - hk_cpl_writer
+     - A record with ABORTED.
+   * - ``c_status_no_burst``
+     - hk_cpl_writer
+     - A record with NO_BURST.
+   * - ``c_status_proc_busy``
+     - hk_cpl_writer
+     - A record with PROC_BUSY.
+   * - ``c_cq_full``
+     - hk_cpl_writer
+     - A released job waits because its completion queue is full.
+   * - ``c_abort_fetch``
+     - hk_job_table
+     - A ring abort kills a job whose descriptor is being fetched.
+   * - ``c_abort_posted``
+     - hk_job_table
+     - A ring abort kills a posted decode job that no burst has bound.
+   * - ``c_abort_queued``
+     - hk_job_table
+     - A ring abort kills a queued encode job.
+   * - ``c_abort_demap``
+     - hk_job_table
+     - A ring abort kills a job held by hk_demap.
+   * - ``c_abort_ratematch``
+     - hk_job_table
+     - A ring abort kills a job held by hk_ratematch.
+   * - ``c_abort_softbuf``
+     - hk_job_table
+     - A ring abort kills a job held by hk_softbuf.
+   * - ``c_abort_iter``
+     - hk_job_table
+     - A ring abort kills a job held by hk_iter.
+   * - ``c_abort_crc_out``
+     - hk_job_table
+     - A ring abort kills a job held by hk_crc_out.
+   * - ``c_abort_enc``
+     - hk_job_table
+     - A ring abort kills a job held by hk_enc.
+   * - ``c_mod_qpsk``
+     - hk_demap
+     - A QPSK burst starts.
+   * - ``c_mod_8psk``
+     - hk_demap
+     - An 8PSK burst starts.
+   * - ``c_mod_16apsk``
+     - hk_demap
+     - A 16APSK burst starts.
+   * - ``c_nu2_4_states``
+     - hk_iter_sched
+     - A half-iteration on the 4-state trellis (ν = 2) starts.
+   * - ``c_nu3_8_states``
+     - hk_iter_sched
+     - A half-iteration on the 8-state trellis (ν = 3) starts.
+   * - ``c_nu4_16_states``
+     - hk_iter_sched
+     - A half-iteration on the 16-state trellis (ν = 4) starts.
+   * - ``c_stop_crc``
+     - hk_iter_stop
+     - A decode stops on the CRC alone.
+   * - ``c_stop_stable``
+     - hk_iter_stop
+     - A decode stops on hard-decision stability alone.
+   * - ``c_stop_limit``
+     - hk_iter_stop
+     - A decode stops at the iteration limit alone.
+   * - ``c_stop_nonconv``
+     - hk_iter_stop
+     - A decode stops and is flagged as not converged.
+   * - ``c_stop_crc_first_half``
+     - hk_iter_stop
+     - The CRC passes after the first half-iteration.
+   * - ``c_crc_none``
+     - hk_crc_engine
+     - A block is checked without a CRC.
+   * - ``c_crc_16``
+     - hk_crc_engine
+     - A block is checked with the 16-bit CRC.
+   * - ``c_crc_24``
+     - hk_crc_engine
+     - A block is checked with the 24-bit CRC.
+   * - ``c_crc_32``
+     - hk_crc_engine
+     - A block is checked with the 32-bit CRC.
+   * - ``c_ecc_single_softbuf``
+     - hk_softbuf
+     - A soft buffer word is corrected.
+   * - ``c_ecc_double_softbuf``
+     - hk_softbuf
+     - A soft buffer word is uncorrectable.
+   * - ``c_ecc_single_ext_a``
+     - hk_iter_ext
+     - An extrinsic memory A word is corrected.
+   * - ``c_ecc_single_ext_b``
+     - hk_iter_ext
+     - An extrinsic memory B word is corrected.
+   * - ``c_ecc_double_ext_a``
+     - hk_iter_ext
+     - An extrinsic memory A word is uncorrectable.
+   * - ``c_ecc_double_ext_b``
+     - hk_iter_ext
+     - An extrinsic memory B word is uncorrectable.
+   * - ``c_dma_rd_ids_exhausted``
+     - hk_dma_rd
+     - A read waits because every read ID is in use.
+   * - ``c_dma_wr_ids_exhausted``
+     - hk_dma_wr
+     - A write waits because every write ID is in use.
+   * - ``c_dma_rd_page_split``
+     - hk_dma
+     - A read burst is cut short at a 4 KB boundary.
+   * - ``c_dma_wr_page_split``
+     - hk_dma
+     - A write burst is cut short at a 4 KB boundary.
+
+Spill and refill of soft buffer images are not built, so the test plan has no
+cover point for them yet.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task below with SymbiYosys, each with a time limit
+of 900 s. A failed assertion, an unreached cover, an undecided proof and a
+time-out all fail the target. A bounded proof holds for every input sequence
+up to its depth, and its cover task shows that the depth reaches the end of
+the behaviour that is checked. The harnesses are in ``formal/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 22 14 10
+
+   * - Entry
+     - Property
+     - Size
+     - Depth
+     - Time (s)
+   * - ``qpp_p2_l8``
+     - Interleaver permutation, distinct read banks, no conflict flag, every
+       address against the polynomial, read spacing free
+     - 2 engines, K = 16
+     - 34, bounded
+     - 4
+   * - ``qpp_p2_l16``
+     - As above, reads at full rate
+     - 2 engines, K = 32
+     - 42, bounded
+     - 3
+   * - ``qpp_p2_l24``
+     - As above
+     - 2 engines, K = 48
+     - 50, bounded
+     - 13
+   * - ``qpp_p2_l32``
+     - As above
+     - 2 engines, K = 64
+     - 58, bounded
+     - 13
+   * - ``qpp_p4_l8``
+     - As for ``qpp_p2_l8``
+     - 4 engines, K = 32
+     - 37, bounded
+     - 53
+   * - ``qpp_p4_l16``
+     - Permutation and distinct read banks, read spacing free, no polynomial
+       check
+     - 4 engines, K = 64
+     - 45, bounded
+     - 106
+   * - ``qpp_p4_l16f``
+     - As for ``qpp_p2_l16``
+     - 4 engines, K = 64
+     - 45, bounded
+     - 10
+   * - ``qpp_wrbuf_l3``, ``_l10``, ``_l13``
+     - The window address buffer gives back every recorded entry at its step
+     - windows of 4, segments of 3, 10 and 13
+     - 14, 26 and 28, bounded
+     - 26
+   * - ``jobq_big``
+     - At most one completion record per accepted descriptor, a slot released
+       only after its record is written and no unit holds it, a free slot held
+       by no unit, record request and beat in order
+     - 4 slots, 2 rings
+     - 24, bounded
+     - 208
+   * - ``jobq_small``
+     - As for ``jobq_big``
+     - 2 slots, 2 rings
+     - unbounded (PDR)
+     - 81
+
+In the interleaver harness f1, f2, the two positions that are compared and
+the half-iteration (natural or interleaved) are free, with f1 and f2 limited
+to valid QPP coefficients. Two different positions never read one address,
+so the interleaver is a permutation. The write addresses are the read
+addresses of the same step, given back by the window address buffer, so its
+proof and the distinct read banks give distinct write banks too. The times
+were measured on a loaded machine with ``make formal``.
+
+Each property is also a concurrent assertion in a bound checker and runs in
+every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40
+
+   * - Harness assertion
+     - Checker assertion
+   * - ``a_permutation``
+     - ``a_permutation`` in hk_qpp_chk
+   * - ``a_distinct_read_banks``
+     - ``a_distinct_read_banks`` and ``a_distinct_write_banks`` in hk_qpp_chk
+   * - ``a_no_conflict``
+     - ``a_no_conflict_when_valid`` in hk_qpp_chk
+   * - ``a_read_address``
+     - ``a_polynomial`` in hk_qpp_chk
+   * - ``a_replay``
+     - ``a_replay`` in hk_qpp_chk
+   * - ``a_one_record``, ``a_first_record``
+     - ``a_cpl_once`` in hk_regs_jobq_chk
+   * - ``a_release_after_record``, ``a_release_unheld``
+     - ``a_free_after_one_cpl`` in hk_regs_jobq_chk
+   * - ``a_kill_until_release``
+     - ``a_kill_until_free`` in hk_regs_jobq_chk
+   * - ``a_free_slot_unheld``
+     - ``a_free_slot_unheld`` in hk_regs_jobq_chk
+   * - ``a_record_when_released``
+     - ``a_cpl_when_released`` in hk_regs_jobq_chk
+   * - ``a_alloc_free_slot``
+     - ``a_alloc_free_slot`` in hk_regs_jobq_chk
+   * - ``a_beat_before_request``, ``a_beat_after_request``
+     - ``a_wr_not_both``, ``a_wr_data_after_req`` and ``a_wr_data_hold`` in
+       hk_regs_jobq_chk
+
+The proofs show that no job gets a second record and that no slot is reused
+before its one record is written. That every accepted job does end is not
+proved. The recovery tests and the completion time limits of the top-level
+bench check it in simulation.
+
+Mutant equivalence
+------------------
+
+A surviving mutant listed in ``dv/mutants/equivalent.tsv`` counts only when
+its proof passes again in the mutant run. A combinational equivalence is
+proved by eqy. A mutant that differs only in states that cannot be reached has
+a SymbiYosys harness, ``formal/mutants/mutant<ID>.sby``, which
+``scripts/mutant_sby.sh`` runs against a copy of the row's file with the
+mutation applied and the module renamed. The original and the mutated design
+run side by side on the same inputs from the same power-up state, take reset
+together, and must give the same outputs in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 40 10
+
+   * - Mutant
+     - Compared
+     - Rule the proof rests on
+     - Proof
+   * - 20
+     - hk_out_lane, original and mutated, on the inputs of hk_crc_out
+     - In hk_crc_out the output lane hears a context response exactly while
+       it waits for one (``a_response_when_waiting``, proved on hk_crc_out
+       with hk_regs_jobq answering every request in the next cycle). The read
+       address is compared while it is enabled, and the request fields and
+       block length when they are pushed, because fields loaded in a reset
+       cycle from the state before reset differ until the next context load.
+     - PDR, and k-induction at depth 4
+   * - 26
+     - hk_job_table and hk_cpl_writer with the original and the mutated
+       CRC_OK of a validation end
+     - hk_desc_check never ends a job with status OK
+       (``a_check_end_not_ok``, proved on hk_desc_check from any state).
+     - PDR, and k-induction at depth 3
+   * - 28
+     - hk_iter_sched and hk_iter_hd, original and mutated, with the write
+       busy term of hk_iter
+     - None beyond the modules themselves.
+     - PDR
+
+The harnesses run at small sizes (NUM_MAP = 2 with segments of 16 for mutant
+28, two slots and two rings for mutant 26).
