@@ -375,4 +375,8 @@ together, and must give the same outputs in every cycle.
      - PDR
 
 The harnesses run at small sizes (NUM_MAP = 2 with segments of 16 for mutant
-28, two slots and two rings for mutant 26).
+28, two slots and two rings for mutant 26). The rule that hk_regs_jobq answers
+a context request in the next cycle, and only then, is assumed in the proof for
+mutant 20 and asserted in simulation by ``a_ctx_response`` and
+``a_ctx_no_stray_response`` in hk_regs_jobq_chk. The two rules proved on
+hk_crc_out and hk_desc_check have no concurrent assertion in the checkers.
