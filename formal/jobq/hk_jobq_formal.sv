@@ -371,9 +371,9 @@ module hk_jobq_formal
   end
 
   // exactly one record per accepted descriptor, handles reused only when released
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      for (int h = 0; h < SLOTS; h++) begin
+  for (genvar h = 0; h < SLOTS; h++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
         a_one_record : assert (cpl_count_q[h] <= 2'd1);
         a_release_after_record :
         assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
@@ -382,6 +382,11 @@ module hk_jobq_formal
         a_kill_until_release : assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
         a_free_slot_unheld : assert (busy[h] || hold_q[h] == '0);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
       a_first_record : assert (!(wr_req_valid && wr_req_ready) || cpl_count_q[wr_req_handle] == '0);
       a_record_when_released :
       assert (!wr_req_valid || (busy[wr_req_handle] && ended[wr_req_handle]
