@@ -271,7 +271,7 @@ the behaviour that is checked. The harnesses are in ``formal/``.
      - The window address buffer gives back every recorded entry at its step
      - windows of 4, segments of 3, 10 and 13
      - 14, 26 and 28, bounded
-     - 26
+     - 25
    * - ``jobq_big``
      - At most one completion record per accepted descriptor, a slot released
        only after its record is written and no unit holds it, a free slot held
@@ -290,8 +290,10 @@ the half-iteration (natural or interleaved) are free, with f1 and f2 limited
 to valid QPP coefficients. Two different positions never read one address,
 so the interleaver is a permutation. The write addresses are the read
 addresses of the same step, given back by the window address buffer, so its
-proof and the distinct read banks give distinct write banks too. The times
-were measured on a loaded machine with ``make formal``.
+proof and the distinct read banks give distinct write banks too. The times are
+wall-clock seconds of the proof and its cover, run one task at a time on a
+shared machine. Under heavy load from other jobs the same tasks took up to
+three times as long, and ``make formal RUN_JOBS=2`` took about 14 minutes.
 
 Each property is also a concurrent assertion in a bound checker and runs in
 every simulation.
