@@ -292,8 +292,9 @@ so the interleaver is a permutation. The write addresses are the read
 addresses of the same step, given back by the window address buffer, so its
 proof and the distinct read banks give distinct write banks too. The times are
 wall-clock seconds of the proof and its cover, run one task at a time on a
-shared machine. Under heavy load from other jobs the same tasks took up to
-three times as long, and ``make formal RUN_JOBS=2`` took about 14 minutes.
+shared machine. Under heavy load from other jobs, the interleaver entries took
+253 s together with ``make formal RUN_JOBS=2``, and ``jobq_big`` and
+``jobq_small`` took 585 s and 280 s.
 
 Each property is also a concurrent assertion in a bound checker and runs in
 every simulation.
