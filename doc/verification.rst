@@ -42,7 +42,10 @@ Only ``rtl/`` is measured, without the macro models in ``rtl/macros``.
 ``dv/coverage/coverage.vlt`` turns line and branch counting off for the
 testbench, the model and the checkers, which keeps their cover points. A line
 counts as covered when a run reached it in any instance at any parameter set.
-Branches are the ``if`` and ``else`` arms and the ``case`` items. Exclusions
+Lines are the statement lines of procedural blocks that Verilator counts, so
+declarations and continuous assignments carry none. Branches are the ``if``
+and ``else`` arms, both results of the conditional operator and the ``case``
+items. Exclusions
 are listed in ``dv/coverage/exclusions.tsv``, one per line with its reason,
 and an exclusion that matches no coverage point fails the target. The tests
 that simulate no RTL (the model self-tests and the register header check) are

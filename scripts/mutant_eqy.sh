@@ -12,6 +12,7 @@ work=$3
 if [ -f "formal/mutants/mutant$id.sby" ]; then
   exec scripts/mutant_sby.sh "$id" "$work"
 fi
+
 root=$(pwd)
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 IFS=$'\t' read -r _ unit file _ <<<"$row"
