@@ -2,9 +2,9 @@
 # usage: mutants_run.sh [ID...]
 # Applies each mutant of dv/mutants/mutants.tsv to its own copy of the tree and
 # runs the row's test there. A failing test kills the mutant. A survivor listed
-# in equivalent.tsv counts only when its proof (eqy, or the SymbiYosys harness of
-# formal/mutants) passes again, and one
-# listed in waivers.tsv counts as waived. A survivor listed as a known issue is
+# in equivalent.tsv counts only when its proof (eqy, or the SymbiYosys harness
+# of formal/mutants) passes again, and one listed in waivers.tsv counts as
+# waived. A survivor listed as a known issue is
 # reported as such. Every other survivor, a mutant that does not build and a
 # line that no longer holds the old text fail the run.
 set -uo pipefail
