@@ -55,6 +55,58 @@ The instrumented build costs little. The top-level throughput run took 18.9 s
 of CPU time instrumented against 15.4 s without. ``COVERAGE=0`` builds without
 the counters, and the mutant runs use it.
 
+The last full run of ``make test`` gave these figures. Every cover point of
+the test plan was hit, ``top_random`` is a known failure and adds no data, and
+no line or branch is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 18
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 32 of 32, 100.0 %
+     - 56 of 56, 100.0 %
+   * - crc_out
+     - 140 of 143, 97.9 %
+     - 150 of 154, 97.4 %
+   * - demap
+     - 206 of 208, 99.0 %
+     - 161 of 169, 95.3 %
+   * - dma
+     - 279 of 279, 100.0 %
+     - 172 of 172, 100.0 %
+   * - enc
+     - 232 of 243, 95.5 %
+     - 207 of 220, 94.1 %
+   * - iter
+     - 250 of 253, 98.8 %
+     - 215 of 230, 93.5 %
+   * - map
+     - 197 of 197, 100.0 %
+     - 133 of 133, 100.0 %
+   * - qpp
+     - 97 of 98, 99.0 %
+     - 99 of 100, 99.0 %
+   * - ratematch
+     - 273 of 277, 98.6 %
+     - 203 of 210, 96.7 %
+   * - regs_jobq
+     - 455 of 461, 98.7 %
+     - 336 of 338, 99.4 %
+   * - softbuf
+     - 226 of 231, 97.8 %
+     - 124 of 138, 89.9 %
+   * - all of ``rtl/``
+     - 2,387 of 2,422, 98.6 %
+     - 1,856 of 1,920, 96.7 %
+
+The 90 % figures apply to the whole of ``rtl/``. The soft buffer's branches
+are under 90 % on their own, and most of the branches it misses are in
+hk_softbuf_ctrl.
+
 Test plan
 ---------
 
