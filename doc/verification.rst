@@ -45,17 +45,19 @@ counts as covered when a run reached it in any instance at any parameter set.
 Lines are the statement lines of procedural blocks that Verilator counts, so
 declarations and continuous assignments carry none. Branches are the ``if``
 and ``else`` arms, both results of the conditional operator and the ``case``
-items. Exclusions
-are listed in ``dv/coverage/exclusions.tsv``, one per line with its reason,
-and an exclusion that matches no coverage point fails the target. The tests
+items. Exclusions are listed in ``dv/coverage/exclusions.tsv``, one per line
+with its reason, and an exclusion that matches no coverage point fails the
+target. The tests
 that simulate no RTL (the model self-tests and the register header check) are
 named in ``dv/coverage/flow.mk``.
 
-The instrumented build costs little. The top-level throughput run took 18.9 s
-of CPU time instrumented against 15.4 s without. ``COVERAGE=0`` builds without
-the counters, and the mutant runs use it.
+The counters slow simulation by about a quarter. The top-level throughput run
+took 18.9 s of CPU time instrumented against 15.4 s without, and the
+instrumented top-level simulation is 7.1 MB against 4.2 MB, which lengthens its
+C++ build. ``COVERAGE=0`` builds without the counters, and the mutant runs use
+it.
 
-The last full run of ``make test`` gave these figures. Every cover point of
+A run of every test of ``make test`` gave these figures. Every cover point of
 the test plan was hit, ``top_random`` is a known failure and adds no data, and
 no line or branch is excluded.
 
