@@ -292,55 +292,55 @@ the behaviour that is checked. The harnesses are in ``formal/``.
        address against the polynomial, read spacing free
      - 2 engines, K = 16
      - 34, bounded
-     - 4
+     - 5
    * - ``qpp_p2_l16``
      - As above, reads at full rate
      - 2 engines, K = 32
      - 42, bounded
-     - 3
+     - 4
    * - ``qpp_p2_l24``
      - As above
      - 2 engines, K = 48
      - 50, bounded
-     - 13
+     - 16
    * - ``qpp_p2_l32``
      - As above
      - 2 engines, K = 64
      - 58, bounded
-     - 13
+     - 9
    * - ``qpp_p4_l8``
      - As for ``qpp_p2_l8``
      - 4 engines, K = 32
      - 37, bounded
-     - 53
+     - 26
    * - ``qpp_p4_l16``
      - Permutation and distinct read banks, read spacing free, no polynomial
        check
      - 4 engines, K = 64
      - 45, bounded
-     - 106
+     - 63
    * - ``qpp_p4_l16f``
      - As for ``qpp_p2_l16``
      - 4 engines, K = 64
      - 45, bounded
-     - 10
+     - 5
    * - ``qpp_wrbuf_l3``, ``_l10``, ``_l13``
      - The window address buffer gives back every recorded entry at its step
      - windows of 4, segments of 3, 10 and 13
      - 14, 26 and 28, bounded
-     - 25
+     - 34
    * - ``jobq_big``
      - At most one completion record per accepted descriptor, a slot released
        only after its record is written and no unit holds it, a free slot held
        by no unit, record request and beat in order
      - 4 slots, 2 rings
      - 24, bounded
-     - 208
+     - 80
    * - ``jobq_small``
      - As for ``jobq_big``
      - 2 slots, 2 rings
      - unbounded (PDR)
-     - 81
+     - 34
 
 In the interleaver harness f1, f2, the two positions that are compared and
 the half-iteration (natural or interleaved) are free, with f1 and f2 limited
@@ -348,10 +348,8 @@ to valid QPP coefficients. Two different positions never read one address,
 so the interleaver is a permutation. The write addresses are the read
 addresses of the same step, given back by the window address buffer, so its
 proof and the distinct read banks give distinct write banks too. The times are
-wall-clock seconds of the proof and its cover, run one task at a time on a
-shared machine. Under heavy load from other jobs, the interleaver entries took
-253 s together with ``make formal RUN_JOBS=2``, and ``jobq_big`` and
-``jobq_small`` took 585 s and 280 s.
+the wall-clock seconds of each entry in one run of ``make formal RUN_JOBS=4``,
+which took 104 s on a shared machine.
 
 Each property is also a concurrent assertion in a bound checker and runs in
 every simulation.
