@@ -63,6 +63,7 @@ module hk_softbuf_chk
     input logic  [SLOT_W-1:0] spill_slot,
     input proc_t              spill_proc,
     input logic               spill_busy,
+    input logic               spill_end_q,
     input logic               spill_drained,
     input logic  [SLOT_W-1:0] spill_drained_slot,
     input logic               fill_start,
@@ -300,14 +301,13 @@ module hk_softbuf_chk
     // one spill at a time, held until its last write response
     a_spilling_engine :
     assert property (@(posedge clk) disable iff (!rst_n)
-        table_state_q[p] == PROC_SPILLING |-> spill_busy || $past(
-        spill_busy
-    ));
+        table_state_q[p] == PROC_SPILLING |-> spill_busy || spill_end_q);
   end
 
   // a refill reads only an image whose spill has had its last response
   a_refill_spilled :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> table_state_q[fill_proc] == PROC_SPILLED);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_start |-> table_state_q[fill_proc] == PROC_SPILLED);
 
   a_fill_one :
   assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> !fill_busy);
@@ -405,6 +405,7 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .spill_slot(spill_slot),
     .spill_proc(spill_proc),
     .spill_busy(spill_busy),
+    .spill_end_q(u_ctrl.spill_end_q),
     .spill_drained(spill_drained),
     .spill_drained_slot(spill_drained_slot),
     .fill_start(fill_start),

@@ -167,9 +167,9 @@ module hk_softbuf_ctrl
   logic                                 bind_go;
   logic                                 bind_fill_go;
   logic                                 bind_spill_go;
-  logic                                 bind_ctx_wait;
   logic                                 bind_kill;
   logic                                 fill_end_q;
+  logic                                 spill_end_q;
 
   // slot classes
   always_comb begin
@@ -250,13 +250,12 @@ module hk_softbuf_ctrl
       end
       bind_wait = bind_spilled;
     end
-    bind_ctx_wait = bind_ctx_sent_q && !bind_ctx_have_q;
     bind_kill = bind_killed_q || kill[bind_handle_q];
     bind_ready = bind_busy_q && bind_ctx_have_q && !bind_kill;
     bind_go = bind_ready && (bind_lost || (bind_found && !bind_wait));
     bind_fill_go = bind_ready && !bind_lost && bind_spilled && bind_found && !fill_busy && !fill_end_q;
     bind_spill_go = bind_ready && !bind_lost && !bind_resident && !bind_hold && !bind_found
-        && old_any && !spill_busy;
+        && old_any && !spill_busy && !spill_end_q;
   end
 
   // process table writes and spill locations
@@ -312,7 +311,6 @@ module hk_softbuf_ctrl
   logic        [  SLOTS-1:0] corr_ready;
 
   // engine results waiting for the process table
-  logic                      spill_end_q;
   proc_t                     spill_end_proc_q;
   logic                      spill_end_err_q;
   logic                      fill_end_err_q;
@@ -365,10 +363,10 @@ module hk_softbuf_ctrl
         post_found = is_image[post_slot] || is_prep[post_slot];
       end else if (!post_new_q && table_rd_state[1] == PROC_SPILLED) begin
         post_refill = free_any && !fill_busy && !fill_end_q;
-        post_spill  = !free_any && old_any && !spill_busy;
+        post_spill  = !free_any && old_any && !spill_busy && !spill_end_q;
       end else if (post_new_q ? table_rd_state[1] != PROC_FILLING : table_rd_state[1] == PROC_EMPTY) begin
         post_found = free_any;
-        post_spill = !free_any && old_any && !spill_busy;
+        post_spill = !free_any && old_any && !spill_busy && !spill_end_q;
       end
     end
     post_go = post_busy_q && !kill[post_handle_q];
@@ -419,7 +417,8 @@ module hk_softbuf_ctrl
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
-  assign op_drop = rst_n && bind_busy_q && bind_kill && !bind_ctx_wait && !op_release && !op_close;
+  assign op_drop = rst_n && bind_busy_q && bind_kill && !(bind_ctx_sent_q && !bind_ctx_have_q)
+      && !op_release && !op_close;
   assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop;
   assign op_fill_evt = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;

@@ -116,7 +116,7 @@ module hk_softbuf_refill
   assign dma.req_tag = '0;
 
   logic unused_fields;
-  assign unused_fields = ^{dma.data[AXI_DATA_W-1:CODE_W], dma.data_ofs, dma.data_handle, dma.data_tag, dma.done_handle,
-                           dma.done_tag};
+  assign unused_fields = ^{dma.data[AXI_DATA_W-1:CODE_W], dma.data_ofs, dma.data_handle, dma.data_tag,
+                           dma.done_handle, dma.done_tag};
 
 endmodule
