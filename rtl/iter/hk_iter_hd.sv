@@ -41,7 +41,8 @@ module hk_iter_hd #(
   localparam int BYTES = L_MAX / 8;
   localparam int LOCAL_W = $clog2(BYTES);
 
-  logic [  L_MAX-1:0]           hd_q   [HD_BUFS] [NUM_MAP];
+  // packed so that synthesis keeps the buffers in flops instead of inferring a memory
+  logic [HD_BUFS-1:0][NUM_MAP-1:0][L_MAX-1:0] hd_q;
   logic [NUM_MAP-1:0][BYTE_W:0] bound_q[HD_BUFS];
 
   // writes
