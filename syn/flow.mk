@@ -9,7 +9,15 @@ SYN_TOP_FILE := $(if $(findstring rtl/top/hk_tdec.sv,$(file < rtl/hk_tdec.f)),,r
 
 SYN_UNIT_DIR = $(patsubst hk_%,%,$(UNIT))
 SYN_UNIT_WRAPPER = $(wildcard dv/unit/$(SYN_UNIT_DIR)/$(UNIT)_lint.sv)
-SYN_UNIT_LISTS ?= rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f $(wildcard rtl/$(SYN_UNIT_DIR)/$(SYN_UNIT_DIR).f)
+SYN_UNIT_LISTS ?= rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f $(wildcard rtl/$(SYN_UNIT_DIR)/$(SYN_UNIT_DIR).f) \
+  $(SYN_UNIT_EXTRA_$(UNIT))
+
+# lists of units whose top has interface ports (hk_rx wraps hk_ratematch and hk_softbuf,
+# hk_dma is taken as its read and write halves) or that borrow another unit's modules
+SYN_UNIT_EXTRA_hk_rx := rtl/ratematch/ratematch.f rtl/softbuf/softbuf.f
+SYN_UNIT_EXTRA_hk_dma_rd := rtl/dma/dma.f
+SYN_UNIT_EXTRA_hk_dma_wr := rtl/dma/dma.f
+SYN_UNIT_EXTRA_hk_enc := rtl/qpp/qpp.f
 
 # the flow runs in a make of its own, so flags and goals of this one stay out of it
 # $(call syn_flow,design,top,lists,sources,num_map,kmax,goals)

@@ -39,6 +39,15 @@ set hold [sta::worst_slack -min -corner BC]
 set registers [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
 set internal [get_property [lindex [find_timing_paths {*}$registers -corner WC -path_delay max] 0] slack]
 
+# registers by the first unit instance (u_*) in their name; synthesis renames a few
+set unit_ends [dict create]
+foreach pin [all_registers -data_pins] {
+  if { ![regexp {(?:^|[./])(u_[A-Za-z0-9_]+)} [get_full_name $pin] -> unit] } {
+    set unit unnamed
+  }
+  dict lappend unit_ends $unit $pin
+}
+
 set filename $::env(REPORTS_DIR)/sta_$stage.txt
 set report [open $filename w]
 puts $report "cells $cells"
@@ -47,6 +56,17 @@ puts $report "macros $macros"
 puts $report "worst setup slack at WC, all paths: [format %.1f $setup]"
 puts $report "worst setup slack at WC, register to register: [format %.1f $internal]"
 puts $report "worst hold slack at BC, all paths: [format %.1f $hold]"
+foreach unit [lsort [dict keys $unit_ends]] {
+  set path [lindex [find_timing_paths -from [all_registers -clock_pins] \
+    -to [dict get $unit_ends $unit] -corner WC -path_delay max] 0]
+  if { $path == "" } {
+    puts $report "unit $unit: no register-to-register path"
+    continue
+  }
+  set from [get_full_name [get_property $path startpoint]]
+  set to [get_full_name [get_property $path endpoint]]
+  puts $report "unit $unit: [format %.1f [get_property $path slack]] from $from to $to"
+}
 close $report
 
 set fields [list -group_path_count 5 -fields {fanout cap slew} -digits 1]
@@ -54,7 +74,7 @@ report_checks -corner WC -path_delay max {*}$registers {*}$fields >> $filename
 report_checks -corner WC -path_delay max -from $starts -to $ends {*}$fields >> $filename
 report_checks -corner BC -path_delay min -from $starts -to $ends {*}$fields >> $filename
 
-puts [exec head -6 $filename]
+puts [exec sed -n {/^Startpoint/q;p} $filename]
 if { $stage != "synth" && ($setup < 0 || $hold < 0) } {
   exit 1
 }
