@@ -76,6 +76,8 @@ module hk_ring_ctrl
   logic [RING_IDX_W-1:0] cq_tail_next;
   logic [RING_IDX_W-1:0] value;
   logic [2:0] cap_value;
+  logic tail_over_q;
+  logic cq_head_over_q;
   logic config_locked;
   logic cq_full;
   logic abort_finish;
@@ -85,13 +87,21 @@ module hk_ring_ctrl
   assign cap_value = wr_data[10:8];
   assign config_locked = enable_q || active;
 
+  // The index compares are taken a cycle early, in the APB setup phase, to keep them
+  // off the path from pwdata to pslverr. pwdata is stable through the access and a size
+  // changes only by an earlier access, so the registered result is current.
+  always_ff @(posedge clk) begin
+    tail_over_q <= value >= size_q;
+    cq_head_over_q <= value >= cq_size_q;
+  end
+
   // refused writes change nothing
   always_comb begin
     case (offset)
       OFS_BASE_LO, OFS_BASE_HI, OFS_SIZE, OFS_CQ_BASE_LO, OFS_CQ_BASE_HI, OFS_CQ_SIZE:
       wr_refused = config_locked;
-      OFS_TAIL: wr_refused = value >= size_q;
-      OFS_CQ_HEAD: wr_refused = value >= cq_size_q;
+      OFS_TAIL: wr_refused = tail_over_q;
+      OFS_CQ_HEAD: wr_refused = cq_head_over_q;
       OFS_CTRL: wr_refused = cap_value == 3'd0 || cap_value > 3'(CAP_MAX);
       default: wr_refused = 1'b0;
     endcase
