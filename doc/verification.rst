@@ -241,6 +241,18 @@ benches and the top-level bench count the same points.
    * - ``c_ecc_double_softbuf``
      - hk_softbuf
      - A soft buffer word is uncorrectable.
+   * - ``c_spill_done``
+     - hk_softbuf
+     - A spill ends with every write response OK.
+   * - ``c_spill_failed``
+     - hk_softbuf
+     - A spill ends with a failed write, so its process is lost.
+   * - ``c_refill_done``
+     - hk_softbuf
+     - A refill writes its last word into the slot.
+   * - ``c_refill_failed``
+     - hk_softbuf
+     - A refill read fails.
    * - ``c_ecc_single_ext_a``
      - hk_iter_ext
      - An extrinsic memory A word is corrected.
@@ -265,9 +277,6 @@ benches and the top-level bench count the same points.
    * - ``c_dma_wr_page_split``
      - hk_dma
      - A write burst is cut short at a 4 KB boundary.
-
-Spill and refill of soft buffer images are not built, so the test plan has no
-cover point for them yet.
 
 Formal proofs
 -------------
