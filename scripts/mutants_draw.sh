@@ -55,7 +55,8 @@ emit() {
     local file=${hit%%:*} rest=${hit#*:}
     local line=${rest%%:*} text=${rest#*:}
     local order new="" next_id
-    next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+    # after the largest id, because rows whose line is gone leave gaps
+    next_id=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1))
     order=$(shuf -i 0-$((${#ops[@]} - 1)))
     for index in $order; do
       local from=${ops[$index]%%|*} to=${ops[$index]#*|}
