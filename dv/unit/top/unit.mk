@@ -146,3 +146,7 @@ soak: $(TOP_SIM)
 	$(call rings_run,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))
 
 $(eval $(call top_test,top_reset_rings,$(TOP_SIM),reset_rings,1))
+
+# reset while spill and refill traffic is in flight
+TESTS += top_reset_spill
+$(eval $(call top_test,top_reset_spill,$(TOP_SIM),reset_rings +SPILL_MIX=1,1))
