@@ -98,14 +98,14 @@ and does not fail the run. Every such test is also listed below.
 | Throughput (target 1): 8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back jobs, default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
 | Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each | `model-target2` |
 | RTL against the bit-exact model on 200 of the target 2 frames (0.70 dB) | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl` |
-| Recovery (target 3), cycles from the event to the error record, worst of seeds 1 and 2 | ≤ 2,000, other rings continue | read SLVERR 45, read DECERR 45, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, tag mismatch 1,081, abort 863 | `test` (top_recover_*) |
+| Recovery (target 3), cycles from the event to the error record, worst of seeds 1 and 2 | ≤ 2,000, other rings continue | read SLVERR 45, read DECERR 45, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, tag mismatch 1,078, abort 433 | `test` (top_recover_*) |
 | Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 494 and 184 | `test` (top_refill_ecc, top_refill_err) |
 | Abort done after a ring abort during outstanding output writes | ≤ 2,000 | 492, the ABORTED record after the job's last B response | `test` (top_abort_writes) |
 | 8PSK combining at K = 6,144 | one symbol per cycle | 6,148 symbols in 6,148 cycles | `test` (rx) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | COVERAGE_FIGURES | `coverage` |
-| Planted faults | every row killed, proved equivalent or waived (at most two) | MUTANT_FIGURES | `mutants` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (2,434 of 2,464), branches 97.0 % (1,912 of 1,972), all 51 cover points hit, no exclusions | `coverage` |
+| Planted faults | every row killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -155,7 +155,7 @@ weakness, with its reason.
 | `kill` to `sb_evt` in the `hk_rx` unit synthesis | −218.5 ps from input port to output port through the soft buffer's event priority chain, under the 30 % port delay budgets of unit synthesis; inside hk_tdec both ends are internal, and the full-size run that would time it has not been rerun |
 | hk_iter at NUM_MAP = 16 | 333,433 flops and 64 macros after unit synthesis; some arrays fall to flops at that size, which costs area and was not examined |
 | Refill after a kill that has already cleared | if a job is killed and its kill bit clears before hk_dma accepts the refill request, the refill read runs in full under that handle, which may by then belong to a new job; the data always goes to the right slot, but the read counts against the new job's limits and a read error would be charged to it |
-| Target 3 after a tag mismatch | a burst with an unknown tag has no completion, so the figure is the NO_BURST record of the job whose burst never came; the specification lets that expiry come up to 2,048 cycles after POST_TIMEOUT·1024, so the bound is met by the measured 1,081 cycles but not guaranteed by the specification |
+| Target 3 after a tag mismatch | a burst with an unknown tag has no completion, so the figure is the NO_BURST record of the job whose burst never came; the specification lets that expiry come up to 2,048 cycles after POST_TIMEOUT·1024, so the bound is met by the measured 1,078 cycles but not guaranteed by the specification |
 | One completion per job | the proof shows at most one record per job and no early slot reuse; that every accepted job ends is shown only by simulation and the recovery tests |
 | Reset with spill traffic (`top_reset_spill`) | the test runs enough weak first transmissions that 45 spills and 12 refills happen in its run, but it does not check that a spill is in flight at the reset cycle itself |
 | Design review S5 at the top level | the kill of an encode job with the modulator holding tready low is tested in the encoder bench only |
