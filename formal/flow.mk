@@ -4,12 +4,14 @@ FORMAL += jobq_big jobq_small
 .PHONY: formal-jobq_big formal-jobq_small
 formal-jobq_big:
 	@mkdir -p $(BUILD_DIR)/formal
-	sby -f --prefix $(BUILD_DIR)/formal/jobq formal/jobq/jobq.sby bmc cover
+	sby -f --prefix $(BUILD_DIR)/formal/jobq_big formal/jobq/jobq.sby bmc cover
 
 formal-jobq_small:
 	@mkdir -p $(BUILD_DIR)/formal
-	sby -f --prefix $(BUILD_DIR)/formal/jobq formal/jobq/jobq.sby prove cover_small
+	sby -f --prefix $(BUILD_DIR)/formal/jobq_small formal/jobq/jobq.sby prove cover_small
 
+# each entry has its own prefix, because tasks of one .sby file that run side by side
+# otherwise share one status database
 # sby exits nonzero on a failed, undecided or timed-out task and on a cover it cannot reach
 .PHONY: formal
 formal:

@@ -36,7 +36,7 @@ define qpp_formal
 .PHONY: formal-$(1)_$(2)
 formal-$(1)_$(2):
 	@mkdir -p $(BUILD_DIR)/formal
-	sby -f --prefix $(BUILD_DIR)/formal/$(1) formal/qpp/$(1).sby $(2)_bmc $(2)_cover
+	sby -f --prefix $(BUILD_DIR)/formal/$(1)_$(2) formal/qpp/$(1).sby $(2)_bmc $(2)_cover
 endef
 
 $(foreach task,$(QPP_FORMAL_P2),$(eval $(call qpp_formal,qpp_p2,$(task))))

@@ -130,20 +130,23 @@ SOAK_ARGS ?=
 
 TESTS += top_rings top_reset_rings
 
-# $(call rings_run,seeds,jobs,extra arguments)
+# $(call rings_run,name,seeds,jobs,extra arguments)
 define rings_run
-	failed=0; for seed in $(1); do \
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
+	failed=0; for seed in $(2); do \
 	  $(TOP_SIM) +verilator+seed+$$seed +verilator+rand+reset+2 +TEST=rings +SEED=$$seed \
-	    +JOBS=$(2) +WATCHDOG=$$(( $(2) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(3) || failed=1; \
+	    +JOBS=$(3) +WATCHDOG=$$(( $(3) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(4) \
+	    $(call vl_coverage_file,$(1),$$seed) || failed=1; \
 	done; exit $$failed
 endef
 
 .PHONY: run-top_rings soak
 run-top_rings: $(TOP_SIM)
-	$(call rings_run,$(TOP_RINGS_SEEDS),$(TOP_RINGS_JOBS),)
+	$(call rings_run,top_rings,$(TOP_RINGS_SEEDS),$(TOP_RINGS_JOBS),)
 
 soak: $(TOP_SIM)
-	$(call rings_run,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))
+	$(call rings_run,soak,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))
 
 $(eval $(call top_test,top_reset_rings,$(TOP_SIM),reset_rings,1))
 
