@@ -390,61 +390,36 @@ module hk_rx_tb;
     forget_resident(p);
   endtask
 
-  // context port of the rate matcher, answered in order after a random delay
-  initial begin
-    ctx_bus.req_ready = 1'b0;
-    ctx_bus.rsp_valid = 1'b0;
-    ctx_bus.rsp_ctx   = '0;
+  // a context port, answered in order after a random delay
+  task automatic serve_context(virtual hk_ctx_if bus, string port);
+    bus.req_ready = 1'b0;
+    bus.rsp_valid = 1'b0;
+    bus.rsp_ctx   = '0;
     forever begin
       @(negedge clk);
-      ctx_bus.rsp_valid = 1'b0;
-      ctx_bus.req_ready = rst_n && chance(70);
+      bus.rsp_valid = 1'b0;
+      bus.req_ready = rst_n && chance(70);
       @(posedge clk);
-      if (rst_n && ctx_bus.req_valid && ctx_bus.req_ready) begin
+      if (rst_n && bus.req_valid && bus.req_ready) begin
         rx_job j;
         int delay;
-        j = by_handle[ctx_bus.req_handle];
+        j = by_handle[bus.req_handle];
         if (j == null) begin
-          fail($sformatf("context read of free handle %0d", ctx_bus.req_handle));
+          fail($sformatf("%s context read of free handle %0d", port, bus.req_handle));
         end else begin
           delay = rand_range(1, ctx_delay_max);
           @(negedge clk);
-          ctx_bus.req_ready = 1'b0;
+          bus.req_ready = 1'b0;
           repeat (delay - 1) @(negedge clk);
-          ctx_bus.rsp_valid = 1'b1;
-          ctx_bus.rsp_ctx   = make_ctx(j.cfg);
+          bus.rsp_valid = 1'b1;
+          bus.rsp_ctx   = make_ctx(j.cfg);
         end
       end
     end
-  end
+  endtask
 
-  // context port of the soft buffer, answered in order after a random delay
-  initial begin
-    sb_ctx_bus.req_ready = 1'b0;
-    sb_ctx_bus.rsp_valid = 1'b0;
-    sb_ctx_bus.rsp_ctx   = '0;
-    forever begin
-      @(negedge clk);
-      sb_ctx_bus.rsp_valid = 1'b0;
-      sb_ctx_bus.req_ready = rst_n && chance(70);
-      @(posedge clk);
-      if (rst_n && sb_ctx_bus.req_valid && sb_ctx_bus.req_ready) begin
-        rx_job j;
-        int delay;
-        j = by_handle[sb_ctx_bus.req_handle];
-        if (j == null) begin
-          fail($sformatf("softbuf context read of free handle %0d", sb_ctx_bus.req_handle));
-        end else begin
-          delay = rand_range(1, ctx_delay_max);
-          @(negedge clk);
-          sb_ctx_bus.req_ready = 1'b0;
-          repeat (delay - 1) @(negedge clk);
-          sb_ctx_bus.rsp_valid = 1'b1;
-          sb_ctx_bus.rsp_ctx   = make_ctx(j.cfg);
-        end
-      end
-    end
-  end
+  initial serve_context(ctx_bus, "rate matcher");
+  initial serve_context(sb_ctx_bus, "soft buffer");
 
   // least recently used order of the images the bench expects on chip
   function automatic void forget_resident(int p);
