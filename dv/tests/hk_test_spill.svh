@@ -21,6 +21,9 @@ class hk_spill_area;
   longint unsigned beats_written[$];
   longint unsigned beat_read_cycle[longint unsigned];
 
+  // beats written since the last reset
+  bit written[longint unsigned];
+
   function new(int proc, longint unsigned base, longint unsigned size);
     this.proc = proc;
     this.base = base;
@@ -53,9 +56,17 @@ class hk_spill_watch;
   hk_spill_area areas[NUM_PROC];
   bit may_spill[NUM_PROC];
 
+  // spill transfers open in the first cycle of the last reset
+  int resets;
+  int writes_open_at_reset;
+  int reads_open_at_reset;
+  int reads_in_data_at_reset;
+
   local hk_spill_area write_area[int];
   local hk_spill_area read_area[int];
   local longint unsigned read_next[int];
+  local int read_beats[int];
+  local int read_length[int];
   local hk_spill_write owed[$];
 
   function new(virtual hk_axi_bus_if vif, int kmax);
@@ -117,21 +128,61 @@ class hk_spill_watch;
     found = order;
   endfunction
 
+  // reads of one area that have delivered some beats and owe at least remaining more
+  function int reads_in_data(hk_spill_area area, int remaining = 1);
+    int count;
+    count = 0;
+    foreach (read_area[id]) begin
+      if (read_area[id] == area && read_beats[id] > 0 &&
+          read_length[id] - read_beats[id] >= remaining)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function int writes_open_total();
+    int open;
+    open = 0;
+    foreach (areas[proc]) open += areas[proc].writes_open;
+    return open;
+  endfunction
+
+  // Reset abandons every transfer and leaves no process with an image.
   function void clear();
     write_area.delete();
     read_area.delete();
     read_next.delete();
+    read_beats.delete();
+    read_length.delete();
     owed.delete();
     foreach (areas[proc]) begin
       areas[proc].writes_open = 0;
+      areas[proc].written.delete();
+      may_spill[proc] = 1'b0;
     end
   endfunction
 
+  local function void snapshot();
+    resets++;
+    writes_open_at_reset = writes_open_total();
+    reads_open_at_reset = read_area.size();
+    reads_in_data_at_reset = 0;
+    foreach (areas[proc]) reads_in_data_at_reset += reads_in_data(areas[proc]);
+  endfunction
+
   task run();
+    bit in_reset;
+    in_reset = 1'b1;
     forever begin
       @(posedge vif.clk);
-      if (!vif.rst_n) clear();
-      else sample ();
+      if (!vif.rst_n) begin
+        if (!in_reset) snapshot();
+        in_reset = 1'b1;
+        clear();
+      end else begin
+        in_reset = 1'b0;
+        sample ();
+      end
     end
   endtask
 
@@ -172,7 +223,10 @@ class hk_spill_watch;
     if (owed.size() == 0) return;
     write = owed[0];
     beat_addr = write.addr + longint'(16 * write.sent);
-    if (write.area != null && vif.wstrb != 0) write.area.beats_written.push_back(beat_addr);
+    if (write.area != null && vif.wstrb != 0) begin
+      write.area.beats_written.push_back(beat_addr);
+      write.area.written[beat_addr] = 1'b1;
+    end
     write.sent++;
     if (write.sent == write.beats) void'(owed.pop_front());
   endfunction
@@ -210,8 +264,22 @@ class hk_spill_watch;
                        area.writes_open
                        ));
     end
-    read_area[int'(vif.arid)] = area;
-    read_next[int'(vif.arid)] = addr;
+    for (int beat = 0; beat <= int'(vif.arlen); beat++) begin
+      longint unsigned beat_addr;
+      beat_addr = addr + longint'(16 * beat);
+      if (!area.written.exists(beat_addr)) begin
+        hk_tb_log::error($sformatf(
+                         "refill read of %h in the spill area of process %0d, which no spill wrote since reset",
+                         beat_addr,
+                         area.proc
+                         ));
+        break;
+      end
+    end
+    read_area[int'(vif.arid)]   = area;
+    read_next[int'(vif.arid)]   = addr;
+    read_beats[int'(vif.arid)]  = 0;
+    read_length[int'(vif.arid)] = int'(vif.arlen) + 1;
   endfunction
 
   local function void data_read();
@@ -228,9 +296,12 @@ class hk_spill_watch;
       area.read_errors++;
     end
     read_next[id] = addr + 16;
+    read_beats[id]++;
     if (vif.rlast) begin
       read_area.delete(id);
       read_next.delete(id);
+      read_beats.delete(id);
+      read_length.delete(id);
     end
   endfunction
 
@@ -337,6 +408,39 @@ class hk_spill_bench;
   function hk_tb_job retransmission(hk_codeword word, int k0, int e, real esn0_db,
                                     int modulation = -1);
     return transmission(word, retx_cfg(word, k0, e, modulation), esn0_db);
+  endfunction
+
+  // The model decodes the job from another image, as a block that kept it would.
+  function bit decodes_apart(hk_tb_job job, int image[$]);
+    hk_job_model other;
+    hk_cpl_rec   cpl;
+    other = new(env.llr_w, env.kmax, env.num_map);
+    other.image[job.cfg.proc] = image;
+    other.image_held[job.cfg.proc] = 1'b1;
+    void'(other.decode_job(job.cfg, job.burst.nv, job.burst.sym_i, job.burst.sym_q, 0, cpl));
+    if (!cpl.same_as(job.expected) || other.out_bytes.size() != job.out_bytes.size()) return 1'b1;
+    foreach (other.out_bytes[i]) if (other.out_bytes[i] != job.out_bytes[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A retransmission whose record or block from the image given would differ
+  // from the model's, drawn again with less energy until it does.
+  function hk_tb_job unlike_image(hk_codeword word, int image[$], real esn0_db);
+    hk_tb_job job;
+    int saved[$];
+    bit state[3];
+    save(word.cfg.proc, saved, state);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      job = retransmission(word, int'($urandom_range(word.cfg.ncb() - 1)), 1800,
+                           esn0_db - 0.5 * real'(attempt));
+      if (decodes_apart(job, image)) return job;
+      if (attempt == 7) break;
+      env.monitor.remove(job.window);
+      restore(word.cfg.proc, saved, state);
+    end
+    hk_tb_log::error(
+        $sformatf("process %0d: no retransmission tells its old image from zeros", word.cfg.proc));
+    return job;
   endfunction
 
   // model state of one process, to undo a prediction

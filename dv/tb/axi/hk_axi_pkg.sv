@@ -96,6 +96,8 @@ package hk_axi_pkg;
     region_kind_e kind;
     int delay_min;
     int delay_max;
+    // write responses of the region wait while this is set
+    bit hold_b;
 
     function new(longint unsigned base, longint unsigned size, region_kind_e kind,
                  int delay_min = 0, int delay_max = 0);
@@ -139,6 +141,7 @@ package hk_axi_pkg;
     int order;
     bit write;
     int b_delay;
+    hk_axi_region region;
   endclass
 
   class hk_axi_slave;
@@ -252,6 +255,7 @@ package hk_axi_pkg;
       txn.data_done = 1'b0;
       txn.order = order_in++;
       region = find_region(addr);
+      txn.region = region;
       txn.kind = region == null ? REGION_OKAY : region.kind;
       if (txn.kind == REGION_LATE) begin
         txn.ready_cycle = cycle + longint'(rng.range(region.delay_min, region.delay_max));
@@ -284,6 +288,9 @@ package hk_axi_pkg;
     // a transaction may answer once it is ready and no older one of its ID is open
     local function bit may_answer(hk_axi_txn txn, ref hk_axi_txn open[$]);
       if (txn.kind == REGION_SILENT || txn.ready_cycle > cycle || !txn.data_done) begin
+        return 1'b0;
+      end
+      if (txn.write && txn.region != null && txn.region.hold_b) begin
         return 1'b0;
       end
       foreach (open[i]) begin
