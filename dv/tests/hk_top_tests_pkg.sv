@@ -76,6 +76,9 @@ package hk_top_tests_pkg;
 
   typedef class hk_ring_feeder;
   typedef class hk_write_watch;
+  typedef class hk_spill_bench;
+  typedef class hk_spill_area;
+  typedef class hk_codeword;
 
   class hk_top_tests;
 
@@ -124,6 +127,8 @@ package hk_top_tests_pkg;
         "spill_abort": spill_abort();
         "rings": rings();
         "reset_rings": reset_rings();
+        "reset_spill_write": reset_spill_transfer(1'b0);
+        "reset_refill": reset_spill_transfer(1'b1);
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -168,6 +173,8 @@ package hk_top_tests_pkg;
     extern task spill_abort();
     extern task rings();
     extern task reset_rings();
+    extern task reset_spill_transfer(bit refill);
+    extern task first_cycle_after_reset();
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
