@@ -46,16 +46,25 @@ SHARED_SIMS += $(TOP_SMALL_SIM)
 $(TOP_SMALL_SIM): $(TOP_SOURCES)
 	$(call top_build,top_small,$(TOP_SMALL_PARAMS))
 
+# Seeds of one test run side by side, each with its own log, which is printed
+# once all have ended so that the caller sees every error line.
+# $(call seeds_run,name,simulation,seeds,arguments before the coverage file)
+define seeds_run
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat $(BUILD_DIR)/$(1)/seed_*.log
+	pids=""; for seed in $(3); do \
+	  $(2) +verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed $(4) \
+	    $(call vl_coverage_file,$(1),$$seed) >$(BUILD_DIR)/$(1)/seed_$$seed.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; failed=0; for pid in $$pids; do wait $$pid || failed=1; done; \
+	for seed in $(3); do echo "seed $$seed"; cat $(BUILD_DIR)/$(1)/seed_$$seed.log; done; exit $$failed
+endef
+
 # $(call top_test,name,simulation,test,seeds)
 define top_test
 .PHONY: run-$(1)
 run-$(1): $(2)
-	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
-	set -e; for seed in $(4); do \
-	  $(2) +verilator+seed+$$$$seed +verilator+rand+reset+2 +TEST=$(3) +SEED=$$$$seed \
-	    $(call vl_coverage_file,$(1),$$$$seed); \
-	done
+	$$(call seeds_run,$(1),$(2),$(4),+TEST=$(3))
 endef
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),1)))
@@ -131,15 +140,8 @@ SOAK_ARGS ?=
 TESTS += top_rings top_reset_rings
 
 # $(call rings_run,name,seeds,jobs,extra arguments)
-define rings_run
-	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
-	failed=0; for seed in $(2); do \
-	  $(TOP_SIM) +verilator+seed+$$seed +verilator+rand+reset+2 +TEST=rings +SEED=$$seed \
-	    +JOBS=$(3) +WATCHDOG=$$(( $(3) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(4) \
-	    $(call vl_coverage_file,$(1),$$seed) || failed=1; \
-	done; exit $$failed
-endef
+rings_run = $(call seeds_run,$(1),$(TOP_SIM),$(2),+TEST=rings +JOBS=$(3) \
+  +WATCHDOG=$$(( $(3) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(4))
 
 .PHONY: run-top_rings soak
 run-top_rings: $(TOP_SIM)

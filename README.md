@@ -68,7 +68,10 @@ Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
 
 Every command runs from the repository root. CI runs `.ci/run`, which calls
 
-    make lint test elab mutants coverage formal RUN_JOBS=4
+    make lint test elab mutants coverage formal RUN_JOBS=N MUTANT_JOBS=N
+
+with N the number of cores, at most eight. The seeds of one test run side by
+side.
 
 | Target | Runs |
 | --- | --- |
