@@ -66,6 +66,10 @@ The following values derive from the parameters.
    * - NCB_MAX
      - 96·R_MAX
      - largest circular buffer (25,344 at KMAX = 8192)
+   * - SPILL_MAX
+     - NCB_MAX, or 2·NCB_MAX at LLR_W = 8
+     - spill memory per process in bytes (25,344 at KMAX = 8192 and
+       LLR_W = 6)
 
 Fixed sizes: 8 rings, 64 job slots, 4 soft buffer slots, 64 combining process
 IDs, 16-bit tags.
@@ -1249,10 +1253,19 @@ invalidates it. A job that ends with an error after its burst has bound and
 before its load pass has ended (BURST_LEN, ABORTED, AXI_ERR of a refill) also
 invalidates the image, because it may hold part of a burst. A job that never
 binds leaves the image untouched. The job that ends with BUF_LOST clears the
-lost mark, and the process then has no image. An image is kept on chip or spilled to the process's
-SPILL_ADDR (from its latest job) as the block needs room. The spill image
-format belongs to the block. Software provides 2·NCB_MAX bytes of memory at
-SPILL_ADDR (50,688 bytes at KMAX = 8192) for every process that may be spilled.
+lost mark, and the process then has no image.
+
+An image is kept on chip or spilled to the process's SPILL_ADDR (from its
+latest job) as the block needs room. A spilled image of Ncb positions occupies
+Ncb bytes from SPILL_ADDR, or 2·Ncb bytes at LLR_W = 8. A spill writes every
+byte of that range with all strobes set, and neither a spill nor a refill
+touches memory outside it. Software provides SPILL_MAX bytes at SPILL_ADDR for
+every process that may be spilled.
+
+The layout of the image belongs to the block, except that bits 1:0 of every
+16-byte beat lie in one SECDED-protected word. A fault in memory that inverts
+one or both of these bits is therefore found when the refilled word is first
+read, as given under ECC.
 
 Load into the decoder
 ~~~~~~~~~~~~~~~~~~~~~
