@@ -7,6 +7,16 @@ class hk_softbuf_model;
     llr_w = width;
   endfunction
 
+  // a spilled image takes one byte per position, two at LLR_W = 8
+  static function longint unsigned image_bytes(int ncb, int width);
+    return longint'(width == 8 ? 2 * ncb : ncb);
+  endfunction
+
+  // SPILL_MAX, the memory software gives every process
+  static function longint unsigned spill_max(int kmax, int width);
+    return image_bytes(96 * 8 * ((kmax + 6 + 255) / 256), width);
+  endfunction
+
   function int llr_max();
     return (1 << (llr_w - 1)) - 1;
   endfunction

@@ -15,6 +15,7 @@ class hk_tb_axi_monitor;
 
   // outstanding transactions stay within the live limits unless one may time out
   bit live_limits = 1'b1;
+  int llr_w = 6;
 
   int reads;
   int writes;
@@ -31,6 +32,9 @@ class hk_tb_axi_monitor;
   local hk_tb_write owed[$];
   local int w_idle;
 
+  // bytes of the largest image that a job fetched since reset may spill, by SPILL_ADDR
+  local longint unsigned spill_limit[longint unsigned];
+
   function new(virtual hk_axi_bus_if vif);
     this.vif = vif;
   endfunction
@@ -41,6 +45,7 @@ class hk_tb_axi_monitor;
     write_open.delete();
     owed.delete();
     w_idle = 0;
+    spill_limit.delete();
   endfunction
 
   function hk_tb_window find(longint unsigned addr);
@@ -167,7 +172,7 @@ class hk_tb_axi_monitor;
                            "AXI read of %h in the output buffer of %s", addr, window.job.name()));
         end
       end
-      hk_tb_window::WIN_SPILL: ;
+      hk_tb_window::WIN_SPILL: spill_range("read", window, addr, int'(vif.arlen) + 1);
       default: hk_tb_log::error($sformatf("AXI read of %h in %s", addr, window.name()));
     endcase
   endfunction
@@ -196,7 +201,39 @@ class hk_tb_axi_monitor;
     end
     job.fetch_issued = 1'b1;
     desc_owner[id]   = job;
+    if (job.is_decode() && job.expected.status != ST_INVALID) note_spill(job.cfg);
     if (job.expect_labels) sink.expected.push_back(job);
+  endfunction
+
+  local function void note_spill(hk_job_cfg cfg);
+    hk_tb_window window;
+    longint unsigned bytes;
+    window = find(longint'(cfg.spill_addr));
+    if (window == null || window.kind != hk_tb_window::WIN_SPILL) return;
+    if (window.base != longint'(cfg.spill_addr)) return;
+    bytes = hk_softbuf_model::image_bytes(cfg.ncb(), llr_w);
+    if (!spill_limit.exists(window.base) || spill_limit[window.base] < bytes) begin
+      spill_limit[window.base] = bytes;
+    end
+  endfunction
+
+  // A spill or refill stays within the image of a job of its process. Reset
+  // leaves no image, so before such a job every access is outside.
+  local function void spill_range(string what, hk_tb_window window, longint unsigned addr,
+                                  int beats);
+    longint unsigned limit;
+    limit = spill_limit.exists(window.base) ? spill_limit[window.base] : 0;
+    hk_tb_log::checks++;
+    if (addr + longint'(16 * beats) > window.base + limit) begin
+      hk_tb_log::error($sformatf(
+                       "spill %s of %h, %0d beats, beyond the %0d image bytes at %h",
+                       what,
+                       addr,
+                       beats,
+                       limit,
+                       window.base
+                       ));
+    end
   endfunction
 
   local function void data_read();
@@ -251,6 +288,7 @@ class hk_tb_axi_monitor;
         (window.kind == hk_tb_window::WIN_DATA && !window.job.is_decode())) begin
       hk_tb_log::error($sformatf("AXI write to %h in %s", addr, window.name()));
     end
+    if (window.kind == hk_tb_window::WIN_SPILL) spill_range("write", window, addr, write.beats);
     if (window.writes == 0) window.first_write_cycle = hk_tb_log::cycle;
     window.last_write_cycle = hk_tb_log::cycle;
     window.writes++;

@@ -81,7 +81,8 @@ class hk_tb_env;
     channel = new(seed);
     data_next = DATA_AREA;
     next_tag = int'($urandom_range(16'hffff));
-    spill_bytes = longint'(2 * ncb_max(kmax));
+    spill_bytes = hk_softbuf_model::spill_max(kmax, llr_w);
+    monitor.llr_w = llr_w;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       hk_tb_window window;
       window =

@@ -4,6 +4,7 @@ class hk_spill_area;
   int proc;
   longint unsigned base;
   longint unsigned size;
+  longint unsigned image_bytes;
 
   int writes;
   int writes_open;
@@ -23,6 +24,7 @@ class hk_spill_area;
 
   // beats written since the last reset
   bit written[longint unsigned];
+  int beats_since_reset;
 
   function new(int proc, longint unsigned base, longint unsigned size);
     this.proc = proc;
@@ -32,6 +34,32 @@ class hk_spill_area;
 
   function bit holds(longint unsigned addr);
     return addr >= base && addr < base + size;
+  endfunction
+
+  // the range of the image, or the whole area while its size is unknown
+  function bit in_image(longint unsigned addr, int beats);
+    longint unsigned limit;
+    limit = image_bytes != 0 ? image_bytes : size;
+    return addr >= base && addr + longint'(16 * beats) <= base + limit;
+  endfunction
+
+  // Every complete spill writes each beat of the image once.
+  function void check_whole();
+    int image_beats;
+    int missing;
+    if (image_bytes == 0 || silent || write_errors != 0 || beats_since_reset == 0) return;
+    image_beats = int'(image_bytes / 16);
+    missing = 0;
+    for (int beat = 0; beat < image_beats; beat++) begin
+      if (!written.exists(base + longint'(16 * beat))) missing++;
+    end
+    hk_tb_log::check(missing == 0 && beats_since_reset % image_beats == 0, $sformatf(
+                     "process %0d: %0d beats spilled since reset, %0d of the %0d image beats never",
+                     proc,
+                     beats_since_reset,
+                     missing,
+                     image_beats
+                     ));
   endfunction
 
   // every write issued so far has answered without error
@@ -69,10 +97,10 @@ class hk_spill_watch;
   local int read_length[int];
   local hk_spill_write owed[$];
 
-  function new(virtual hk_axi_bus_if vif, int kmax);
+  function new(virtual hk_axi_bus_if vif, int kmax, int llr_w);
     longint unsigned size;
     this.vif = vif;
-    size = longint'(2 * ncb_max(kmax));
+    size = hk_softbuf_model::spill_max(kmax, llr_w);
     foreach (areas[proc]) begin
       areas[proc] =
           new(proc, hk_tb_env::SPILL_AREA + hk_tb_env::SPILL_STRIDE * longint'(proc), size);
@@ -84,7 +112,7 @@ class hk_spill_watch;
     longint unsigned index;
     if (addr < hk_tb_env::SPILL_AREA) return null;
     index = (addr - hk_tb_env::SPILL_AREA) / hk_tb_env::SPILL_STRIDE;
-    if (index >= NUM_PROC || !areas[index].holds(addr)) return null;
+    if (index >= NUM_PROC) return null;
     return areas[index];
   endfunction
 
@@ -158,6 +186,7 @@ class hk_spill_watch;
     foreach (areas[proc]) begin
       areas[proc].writes_open = 0;
       areas[proc].written.delete();
+      areas[proc].beats_since_reset = 0;
       may_spill[proc] = 1'b0;
     end
   endfunction
@@ -210,6 +239,16 @@ class hk_spill_watch;
                        write.area.proc
                        ));
     end
+    hk_tb_log::checks++;
+    if (!write.area.in_image(write.addr, write.beats)) begin
+      hk_tb_log::error($sformatf(
+                       "spill write to %h, %0d beats, outside the %0d-byte image of process %0d",
+                       write.addr,
+                       write.beats,
+                       write.area.image_bytes,
+                       write.area.proc
+                       ));
+    end
     if (write.area.writes == 0) write.area.first_write_cycle = hk_tb_log::cycle;
     write.area.last_write_cycle = hk_tb_log::cycle;
     write.area.writes++;
@@ -223,9 +262,18 @@ class hk_spill_watch;
     if (owed.size() == 0) return;
     write = owed[0];
     beat_addr = write.addr + longint'(16 * write.sent);
-    if (write.area != null && vif.wstrb != 0) begin
+    if (write.area != null) begin
+      if (vif.wstrb != '1) begin
+        hk_tb_log::error($sformatf(
+                         "spill write beat %h of process %0d with strobes %h",
+                         beat_addr,
+                         write.area.proc,
+                         vif.wstrb
+                         ));
+      end
       write.area.beats_written.push_back(beat_addr);
       write.area.written[beat_addr] = 1'b1;
+      write.area.beats_since_reset++;
     end
     write.sent++;
     if (write.sent == write.beats) void'(owed.pop_front());
@@ -250,6 +298,15 @@ class hk_spill_watch;
     area = find(addr);
     if (area == null) return;
 
+    if (!area.in_image(addr, int'(vif.arlen) + 1)) begin
+      hk_tb_log::error($sformatf(
+                       "refill read of %h, %0d beats, outside the %0d-byte image of process %0d",
+                       addr,
+                       int'(vif.arlen) + 1,
+                       area.image_bytes,
+                       area.proc
+                       ));
+    end
     if (area.reads == 0) begin
       area.first_read_cycle = hk_tb_log::cycle;
       area.response_before_read = area.last_response_cycle;
@@ -321,7 +378,7 @@ class hk_spill_bench;
 
   function new(hk_tb_env env);
     this.env = env;
-    watch = new(env.bus, env.kmax);
+    watch = new(env.bus, env.kmax, env.llr_w);
   endfunction
 
   task start();
@@ -343,6 +400,7 @@ class hk_spill_bench;
     env.place(cfg);
     cfg.proc = pick_proc();
     cfg.spill_addr = longint'(watch.areas[cfg.proc].base);
+    watch.areas[cfg.proc].image_bytes = hk_softbuf_model::image_bytes(cfg.ncb(), env.llr_w);
     word.cfg = cfg;
     repeat (cfg.k - cfg.filler - cfg.crc_len()) word.payload.push_back(1'($urandom));
     return word;
@@ -473,6 +531,7 @@ class hk_spill_bench;
           watch.timed_out(DMA_TIMEOUT_DEFAULT + 20);
     end while (!quiet && waited < limit);
     hk_tb_log::check(quiet, $sformatf("block not idle %0d cycles after its jobs ended", limit));
+    if (quiet && need_idle) foreach (watch.areas[proc]) watch.areas[proc].check_whole();
   endtask
 
   // Sends the burst of a job whose refill may fail before the burst binds.
@@ -838,8 +897,7 @@ task hk_top_tests::refill_ecc();
   double_area = bench.watch.areas[spilled[0]];
   single_area = bench.watch.areas[spilled[1]];
 
-  // The image format belongs to the block, so bits 0 and 1 of a written beat
-  // are taken to fall in one stored word.
+  // bits 1:0 of every beat lie in one protected word
   double_beat = double_area.beats_written[double_area.beats_written.size()/2];
   single_beat = single_area.beats_written[single_area.beats_written.size()/3];
   env.mem.write_byte(double_beat, env.mem.read_byte(double_beat) ^ 8'h03);
