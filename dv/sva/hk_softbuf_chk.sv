@@ -386,7 +386,7 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .slot_handle_q(u_ctrl.slot_handle_q),
     .slot_image_q(u_ctrl.slot_image_q),
     .slot_killed_q(u_ctrl.slot_killed_q),
-    .lru_rank_q(u_ctrl.lru_rank_q),
+    .lru_rank_q(u_ctrl.u_victim.lru_rank_q),
     .slot_busy(slot_busy),
     .slot_clear(slot_clear),
     .c4_valid_q(u_data.c4_valid_q),

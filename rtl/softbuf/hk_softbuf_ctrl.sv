@@ -90,10 +90,6 @@ module hk_softbuf_ctrl
     output logic     ecc_uncorr_pulse
 );
 
-  localparam int PREP_MAX = SLOTS - 2;
-  localparam int COUNT_W = 4;
-  localparam int HOLD_LEVEL = 8;
-  localparam int RANK_W = SLOT_W;
   localparam int READS = 5;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -101,226 +97,265 @@ module hk_softbuf_ctrl
   typedef logic [IMAGE_WORDS_W-1:0] words_t;
 
   // slot records
-  slot_state_e [SLOTS-1:0]              slot_state_q;
-  proc_t       [SLOTS-1:0]              slot_proc_q;
-  handle_t     [SLOTS-1:0]              slot_handle_q;
-  logic        [SLOTS-1:0]              slot_image_q;
-  logic        [SLOTS-1:0]              slot_failed_q;
-  logic        [SLOTS-1:0]              slot_ended_q;
-  logic        [SLOTS-1:0]              slot_killed_q;
-  logic        [SLOTS-1:0]              slot_err_q;
-  logic        [SLOTS-1:0][COUNT_W-1:0] slot_corr_q;
-  logic        [SLOTS-1:0][ RANK_W-1:0] lru_rank_q;
-  spill_addr_t [SLOTS-1:0]              slot_addr_q;
-  words_t      [SLOTS-1:0]              slot_words_q;
-  logic        [SLOTS-1:0]              slot_fill_bound_q;
-  logic        [SLOTS-1:0]              slot_fill_killed_q;
-
-  // bind request being served
-  logic                                 bind_busy_q;
-  handle_t                              bind_handle_q;
-  proc_t                                bind_proc_q;
-  logic                                 bind_new_q;
-
-  // context and refill outcome of the bound job
-  logic                                 bind_ctx_sent_q;
-  logic                                 bind_ctx_have_q;
-  spill_addr_t                          bind_addr_q;
-  words_t                               bind_words_q;
-  logic                                 bind_fill_err_q;
-  logic                                 bind_killed_q;
+  slot_state_e [SLOTS-1:0]                   slot_state_q;
+  proc_t       [SLOTS-1:0]                   slot_proc_q;
+  handle_t     [SLOTS-1:0]                   slot_handle_q;
+  logic        [SLOTS-1:0]                   slot_image_q;
+  logic        [SLOTS-1:0]                   slot_failed_q;
+  logic        [SLOTS-1:0]                   slot_ended_q;
+  logic        [SLOTS-1:0]                   slot_killed_q;
+  logic        [SLOTS-1:0]                   slot_err_q;
+  logic        [SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q;
+  spill_addr_t [SLOTS-1:0]                   slot_addr_q;
+  words_t      [SLOTS-1:0]                   slot_words_q;
+  logic        [SLOTS-1:0]                   slot_fill_bound_q;
+  logic        [SLOTS-1:0]                   slot_fill_killed_q;
 
   // process table
-  proc_t       [READS-1:0]              table_rd_proc;
-  proc_state_e [READS-1:0]              table_rd_state;
-  slot_t       [READS-1:0]              table_rd_slot;
+  proc_t       [READS-1:0]                   table_rd_proc;
+  proc_state_e [READS-1:0]                   table_rd_state;
+  slot_t       [READS-1:0]                   table_rd_slot;
 
   // slot classes
-  logic        [SLOTS-1:0]              is_free;
-  logic        [SLOTS-1:0]              is_image;
-  logic        [SLOTS-1:0]              is_prep;
-  logic        [SLOTS-1:0]              is_bound;
-  logic        [SLOTS-1:0]              is_close;
-  logic        [SLOTS-1:0]              is_fill;
-  logic        [SLOTS-1:0]              prep_hit;
-  logic        [SLOTS-1:0]              prep_killed;
-  int unsigned                          prep_count;
+  logic        [SLOTS-1:0]                   is_image;
+  logic        [SLOTS-1:0]                   is_prep;
+  logic        [SLOTS-1:0]                   is_bound;
+  logic        [SLOTS-1:0]                   is_close;
+  logic        [SLOTS-1:0]                   is_fill;
+  logic        [SLOTS-1:0]                   prep_hit;
+  logic        [SLOTS-1:0]                   prep_killed;
+  logic                                      prep_room;
 
   // victim choice
-  logic                                 free_any;
-  slot_t                                free_slot;
-  logic                                 old_any;
-  slot_t                                old_slot;
-  logic                                 take_any;
-  slot_t                                take_slot;
+  logic                                      free_any;
+  slot_t                                     free_slot;
+  logic                                      old_any;
+  slot_t                                     old_slot;
+  logic                                      take_any;
+  slot_t                                     take_slot;
 
-  // bind decision
-  logic                                 bind_lost;
-  logic                                 bind_resident;
-  logic                                 bind_spilled;
-  logic                                 bind_hold;
-  logic                                 bind_wait;
-  logic                                 bind_found;
-  slot_t                                bind_slot;
-  logic                                 bind_keep;
-  logic                                 bind_ready;
-  logic                                 bind_go;
-  logic                                 bind_fill_go;
-  logic                                 bind_spill_go;
-  logic                                 bind_kill;
-  logic                                 fill_end_q;
-  logic                                 spill_end_q;
+  // bind request and decision
+  logic                                      bind_busy_q;
+  handle_t                                   bind_handle_q;
+  proc_t                                     bind_proc_q;
+  spill_addr_t                               bind_addr_q;
+  words_t                                    bind_words_q;
+  logic                                      bind_lost;
+  logic                                      bind_resident;
+  slot_t                                     bind_slot;
+  logic                                      bind_keep;
+  logic                                      bind_go;
+  logic                                      bind_fill_go;
+  logic                                      bind_spill_go;
+  logic                                      bind_drop_ready;
+  logic                                      bind_fill_failed;
 
-  // slot classes
-  always_comb begin
-    prep_count = 0;
-    for (int s = 0; s < SLOTS; s++) begin
-      is_free[s] = slot_state_q[s] == SLOT_FREE;
-      is_image[s] = slot_state_q[s] == SLOT_IMAGE;
-      is_prep[s] = slot_state_q[s] == SLOT_PREP;
-      is_bound[s] = slot_state_q[s] == SLOT_BOUND;
-      is_close[s] = slot_state_q[s] == SLOT_CLOSE;
-      is_fill[s] = slot_state_q[s] == SLOT_FILL;
-      prep_hit[s] = is_prep[s] && slot_handle_q[s] == bind_handle_q;
-      prep_killed[s] = is_prep[s] && kill[slot_handle_q[s]];
-      if ((is_prep[s] || is_fill[s]) && !slot_fill_bound_q[s]) prep_count++;
-    end
-  end
-
-  // a free slot first, then another job's prefetch that holds no image, then a spill of the
-  // least recently used image
-  always_comb begin
-    free_any  = 1'b0;
-    free_slot = '0;
-    old_any   = 1'b0;
-    old_slot  = '0;
-    take_any  = 1'b0;
-    take_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (is_free[s]) begin
-        free_any  = 1'b1;
-        free_slot = slot_t'(s);
-      end
-      if (is_prep[s] && !slot_image_q[s]) begin
-        take_any  = 1'b1;
-        take_slot = slot_t'(s);
-      end
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (is_image[s] && (!old_any || lru_rank_q[s] > lru_rank_q[old_slot])) begin
-        old_any  = 1'b1;
-        old_slot = slot_t'(s);
-      end
-    end
-  end
-
-  // a retransmission waits while its image is being spilled or refilled
-  always_comb begin
-    bind_lost = bind_fill_err_q || (!bind_new_q && table_rd_state[0] == PROC_LOST);
-    bind_resident = table_rd_state[0] == PROC_RESIDENT;
-    bind_spilled = !bind_new_q && table_rd_state[0] == PROC_SPILLED;
-    bind_hold = table_rd_state[0] == PROC_FILLING || (!bind_new_q && table_rd_state[0] == PROC_SPILLING);
-    bind_wait = 1'b0;
-    bind_found = 1'b0;
-    bind_slot = '0;
-    bind_keep = 1'b0;
-    if (bind_resident) begin
-      bind_slot  = table_rd_slot[0];
-      bind_found = is_image[bind_slot] || is_prep[bind_slot];
-      bind_wait  = !bind_found;
-      bind_keep  = !bind_new_q;
-    end else if (bind_hold) begin
-      bind_wait = 1'b1;
-    end else begin
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (prep_hit[s]) begin
-          bind_found = 1'b1;
-          bind_slot  = slot_t'(s);
-        end
-      end
-      if (!bind_found) begin
-        bind_found = 1'b1;
-        if (free_any) begin
-          bind_slot = free_slot;
-        end else if (take_any) begin
-          bind_slot = take_slot;
-        end else begin
-          bind_found = 1'b0;
-        end
-      end
-      bind_wait = bind_spilled;
-    end
-    bind_kill = bind_killed_q || kill[bind_handle_q];
-    bind_ready = bind_busy_q && bind_ctx_have_q && !bind_kill;
-    bind_go = bind_ready && (bind_lost || (bind_found && !bind_wait));
-    bind_fill_go = bind_ready && !bind_lost && bind_spilled && bind_found && !fill_busy && !fill_end_q;
-    bind_spill_go = bind_ready && !bind_lost && !bind_resident && !bind_hold && !bind_found
-        && old_any && !spill_busy && !spill_end_q;
-  end
+  // engines idle for a new order
+  logic                                      fill_end_q;
+  logic                                      spill_end_q;
+  logic                                      fill_idle;
+  logic                                      spill_idle;
 
   // process table writes and spill locations
-  logic        [        1:0] table_wr_valid;
-  proc_t       [        1:0] table_wr_proc;
-  proc_state_e [        1:0] table_wr_state;
-  slot_t       [        1:0] table_wr_slot;
-  proc_t                     loc_rd_proc;
-  spill_addr_t               loc_rd_addr;
-  words_t                    loc_rd_words;
+  logic        [      1:0]                   table_wr_valid;
+  proc_t       [      1:0]                   table_wr_proc;
+  proc_state_e [      1:0]                   table_wr_state;
+  slot_t       [      1:0]                   table_wr_slot;
+  proc_t                                     loc_rd_proc;
+  spill_addr_t                               loc_rd_addr;
+  words_t                                    loc_rd_words;
 
-  // post request being served
-  logic                      post_busy_q;
-  handle_t                   post_handle_q;
-  proc_t                     post_proc_q;
-  logic                      post_new_q;
-
-  // post decision
-  logic                      post_found;
-  slot_t                     post_slot;
-  logic                      post_refill;
-  logic                      post_spill;
-  logic                      post_go;
+  // post request and decision
+  handle_t                                   post_handle_q;
+  proc_t                                     post_proc_q;
+  logic                                      post_found;
+  slot_t                                     post_slot;
+  logic                                      post_refill;
+  logic                                      post_spill;
+  logic                                      post_go;
 
   // release, close and engine ends
-  logic                      release_resident;
-  slot_t                     release_slot;
-  logic        [  SLOTS-1:0] close_ready;
-  logic                      close_any;
-  slot_t                     close_slot;
-  logic                      fill_live;
-  logic                      fill_killed;
-  logic                      fill_bound;
-  logic                      fill_ok;
+  logic                                      release_resident;
+  slot_t                                     release_slot;
+  logic                                      close_any;
+  slot_t                                     close_slot;
+  logic                                      fill_live;
+  logic                                      fill_killed;
+  logic                                      fill_bound;
+  logic                                      fill_ok;
 
   // operations this cycle, one table operation at most
-  logic                      op_release;
-  logic                      op_close;
-  logic                      op_bind;
-  logic                      op_bind_fill;
-  logic                      op_drop;
-  logic        [  SLOTS-1:0] close_drops;
-  logic                      op_fill_end;
-  logic                      op_fill_evt;
-  logic                      op_spill_end;
-  logic                      op_spill;
-  logic                      op_post;
-  logic                      op_err;
-  logic                      op_corr;
-  slot_t                     err_slot;
-  slot_t                     corr_slot;
-  logic        [  SLOTS-1:0] err_ready;
-  logic        [  SLOTS-1:0] corr_ready;
+  logic                                      op_release;
+  logic                                      op_close;
+  logic                                      op_bind;
+  logic                                      op_bind_fill;
+  logic                                      op_drop;
+  logic        [SLOTS-1:0]                   close_drops;
+  logic                                      op_fill_end;
+  logic                                      op_fill_evt;
+  logic                                      op_spill_end;
+  logic                                      op_spill;
+  logic                                      op_post;
+  logic                                      op_err;
+  logic                                      op_corr;
+  slot_t                                     err_slot;
+  slot_t                                     corr_slot;
+  logic        [SLOTS-1:0]                   err_ready;
+  logic        [SLOTS-1:0]                   corr_ready;
 
   // engine results waiting for the process table
-  proc_t                     spill_end_proc_q;
-  logic                      spill_end_err_q;
-  logic                      fill_end_err_q;
-  slot_t                     fill_slot_q;
+  proc_t                                     spill_end_proc_q;
+  logic                                      spill_end_err_q;
+  logic                                      fill_end_err_q;
+  slot_t                                     fill_slot_q;
 
-  logic        [  SLOTS-1:0] slot_clear_q;
+  logic        [SLOTS-1:0]                   slot_clear_q;
 
-  // csr pulses still owed
-  logic        [COUNT_W-1:0] corr_owed_q;
-  logic        [COUNT_W-1:0] uncorr_owed_q;
+  hk_softbuf_victim u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .used_valid(op_close || (op_bind && !bind_lost)),
+      .used_slot(op_close ? close_slot : bind_slot),
+      .slot_state(slot_state_q),
+      .slot_handle(slot_handle_q),
+      .slot_image(slot_image_q),
+      .slot_fill_bound(slot_fill_bound_q),
+      .bind_handle(bind_handle_q),
+      .kill(kill),
+      .is_image(is_image),
+      .is_prep(is_prep),
+      .is_bound(is_bound),
+      .is_close(is_close),
+      .is_fill(is_fill),
+      .prep_hit(prep_hit),
+      .prep_killed(prep_killed),
+      .prep_room(prep_room),
+      .free_any(free_any),
+      .free_slot(free_slot),
+      .take_any(take_any),
+      .take_slot(take_slot),
+      .old_any(old_any),
+      .old_slot(old_slot)
+  );
+
+  assign fill_idle  = !fill_busy && !fill_end_q;
+  assign spill_idle = !spill_busy && !spill_end_q;
+
+  hk_softbuf_bind u_bind (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bind_req_valid(bind_req_valid),
+      .bind_req_ready(bind_req_ready),
+      .bind_req_handle(bind_req_handle),
+      .bind_req_proc(bind_req_proc),
+      .bind_req_new_data(bind_req_new_data),
+      .bind_ack_valid(bind_ack_valid),
+      .bind_ack_handle(bind_ack_handle),
+      .bind_ack_slot(bind_ack_slot),
+      .bind_ack_err(bind_ack_err),
+      .bind_ack_status(bind_ack_status),
+      .ctx_req_valid(ctx_req_valid),
+      .ctx_req_ready(ctx_req_ready),
+      .ctx_req_handle(ctx_req_handle),
+      .ctx_rsp_valid(ctx_rsp_valid),
+      .ctx_spill_addr(ctx_spill_addr),
+      .ctx_words(ctx_words),
+      .bind_busy_q(bind_busy_q),
+      .bind_handle_q(bind_handle_q),
+      .bind_proc_q(bind_proc_q),
+      .bind_addr_q(bind_addr_q),
+      .bind_words_q(bind_words_q),
+      .proc_state(table_rd_state[0]),
+      .proc_slot(table_rd_slot[0]),
+      .is_image(is_image),
+      .is_prep(is_prep),
+      .prep_hit(prep_hit),
+      .free_any(free_any),
+      .free_slot(free_slot),
+      .take_any(take_any),
+      .take_slot(take_slot),
+      .old_any(old_any),
+      .fill_idle(fill_idle),
+      .spill_idle(spill_idle),
+      .kill(kill),
+      .bind_lost(bind_lost),
+      .bind_resident(bind_resident),
+      .bind_slot(bind_slot),
+      .bind_keep(bind_keep),
+      .bind_go(bind_go),
+      .bind_fill_go(bind_fill_go),
+      .bind_spill_go(bind_spill_go),
+      .bind_drop_ready(bind_drop_ready),
+      .op_bind(op_bind),
+      .op_drop(op_drop),
+      .bind_fill_failed(bind_fill_failed)
+  );
+
+  hk_softbuf_post u_post (
+      .clk(clk),
+      .rst_n(rst_n),
+      .post_valid(post_valid),
+      .post_ready(post_ready),
+      .post_handle(post_handle),
+      .post_proc(post_proc),
+      .post_new_data(post_new_data),
+      .post_handle_q(post_handle_q),
+      .post_proc_q(post_proc_q),
+      .proc_state(table_rd_state[1]),
+      .proc_slot(table_rd_slot[1]),
+      .is_image(is_image),
+      .is_prep(is_prep),
+      .prep_room(prep_room),
+      .free_any(free_any),
+      .free_slot(free_slot),
+      .old_any(old_any),
+      .fill_idle(fill_idle),
+      .spill_idle(spill_idle),
+      .kill(kill),
+      .post_found(post_found),
+      .post_slot(post_slot),
+      .post_refill(post_refill),
+      .post_spill(post_spill),
+      .post_go(post_go),
+      .op_post(op_post)
+  );
+
+  hk_softbuf_evt u_evt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .is_bound(is_bound),
+      .is_close(is_close),
+      .slot_busy(slot_busy),
+      .slot_handle_q(slot_handle_q),
+      .slot_killed_q(slot_killed_q),
+      .slot_err_q(slot_err_q),
+      .slot_corr_q(slot_corr_q),
+      .kill(kill),
+      .close_any(close_any),
+      .close_slot(close_slot),
+      .err_ready(err_ready),
+      .err_slot(err_slot),
+      .corr_ready(corr_ready),
+      .corr_slot(corr_slot),
+      .op_close(op_close),
+      .op_bind(op_bind),
+      .op_fill_evt(op_fill_evt),
+      .op_err(op_err),
+      .op_corr(op_corr),
+      .bind_lost(bind_lost),
+      .bind_handle_q(bind_handle_q),
+      .bind_ack_status(bind_ack_status),
+      .fill_end_handle(slot_handle_q[fill_slot_q]),
+      .cmb_corr(cmb_corr),
+      .cmb_uncorr(cmb_uncorr),
+      .ld_corr(ld_corr),
+      .ld_uncorr(ld_uncorr),
+      .evt_valid(evt_valid),
+      .evt(evt),
+      .ecc_corr_pulse(ecc_corr_pulse),
+      .ecc_uncorr_pulse(ecc_uncorr_pulse),
+      .hold(hold)
+  );
 
   hk_proc_table u_table (
       .clk(clk),
@@ -350,28 +385,6 @@ module hk_softbuf_ctrl
   logic unused_slots;
   assign unused_slots = ^{table_rd_slot[3], table_rd_slot[4]};
 
-  // a post prefetches a slot while fewer than PREP_MAX are prefetched, and starts a spill when
-  // every slot is taken
-  always_comb begin
-    post_found  = 1'b0;
-    post_slot   = free_slot;
-    post_refill = 1'b0;
-    post_spill  = 1'b0;
-    if (prep_count < PREP_MAX) begin
-      if (table_rd_state[1] == PROC_RESIDENT) begin
-        post_slot  = table_rd_slot[1];
-        post_found = is_image[post_slot] || is_prep[post_slot];
-      end else if (!post_new_q && table_rd_state[1] == PROC_SPILLED) begin
-        post_refill = free_any && !fill_busy && !fill_end_q;
-        post_spill  = !free_any && old_any && !spill_busy && !spill_end_q;
-      end else if (post_new_q ? table_rd_state[1] != PROC_FILLING : table_rd_state[1] == PROC_EMPTY) begin
-        post_found = free_any;
-        post_spill = !free_any && old_any && !spill_busy && !spill_end_q;
-      end
-    end
-    post_go = post_busy_q && !kill[post_handle_q];
-  end
-
   // release
   assign release_resident = table_rd_state[2] == PROC_RESIDENT;
   assign release_slot = table_rd_slot[2];
@@ -385,40 +398,12 @@ module hk_softbuf_ctrl
   // a job that fails, or is killed before its load pass ends, leaves no image
   assign close_drops = slot_failed_q | (slot_killed_q & ~slot_ended_q);
 
-  // a slot closes once its accesses have drained, after its corrected-word events
-  always_comb begin
-    close_any  = 1'b0;
-    close_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      close_ready[s] = is_close[s] && !slot_busy[s]
-          && (slot_killed_q[s] || (!kill[slot_handle_q[s]] && slot_corr_q[s] == '0));
-      if (close_ready[s]) begin
-        close_any  = 1'b1;
-        close_slot = slot_t'(s);
-      end
-    end
-  end
-
-  // error and corrected-word events of bound jobs
-  always_comb begin
-    err_slot  = '0;
-    corr_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      err_ready[s] = is_bound[s] && slot_err_q[s] && !kill[slot_handle_q[s]];
-      corr_ready[s] = (is_bound[s] || is_close[s]) && !slot_killed_q[s] && slot_corr_q[s] != '0
-          && !kill[slot_handle_q[s]];
-      if (err_ready[s]) err_slot = slot_t'(s);
-      if (corr_ready[s]) corr_slot = slot_t'(s);
-    end
-  end
-
   // release has no ready, and close, bind and a failed prefetch own the event port in their cycle
   assign op_release = rst_n && release_valid;
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
-  assign op_drop = rst_n && bind_busy_q && bind_kill && !(bind_ctx_sent_q && !bind_ctx_have_q)
-      && !op_release && !op_close;
+  assign op_drop = rst_n && bind_drop_ready && !op_release && !op_close;
   assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop;
   assign op_fill_evt = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
@@ -513,7 +498,7 @@ module hk_softbuf_ctrl
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         logic touched;
-        logic [COUNT_W-1:0] corr_add;
+        logic [CORR_COUNT_W-1:0] corr_add;
         touched = 1'b0;
 
         // table operations
@@ -620,29 +605,12 @@ module hk_softbuf_ctrl
           slot_err_q[s] <= 1'b0;
         end
 
-        corr_add = COUNT_W'(cmb_corr && cmb_ecc_slot == slot_t'(s))
-            + COUNT_W'(ld_corr && ld_ecc_slot == slot_t'(s));
+        corr_add = CORR_COUNT_W'(cmb_corr && cmb_ecc_slot == slot_t'(s))
+            + CORR_COUNT_W'(ld_corr && ld_ecc_slot == slot_t'(s));
         if (!(is_bound[s] || is_close[s]) || kill[slot_handle_q[s]] || slot_killed_q[s]) begin
           slot_corr_q[s] <= '0;
         end else begin
-          slot_corr_q[s] <= slot_corr_q[s] + corr_add - COUNT_W'(op_corr && corr_slot == slot_t'(s));
-        end
-      end
-    end
-  end
-
-  // least recently used order, rank 0 the most recent
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) lru_rank_q[s] <= RANK_W'(s);
-    end else if (op_close || (op_bind && !bind_lost)) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_t used;
-        used = op_close ? close_slot : bind_slot;
-        if (used == slot_t'(s)) begin
-          lru_rank_q[s] <= '0;
-        end else if (lru_rank_q[s] < lru_rank_q[used]) begin
-          lru_rank_q[s] <= lru_rank_q[s] + 1'b1;
+          slot_corr_q[s] <= slot_corr_q[s] + corr_add - CORR_COUNT_W'(op_corr && corr_slot == slot_t'(s));
         end
       end
     end
@@ -680,58 +648,9 @@ module hk_softbuf_ctrl
     end
   end
 
-  // bind requests
-  // no request is taken while in reset
-  assign bind_req_ready = rst_n && !bind_busy_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bind_busy_q     <= 1'b0;
-      bind_ctx_sent_q <= 1'b0;
-      bind_ctx_have_q <= 1'b0;
-      bind_fill_err_q <= 1'b0;
-      bind_killed_q   <= 1'b0;
-    end else if (bind_req_valid && bind_req_ready) begin
-      bind_busy_q     <= 1'b1;
-      bind_ctx_sent_q <= 1'b0;
-      bind_ctx_have_q <= 1'b0;
-      bind_fill_err_q <= 1'b0;
-      bind_killed_q   <= 1'b0;
-    end else if (op_bind || op_drop) begin
-      bind_busy_q <= 1'b0;
-    end else begin
-      // the kill can be lifted while the context read is out, because the job was never taken
-      if (bind_busy_q && kill[bind_handle_q]) bind_killed_q <= 1'b1;
-      if (ctx_req_valid && ctx_req_ready) bind_ctx_sent_q <= 1'b1;
-      if (ctx_rsp_valid) bind_ctx_have_q <= 1'b1;
-      if (op_fill_end && fill_live && fill_bound && !fill_killed && fill_end_err_q
-          && slot_handle_q[fill_slot_q] == bind_handle_q) begin
-        bind_fill_err_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bind_req_valid && bind_req_ready) begin
-      bind_handle_q <= bind_req_handle;
-      bind_proc_q   <= bind_req_proc;
-      bind_new_q    <= bind_req_new_data;
-    end
-    if (ctx_rsp_valid) begin
-      bind_addr_q  <= ctx_spill_addr;
-      bind_words_q <= ctx_words;
-    end
-  end
-
-  // a killed job asks for no context, so no answer can reach the next bind
-  assign ctx_req_valid = rst_n && bind_busy_q && !bind_ctx_sent_q && !bind_kill;
-  assign ctx_req_handle = bind_handle_q;
-
-  assign bind_ack_valid = op_bind;
-  assign bind_ack_handle = bind_handle_q;
-  assign bind_ack_slot = bind_slot;
-  assign bind_ack_err = bind_lost;
-  assign bind_ack_status = bind_fill_err_q ? ST_AXI_ERR : bind_lost ? ST_BUF_LOST : ST_OK;
+  // a failed refill made for the bound job ends the bind with its error
+  assign bind_fill_failed = op_fill_end && fill_live && fill_bound && !fill_killed && fill_end_err_q
+      && slot_handle_q[fill_slot_q] == bind_handle_q;
 
   // the clear reaches every written flag of the bank, so it is registered, and requests to the
   // slot wait for it
@@ -751,77 +670,5 @@ module hk_softbuf_ctrl
   // requests of a job that does not hold the slot, or of a failed one, are dropped
   assign cmb_discard = !is_bound[cmb_slot] || slot_failed_q[cmb_slot]
       || slot_handle_q[cmb_slot] != cmb_handle;
-
-  // posted jobs
-  assign post_ready = rst_n && !post_busy_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      post_busy_q <= 1'b0;
-    end else if (post_valid && post_ready) begin
-      post_busy_q <= 1'b1;
-    end else if (post_busy_q && (op_post || kill[post_handle_q])) begin
-      post_busy_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (post_valid && post_ready) begin
-      post_handle_q <= post_handle;
-      post_proc_q   <= post_proc;
-      post_new_q    <= post_new_data;
-    end
-  end
-
-  // events
-  always_comb begin
-    evt_valid = 1'b1;
-    evt = '0;
-    if (op_close) begin
-      evt.kind   = slot_killed_q[close_slot] ? EVT_RELEASED : EVT_PASS;
-      evt.handle = slot_handle_q[close_slot];
-    end else if (op_bind) begin
-      evt.kind   = bind_lost ? EVT_ERROR : EVT_TAKE;
-      evt.handle = bind_handle_q;
-      evt.status = bind_ack_status;
-    end else if (op_fill_evt) begin
-      evt.kind   = EVT_ERROR;
-      evt.handle = slot_handle_q[fill_slot_q];
-      evt.status = ST_AXI_ERR;
-    end else if (op_err) begin
-      evt.kind   = EVT_ERROR;
-      evt.handle = slot_handle_q[err_slot];
-      evt.status = ST_ECC_ERR;
-    end else if (op_corr) begin
-      evt.kind   = EVT_ECC_CORR;
-      evt.handle = slot_handle_q[corr_slot];
-    end else begin
-      evt_valid = 1'b0;
-    end
-  end
-
-  // csr counts, one per cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      corr_owed_q   <= '0;
-      uncorr_owed_q <= '0;
-    end else begin
-      corr_owed_q <= corr_owed_q + COUNT_W'(cmb_corr) + COUNT_W'(ld_corr)
-          - COUNT_W'(corr_owed_q != '0);
-      uncorr_owed_q <= uncorr_owed_q + COUNT_W'(cmb_uncorr) + COUNT_W'(ld_uncorr)
-          - COUNT_W'(uncorr_owed_q != '0);
-    end
-  end
-
-  assign ecc_corr_pulse   = rst_n && corr_owed_q != '0;
-  assign ecc_uncorr_pulse = rst_n && uncorr_owed_q != '0;
-
-  // new reads wait while event or count backlogs are deep
-  always_comb begin
-    hold = corr_owed_q >= COUNT_W'(HOLD_LEVEL) || uncorr_owed_q >= COUNT_W'(HOLD_LEVEL);
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_corr_q[s] >= COUNT_W'(HOLD_LEVEL)) hold = 1'b1;
-    end
-  end
 
 endmodule

@@ -6,6 +6,9 @@ package hk_softbuf_pkg;
   localparam int SPILL_ADDR_W = AXI_ADDR_W - 4;
   localparam int IMAGE_WORDS_W = K0_W - 3;
 
+  // corrected words of one slot not yet reported
+  localparam int CORR_COUNT_W = 4;
+
   // where the image of a combining process is
   typedef enum logic [2:0] {
     PROC_EMPTY    = 3'd0,

@@ -1681,7 +1681,7 @@ module hk_rx_tb;
           && !u_softbuf.u_ctrl.prep_hit[u_softbuf.u_ctrl.bind_slot])
         reach[REACH_TAKEOVER]++;
       if (u_softbuf.u_ctrl.op_spill) reach[REACH_BIND_EVICT]++;
-      if (u_softbuf.u_ctrl.bind_busy_q && !u_softbuf.u_ctrl.bind_found) reach[REACH_BIND_WAIT]++;
+      if (u_softbuf.u_ctrl.bind_busy_q && !u_softbuf.u_ctrl.u_bind.bind_found) reach[REACH_BIND_WAIT]++;
       if (|u_softbuf.u_ctrl.prep_killed) reach[REACH_PREP_KILLED]++;
       if (cmb_bus.valid && !cmb_bus.ready) reach[REACH_PORT_STALL]++;
       if (u_softbuf.cmb_corr) reach[REACH_CMB_CORR]++;
@@ -1705,7 +1705,7 @@ module hk_rx_tb;
       if (spill_bus.data_valid && !spill_bus.data_ready) reach[REACH_SPILL_STALL]++;
       if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_refill) reach[REACH_REFILL_PREFETCH]++;
       if (u_softbuf.u_ctrl.op_bind_fill) reach[REACH_REFILL_BIND]++;
-      if (u_softbuf.u_ctrl.bind_busy_q && u_softbuf.u_ctrl.bind_hold
+      if (u_softbuf.u_ctrl.bind_busy_q && u_softbuf.u_ctrl.u_bind.bind_hold
           && u_softbuf.u_ctrl.table_rd_state[0] == hk_softbuf_pkg::PROC_SPILLING)
         reach[REACH_REFILL_WAIT]++;
     end

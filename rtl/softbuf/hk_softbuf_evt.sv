@@ -1,0 +1,142 @@
+module hk_softbuf_evt
+  import hk_pkg::*;
+  import hk_softbuf_pkg::*;
+#(
+    localparam int SLOTS  = hk_pkg::SB_SLOTS,
+    localparam int SLOT_W = hk_pkg::SB_SLOT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // slot records
+    input logic    [    SLOTS-1:0]                   is_bound,
+    input logic    [    SLOTS-1:0]                   is_close,
+    input logic    [    SLOTS-1:0]                   slot_busy,
+    input handle_t [    SLOTS-1:0]                   slot_handle_q,
+    input logic    [    SLOTS-1:0]                   slot_killed_q,
+    input logic    [    SLOTS-1:0]                   slot_err_q,
+    input logic    [    SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q,
+    input logic    [JOB_SLOTS-1:0]                   kill,
+
+    // slots with an event due
+    output logic              close_any,
+    output logic [SLOT_W-1:0] close_slot,
+    output logic [ SLOTS-1:0] err_ready,
+    output logic [SLOT_W-1:0] err_slot,
+    output logic [ SLOTS-1:0] corr_ready,
+    output logic [SLOT_W-1:0] corr_slot,
+
+    // operations this cycle
+    input logic    op_close,
+    input logic    op_bind,
+    input logic    op_fill_evt,
+    input logic    op_err,
+    input logic    op_corr,
+    input logic    bind_lost,
+    input handle_t bind_handle_q,
+    input status_e bind_ack_status,
+    input handle_t fill_end_handle,
+
+    // ecc findings of the datapath
+    input logic cmb_corr,
+    input logic cmb_uncorr,
+    input logic ld_corr,
+    input logic ld_uncorr,
+
+    // job events and ecc counts
+    output logic     evt_valid,
+    output job_evt_t evt,
+    output logic     ecc_corr_pulse,
+    output logic     ecc_uncorr_pulse,
+    output logic     hold
+);
+
+  localparam int HOLD_LEVEL = 8;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  logic [SLOTS-1:0] close_ready;
+
+  // csr pulses still owed
+  logic [CORR_COUNT_W-1:0] corr_owed_q;
+  logic [CORR_COUNT_W-1:0] uncorr_owed_q;
+
+  // a slot closes once its accesses have drained, after its corrected-word events
+  always_comb begin
+    close_any  = 1'b0;
+    close_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      close_ready[s] = is_close[s] && !slot_busy[s]
+          && (slot_killed_q[s] || (!kill[slot_handle_q[s]] && slot_corr_q[s] == '0));
+      if (close_ready[s]) begin
+        close_any  = 1'b1;
+        close_slot = slot_t'(s);
+      end
+    end
+  end
+
+  // error and corrected-word events of bound jobs
+  always_comb begin
+    err_slot  = '0;
+    corr_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      err_ready[s] = is_bound[s] && slot_err_q[s] && !kill[slot_handle_q[s]];
+      corr_ready[s] = (is_bound[s] || is_close[s]) && !slot_killed_q[s] && slot_corr_q[s] != '0
+          && !kill[slot_handle_q[s]];
+      if (err_ready[s]) err_slot = slot_t'(s);
+      if (corr_ready[s]) corr_slot = slot_t'(s);
+    end
+  end
+
+  // events
+  always_comb begin
+    evt_valid = 1'b1;
+    evt = '0;
+    if (op_close) begin
+      evt.kind   = slot_killed_q[close_slot] ? EVT_RELEASED : EVT_PASS;
+      evt.handle = slot_handle_q[close_slot];
+    end else if (op_bind) begin
+      evt.kind   = bind_lost ? EVT_ERROR : EVT_TAKE;
+      evt.handle = bind_handle_q;
+      evt.status = bind_ack_status;
+    end else if (op_fill_evt) begin
+      evt.kind   = EVT_ERROR;
+      evt.handle = fill_end_handle;
+      evt.status = ST_AXI_ERR;
+    end else if (op_err) begin
+      evt.kind   = EVT_ERROR;
+      evt.handle = slot_handle_q[err_slot];
+      evt.status = ST_ECC_ERR;
+    end else if (op_corr) begin
+      evt.kind   = EVT_ECC_CORR;
+      evt.handle = slot_handle_q[corr_slot];
+    end else begin
+      evt_valid = 1'b0;
+    end
+  end
+
+  // csr counts, one per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_owed_q   <= '0;
+      uncorr_owed_q <= '0;
+    end else begin
+      corr_owed_q <= corr_owed_q + CORR_COUNT_W'(cmb_corr) + CORR_COUNT_W'(ld_corr)
+          - CORR_COUNT_W'(corr_owed_q != '0);
+      uncorr_owed_q <= uncorr_owed_q + CORR_COUNT_W'(cmb_uncorr) + CORR_COUNT_W'(ld_uncorr)
+          - CORR_COUNT_W'(uncorr_owed_q != '0);
+    end
+  end
+
+  assign ecc_corr_pulse   = rst_n && corr_owed_q != '0;
+  assign ecc_uncorr_pulse = rst_n && uncorr_owed_q != '0;
+
+  // new reads wait while event or count backlogs are deep
+  always_comb begin
+    hold = corr_owed_q >= CORR_COUNT_W'(HOLD_LEVEL) || uncorr_owed_q >= CORR_COUNT_W'(HOLD_LEVEL);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_corr_q[s] >= CORR_COUNT_W'(HOLD_LEVEL)) hold = 1'b1;
+    end
+  end
+
+endmodule
