@@ -647,11 +647,26 @@ any other unfinished decode job ends with PROC_BUSY. A descriptor read that
 fails ends the job with FETCH_ERR. Otherwise a decode job is posted and an encode
 job is queued for the encoder, in fetch order.
 
-A decode job that stays posted for POST_TIMEOUT·1024 cycles without a matching
-burst header ends with status NO_BURST. It is removed from the tag lookup at
-the moment it expires, which is between POST_TIMEOUT·1024 and
-POST_TIMEOUT·1024 + 2048 cycles after posting. A header whose lookup happens in
-the same cycle as the expiry binds the job, and the job does not expire.
+Descriptors are validated one at a time in fetch order. A decode job is
+posted 15 cycles after the last R beat of its descriptor read (the cycle in
+which ``m_axi_rvalid``, ``m_axi_rready`` and ``m_axi_rlast`` are high) when the
+descriptor fetched before it was posted or ended at least 9 cycles earlier, and
+later otherwise.
+
+A decode job that stays posted without a matching burst header ends with status
+NO_BURST. With P the cycle in which the job was posted and T the value of
+POST_TIMEOUT, the job expires in one cycle between P + T·1024 + 1 and
+P + T·1024 + 64, and it leaves the tag lookup in that cycle. The header of a
+burst accepted on the symbol stream in cycle h is looked up in cycle h + 2. A
+lookup in the cycle of the expiry or earlier binds the job, which then does not
+expire. A later lookup finds no job and the burst is dropped. A header accepted
+in cycle P + T·1024 − 1 or earlier therefore always binds the job, and one
+accepted in cycle P + T·1024 + 63 or later never does.
+
+POST_TIMEOUT is read at every check, so a new value applies to jobs that are
+already posted. A job whose new limit has already passed expires within 64
+cycles after the write. A job of a ring that is aborting does not expire and
+ends with ABORTED.
 
 Completion queue
 ~~~~~~~~~~~~~~~~
