@@ -651,11 +651,26 @@ any other unfinished decode job ends with PROC_BUSY. A descriptor read that
 fails ends the job with FETCH_ERR. Otherwise a decode job is posted and an encode
 job is queued for the encoder, in fetch order.
 
-A decode job that stays posted for POST_TIMEOUT·1024 cycles without a matching
-burst header ends with status NO_BURST. It is removed from the tag lookup at
-the moment it expires, which is between POST_TIMEOUT·1024 and
-POST_TIMEOUT·1024 + 2048 cycles after posting. A header whose lookup happens in
-the same cycle as the expiry binds the job, and the job does not expire.
+Descriptors are validated one at a time in fetch order. A decode job is
+posted 15 cycles after the last R beat of its descriptor read (the cycle in
+which ``m_axi_rvalid``, ``m_axi_rready`` and ``m_axi_rlast`` are high) when the
+descriptor fetched before it was posted or ended at least 9 cycles earlier, and
+later otherwise.
+
+A decode job that stays posted without a matching burst header ends with status
+NO_BURST. With P the cycle in which the job was posted and T the value of
+POST_TIMEOUT, the job expires in one cycle between P + T·1024 + 1 and
+P + T·1024 + 64, and it leaves the tag lookup in that cycle. The header of a
+burst accepted on the symbol stream in cycle h is looked up in cycle h + 2. A
+lookup in the cycle of the expiry or earlier binds the job, which then does not
+expire. A later lookup finds no job and the burst is dropped. A header accepted
+in cycle P + T·1024 − 1 or earlier therefore always binds the job, and one
+accepted in cycle P + T·1024 + 63 or later never does.
+
+POST_TIMEOUT is read at every check, so a new value applies to jobs that are
+already posted. A job whose new limit has already passed expires within 64
+cycles after the write. A job of a ring that is aborting does not expire and
+ends with ABORTED.
 
 Completion queue
 ~~~~~~~~~~~~~~~~
@@ -1266,6 +1281,22 @@ The layout of the image belongs to the block, except that bits 1:0 of every
 16-byte beat lie in one SECDED-protected word. A fault in memory that inverts
 one or both of these bits is therefore found when the refilled word is first
 read, as given under ECC.
+
+A spilled image is brought back by one refill read from the spill location,
+made for the retransmission that needs it, either while the job is posted or
+when its burst binds. The read belongs to that job and to no other. Its bursts
+count against the job's 8 live reads, and a failure of the read (SLVERR,
+DECERR or time limit) ends that job with AXI_ERR. The job's completion record
+is written only after its refill read has ended, that is, after every issued
+burst of the read has had its last response or reached its time limit and no
+burst remains to be issued. Until then the job slot is not given to a new job,
+so no later job is charged with the read.
+
+When a job is killed during its refill, the bursts of the read not yet issued
+are dropped and the issued bursts run to their end, as for any read of a
+killed job. A failure of these bursts is not reported, and the job keeps the
+status it was killed with. A job killed before its burst bound leaves the
+image in memory, and the next retransmission of the process refills it again.
 
 Load into the decoder
 ~~~~~~~~~~~~~~~~~~~~~
