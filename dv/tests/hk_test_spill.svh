@@ -18,6 +18,7 @@ class hk_spill_area;
   longint unsigned first_read_cycle;
   longint unsigned response_before_read;
   longint unsigned first_read_error_cycle;
+  longint unsigned last_read_beat_cycle;
 
   longint unsigned beats_written[$];
   longint unsigned beat_read_cycle[longint unsigned];
@@ -166,6 +167,11 @@ class hk_spill_watch;
         count++;
     end
     return count;
+  endfunction
+
+  // a read of the area presented on the bus and not yet accepted
+  function bit read_presented(hk_spill_area area);
+    return vif.arvalid && !vif.arready && find(longint'(vif.araddr)) == area;
   endfunction
 
   function int writes_open_total();
@@ -348,6 +354,7 @@ class hk_spill_watch;
     area = read_area[id];
     addr = read_next[id];
     if (!area.beat_read_cycle.exists(addr)) area.beat_read_cycle[addr] = hk_tb_log::cycle;
+    area.last_read_beat_cycle = hk_tb_log::cycle;
     if (vif.rresp != RESP_OKAY) begin
       if (area.read_errors == 0) area.first_read_error_cycle = hk_tb_log::cycle;
       area.read_errors++;
@@ -1268,6 +1275,157 @@ task hk_top_tests::spill_abort();
   hk_tb_log::check(retx.expected.status == ST_OK, "the model does not decode the retransmission");
   env.submit(retx, 0);
   round = {retx};
+  env.wait_jobs(round, 100000, "retransmission after the abort");
+  env.finish();
+endtask
+
+// A retransmission is aborted while its refill read waits on a read address
+// channel that the memory holds off, and the read then fails. The read belongs
+// to the killed job alone, so the job ends ABORTED once the read has ended, the
+// jobs another ring posts meanwhile decode as the model gives, and the image
+// stays in memory unless the burst had bound.
+task hk_top_tests::refill_kill();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_codeword word;
+  hk_tb_job round[$];
+  hk_tb_job others[$];
+  hk_tb_job killed;
+  hk_tb_job job;
+  hk_job_cfg cfg;
+  hk_axi_region failing;
+  hk_spill_area area;
+  longint unsigned abort_cycle;
+  int procs[$];
+  int spilled[$];
+  int image[$];
+  int zeros[$];
+  bit state[3];
+  bit presented;
+  bit bound;
+  int ready_pct;
+  int waited;
+  bit [31:0] value;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  for (int r = 0; r < 3; r++) env.setup_ring(r, 8, 8);
+
+  for (int n = 0; n <= SB_SLOTS; n++) begin
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 300000, "new data");
+  bench.settle();
+  bench.watch.spilled(procs, spilled);
+  if (spilled.size() == 0) begin
+    hk_tb_log::error($sformatf("none of %0d images was spilled", procs.size()));
+    env.finish();
+    return;
+  end
+  area = bench.watch.areas[spilled[0]];
+
+  // new data that passes its CRC releases a slot on chip, for the refill
+  foreach (words[n]) begin
+    if (bench.watch.areas[words[n].cfg.proc].writes == 0) word = words[n];
+  end
+  cfg = word.cfg.copy();
+  cfg.tag = env.new_tag();
+  cfg.data_addr = longint'(env.new_buffer((cfg.k - cfg.filler) / 8));
+  job = bench.transmission(word, cfg, env.esn0_for(cfg, 6.0));
+  hk_tb_log::check(job.expected.crc_ok, "the model does not pass the new data that frees a slot");
+  env.submit(job, 1);
+  round = {job};
+  env.wait_jobs(round, 100000, "new data that frees a slot");
+  bench.settle();
+
+  // the retransmission of the spilled process, with the read address channel
+  // held off from its descriptor read on
+  foreach (words[n]) if (words[n].cfg.proc == area.proc) word = words[n];
+  bench.save(area.proc, image, state);
+  killed = bench.retransmission(word, word.cfg.ncb() / 2, 1800, env.esn0_for(word.cfg, 2.0));
+  killed.auto_burst = 1'b0;
+  env.submit(killed, 0);
+  waited = 0;
+  while (!killed.fetch_issued && waited < 20000) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  ready_pct = env.slave_cfg.ar_ready_pct;
+  env.slave_cfg.ar_ready_pct = 0;
+  failing = new(area.base, area.size, REGION_READ_SLVERR);
+  env.slave.add_region(failing);
+
+  // The refill is made while the job is posted or when its burst binds.
+  presented = 1'b0;
+  for (waited = 0; !presented && waited < 30000; waited++) begin
+    if (waited == 6000) env.source.push(killed.burst);
+    env.wait_cycles(1);
+    presented = bench.watch.read_presented(area);
+  end
+  if (!presented) begin
+    hk_tb_log::error($sformatf("no refill read of process %0d was presented", area.proc));
+    env.slave_cfg.ar_ready_pct = ready_pct;
+    env.finish();
+    return;
+  end
+  env.wait_cycles(int'($urandom_range(50)));
+  bound = killed.burst.header_cycle != 0;
+  hk_tb_log::note($sformatf(
+                  "refill of process %0d held on the read address channel, burst %s, ring 0 aborted",
+                  area.proc,
+                  bound ? "bound" : "not sent"
+                  ));
+  env.apb.write(env.rings[0].reg_addr(RING_CTRL), 32'((env.rings[0].cap << 8) | 2));
+  abort_cycle = hk_tb_log::cycle;
+  killed.expected = env.model.record(killed.cfg, killed.slot, ST_ABORTED);
+  if (bound) env.model.invalidate(area.proc);
+  else bench.restore(area.proc, image, state);
+
+  // new jobs on another ring while the killed job's read is held
+  for (int n = 0; n < CAP_MAX; n++) begin
+    cfg = env.decode_cfg(512, engines(), 3, 0, 0.5);
+    job = bench.transmission(bench.codeword(cfg), cfg, env.esn0_for(cfg, 3.0));
+    env.submit(job, 1);
+    others.push_back(job);
+  end
+  env.wait_cycles(400);
+  hk_tb_log::check(!killed.done,
+                   "the ABORTED record was written while its refill read waited on the bus");
+  env.slave_cfg.ar_ready_pct = ready_pct;
+
+  round = {killed};
+  env.wait_jobs(round, 20000, "aborted retransmission");
+  hk_tb_log::note($sformatf(
+                  "ABORTED record %0d cycles after the abort, %0d after the last refill beat",
+                  killed.done_cycle - abort_cycle,
+                  longint'(killed.done_cycle) - longint'(area.last_read_beat_cycle)
+                  ));
+  hk_tb_log::check(area.read_errors > 0, "the held refill read did not fail");
+  hk_tb_log::check(killed.done_cycle > area.last_read_beat_cycle,
+                   "the ABORTED record came before the last beat of its refill read");
+  env.wait_jobs(others, 100000, "jobs of ring 1");
+  env.apb.read(env.rings[0].reg_addr(RING_STATUS), value);
+  hk_tb_log::check(value[0] == 1'b1, $sformatf(
+                   "ring 0 RING_STATUS reads %08h after the abort", value));
+  env.apb.write(env.rings[0].reg_addr(RING_STATUS), 32'h1);
+  bench.settle();
+
+  // The image is refilled again, and the draw makes a start from zeros give
+  // another record or block. After a bound burst there is no image.
+  env.slave.regions.delete();
+  if (bound) begin
+    job = bench.retransmission(word, 0, 1800, env.esn0_for(word.cfg, 2.0));
+  end else begin
+    repeat (word.cfg.ncb()) zeros.push_back(0);
+    job = bench.unlike_image(word, zeros, env.esn0_for(word.cfg, 1.0));
+  end
+  env.submit(job, 2);
+  round = {job};
   env.wait_jobs(round, 100000, "retransmission after the abort");
   env.finish();
 endtask
