@@ -73,12 +73,16 @@ all: lint test elab
 lint:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh lint $(BUILD_DIR)/lint $(LINT_CFGS)
 
+# the longest runs start first, so that none of them is left running alone at the end
+TESTS_FIRST := top_rings top_spill top_reset_spill top_reset_rings
+TEST_ORDER = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
+
 # builds that several tests share are made first, so that tests can run side by side
 test:
 	@mkdir -p $(BUILD_DIR)
 	-@$(MAKE) --no-print-directory -j$(RUN_JOBS) $(SHARED_SIMS) >$(BUILD_DIR)/shared_builds.log 2>&1 || \
 	  echo "shared builds failed, see $(BUILD_DIR)/shared_builds.log"
-	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh run $(BUILD_DIR) $(TESTS)
+	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh run $(BUILD_DIR) $(TEST_ORDER)
 
 elab:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh elab $(BUILD_DIR)/elab $(LINT_CFGS)
