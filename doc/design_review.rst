@@ -164,4 +164,6 @@ the README.
        which is released at once. Blocks end with tlast, and a killed block is
        closed by a tlast beat with tuser set.
      - enc_kmax1024 and enc_kmax8192 (kills with tready held low, closing
-       beat rule in hk_enc_chk). The top-level case is not yet written.
+       beat rule in hk_enc_chk), and top_enc_abort at the top level (a label
+       held in mid-block and one on the tlast beat, the next block framed and
+       exact)

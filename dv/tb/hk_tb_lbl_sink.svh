@@ -5,11 +5,19 @@ class hk_tb_lbl_sink;
   // chance in percent of tready in a cycle
   int ready_pct = 100;
 
+  // tready stays low from the beat that finds this many labels of the open
+  // block taken, until the test clears holding
+  int hold_at = -1;
+  bit holding;
+
   // encode jobs in fetch order that will send a block
   hk_tb_job expected[$];
   int current[$];
   int blocks;
   int beats;
+
+  // the last block closed by its own tlast beat, which a closing beat may follow
+  hk_tb_job last_complete;
 
   local bit held;
   local logic [LBL_TDATA_W-1:0] held_data;
@@ -25,6 +33,9 @@ class hk_tb_lbl_sink;
     expected.delete();
     current.delete();
     held = 1'b0;
+    holding = 1'b0;
+    hold_at = -1;
+    last_complete = null;
   endfunction
 
   function bit idle();
@@ -62,7 +73,11 @@ class hk_tb_lbl_sink;
       held_last = vif.tlast;
       held_user = vif.tuser;
 
-      vif.tready <= ($urandom_range(99) < ready_pct);
+      if (hold_at >= 0 && current.size() == hold_at) begin
+        holding = 1'b1;
+        hold_at = -1;
+      end
+      vif.tready <= !holding && ($urandom_range(99) < ready_pct);
     end
     vif.tready <= 1'b0;
   endtask
@@ -75,7 +90,8 @@ class hk_tb_lbl_sink;
       if (data != 0 || !last) begin
         hk_tb_log::error($sformatf("closing label beat with data %02h and last %0d", data, last));
       end
-      close(1'b1);
+      if (current.size() == 0) close_complete();
+      else close(1'b1);
       return;
     end
     current.push_back(int'(data[3:0]));
@@ -95,6 +111,7 @@ class hk_tb_lbl_sink;
     job.labels_seen = current;
     job.labels_done = 1'b1;
     job.labels_closed = killed;
+    last_complete = killed ? null : job;
     hk_tb_log::checks++;
     if (killed) begin
       bit prefix;
@@ -123,6 +140,17 @@ class hk_tb_lbl_sink;
                        ));
     end
     current.delete();
+  endfunction
+
+  // A killed job that presented no beat sends nothing, so a closing beat on
+  // an empty block belongs to the job whose tlast beat came just before.
+  local function void close_complete();
+    if (last_complete == null) begin
+      hk_tb_log::error("a closing label beat follows no complete block");
+      return;
+    end
+    last_complete.labels_closed = 1'b1;
+    last_complete = null;
   endfunction
 
 endclass

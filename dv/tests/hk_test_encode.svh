@@ -68,3 +68,123 @@ task hk_top_tests::encode_loop();
   env.wait_jobs(decodes, 300000, "loopback decode jobs");
   env.finish();
 endtask
+
+// an encode job with a random payload and its labels from the model
+function hk_tb_job hk_top_tests::label_job(int k);
+  hk_job_cfg cfg;
+  byte unsigned payload[$];
+  cfg = env.decode_cfg(k, 1, 3, int'($urandom_range(2)), 1.0 / 3.0);
+  cfg.job_type = JOB_ENCODE;
+  env.place(cfg);
+  repeat ((cfg.k - cfg.filler) / 8) payload.push_back(8'($urandom));
+  return env.encode_job(cfg, payload);
+endfunction
+
+// Ring 0 is aborted while the sink holds label held_index of an encode job's
+// block. The sink fails any change of the held beat before it is taken.
+task hk_top_tests::enc_kill(int k, bit on_last, ref longint worst);
+  hk_tb_ring ring;
+  hk_tb_job killed;
+  hk_tb_job next_job;
+  hk_tb_job batch[$];
+  longint unsigned abort_cycle;
+  bit [31:0] value;
+  int held_index;
+  int waited;
+
+  ring = env.rings[0];
+  env.sink.ready_pct = 100;
+  killed = label_job(k);
+  killed.expected = env.model.record(killed.cfg, 0, ST_ABORTED);
+  held_index = on_last ? killed.labels.size() - 1 :
+      int'($urandom_range(killed.labels.size() - 2, 1));
+  env.sink.hold_at = held_index;
+  env.submit(killed, 0);
+  batch.push_back(killed);
+
+  // the label is presented and stays unaccepted for a while
+  waited = 0;
+  while (!(env.sink.holding && env.lbl_vif.tvalid) && waited < 20000) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  hk_tb_log::check(env.sink.holding && env.lbl_vif.tvalid, $sformatf(
+                   "%s: label %0d was never presented", killed.name(), held_index));
+  env.wait_cycles(int'($urandom_range(60, 5)));
+  hk_tb_log::note($sformatf(
+                  "%s: abort with label %0d of %0d held, data %02h last %0d user %0d",
+                  killed.name(),
+                  held_index,
+                  killed.labels.size(),
+                  env.lbl_vif.tdata,
+                  env.lbl_vif.tlast,
+                  env.lbl_vif.tuser
+                  ));
+  env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
+  abort_cycle = hk_tb_log::cycle;
+
+  // the record may not wait for the modulator
+  env.wait_jobs(batch, RECOVERY_LIMIT + 2000, "encode job killed with a label held");
+  recovery_measure(on_last ? "abort on the tlast beat" : "abort in mid-block", abort_cycle, killed,
+                   worst);
+  env.wait_cycles(100);
+  hk_tb_log::check(env.lbl_vif.tvalid && !env.lbl_vif.tuser, $sformatf(
+                   "%s: held label withdrawn while tready was low", killed.name()));
+  hk_tb_log::check(!killed.labels_done, $sformatf(
+                   "%s: block closed while tready was low", killed.name()));
+  env.sink.holding = 1'b0;
+
+  // the held beat, then the closing beat
+  waited = 0;
+  while (!(killed.labels_done && killed.labels_closed) && waited < 200) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  hk_tb_log::check(killed.labels_done && killed.labels_closed, $sformatf(
+                   "%s: no closing beat after the abort", killed.name()));
+  hk_tb_log::check(killed.labels_seen.size() == held_index + 1, $sformatf(
+                   "%s: %0d labels before the closing beat, %0d expected",
+                   killed.name(),
+                   killed.labels_seen.size(),
+                   held_index + 1
+                   ));
+
+  waited = 0;
+  do begin
+    env.apb.read(ring.reg_addr(RING_STATUS), value);
+    waited++;
+  end while (!value[0] && waited < 100);
+  hk_tb_log::check(value[0] == 1'b1, $sformatf(
+                   "ring 0 RING_STATUS reads %08h after the abort", value));
+  env.apb.write(ring.reg_addr(RING_STATUS), 32'h1);
+  env.apb.read_check(ring.reg_addr(RING_CTRL), 32'(ring.cap << 8), '1, "RING_CTRL after the abort");
+
+  // the next block is whole and framed
+  env.apb.write(ring.reg_addr(RING_CTRL), ring.ctrl_value(1'b1));
+  env.sink.ready_pct = 50;
+  next_job = label_job(k);
+  env.submit(next_job, 0);
+  batch.delete();
+  batch.push_back(next_job);
+  env.wait_jobs(batch, 40000, "encode job after the abort");
+  env.wait_cycles(64);
+  hk_tb_log::check(next_job.labels_done && !next_job.labels_closed, $sformatf(
+                   "%s: block after the abort %s",
+                   next_job.name(),
+                   next_job.labels_done ? "ended with a closing beat" : "not sent"
+                   ));
+endtask
+
+// design review S5 at the top level
+task hk_top_tests::enc_abort();
+  longint worst;
+
+  env.power_up();
+  env.setup_ring(0, 8, 8);
+  worst = -1;
+  first_event = 0;
+  enc_kill(1024, 1'b0, worst);
+  enc_kill(256, 1'b1, worst);
+  $display("RECOVERY enc_abort %0d", worst);
+  env.finish();
+endtask

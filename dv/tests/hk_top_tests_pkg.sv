@@ -100,6 +100,7 @@ package hk_top_tests_pkg;
         "short_b2b": short_b2b();
         "throughput": throughput();
         "encode": encode_loop();
+        "enc_abort": enc_abort();
         "ecc": ecc();
         "recover_read_slverr": recover("read_slverr");
         "recover_read_decerr": recover("read_decerr");
@@ -150,6 +151,7 @@ package hk_top_tests_pkg;
     extern task short_b2b();
     extern task throughput();
     extern task encode_loop();
+    extern task enc_abort();
     extern task ecc();
     extern task recover(string event_name);
     extern task accuracy();
@@ -203,6 +205,8 @@ package hk_top_tests_pkg;
     extern function string job_stage(hk_tb_job job);
     extern task recover_abort(ref longint worst);
     extern function hk_job_cfg target2_cfg();
+    extern function hk_tb_job label_job(int k);
+    extern task enc_kill(int k, bit on_last, ref longint worst);
 
   endclass
 
