@@ -326,12 +326,59 @@ task hk_top_tests::recover_ecc(int mem, hk_ring_feeder feeder, ref longint worst
                    worst);
 endtask
 
+// posting limit in units of POST_GRANULE cycles, and the expiry window after
+// it, from the cycle of the descriptor's last read beat
+localparam int POST_GRANULE = 1024;
+localparam int EXPIRY_EARLIEST = 0;
+localparam int EXPIRY_LATEST = 2048;
+
+// a short limit, so that the expiring jobs of several rings meet
+localparam int BURST_POST_TIMEOUT = 2;
+
+function longint unsigned hk_top_tests::posting_cycle(hk_tb_job job);
+  return job.fetch_cycle;
+endfunction
+
+function longint unsigned hk_top_tests::limit_cycle(hk_tb_job job, int post_timeout);
+  return posting_cycle(job) + longint'(post_timeout * POST_GRANULE);
+endfunction
+
+// A NO_BURST record cannot be written before the earliest expiry, and it
+// must follow posting plus the limit within the recovery bound.
+function void hk_top_tests::expiry_measure(string what, hk_tb_job job, int post_timeout,
+                                           ref longint worst, ref longint earliest_seen);
+  longint after_limit;
+  if (!job.done || !job.fetched) begin
+    recovery_measure(what, job.fetched ? limit_cycle(job, post_timeout) : 0, job, worst);
+    return;
+  end
+  after_limit = longint'(job.done_cycle) - longint'(limit_cycle(job, post_timeout));
+  hk_tb_log::check(after_limit >= EXPIRY_EARLIEST, $sformatf(
+                   "%s: NO_BURST record %0d cycles after the limit, before the earliest expiry",
+                   what,
+                   after_limit
+                   ));
+  if (after_limit < earliest_seen) earliest_seen = after_limit;
+  recovery_measure(what, limit_cycle(job, post_timeout), job, worst);
+endfunction
+
+// A header sent after the latest expiry of a job finds no job with its tag
+// and is dropped. The tag is kept from later jobs.
+task hk_top_tests::late_header(hk_tb_job job, int post_timeout);
+  longint unsigned deadline;
+  deadline = limit_cycle(job, post_timeout) + longint'(EXPIRY_LATEST);
+  while (hk_tb_log::cycle <= deadline) env.wait_cycles(1);
+  env.stray_tags[job.cfg.tag&'hffff] = 1'b1;
+  env.send_stray(env.stray_burst(job.cfg.tag & 'hffff, int'($urandom_range(24, 1))));
+endtask
+
 // A burst with a wrong tag is dropped, and the job it was meant for ends
-// with NO_BURST when its posting limit expires. The figure is taken from the
-// limit, counted from the descriptor read, so it includes the expiry granule.
+// with NO_BURST when its posting limit expires. A burst with the job's own
+// tag, sent after its latest expiry, is dropped too.
 task hk_top_tests::recover_tag_mismatch(ref longint worst);
   hk_tb_job batch[$];
   int stray_tag;
+  longint earliest_seen;
 
   env.apb.write(REG_POST_TIMEOUT, 32'h1);
   for (int n = 0; n < 6; n++) begin
@@ -349,12 +396,141 @@ task hk_top_tests::recover_tag_mismatch(ref longint worst);
     env.send_stray(env.stray_burst(stray_tag, 16));
     env.wait_cycles(int'($urandom_range(700, 100)));
   end
+  foreach (batch[n]) late_header(batch[n], 1);
   env.wait_jobs(batch, 20000, "jobs whose bursts carried another tag");
+  earliest_seen = longint'(RECOVERY_LIMIT);
   foreach (batch[n]) begin
-    recovery_measure($sformatf("posting limit of job %0d", n), batch[n].fetch_cycle + 1024,
-                     batch[n], worst);
+    expiry_measure($sformatf("posting limit of job %0d", n), batch[n], 1, worst, earliest_seen);
   end
+  $display("EXPIRY tag_mismatch record after posting plus the limit: %0d to %0d cycles",
+           earliest_seen, worst);
   env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+endtask
+
+// Rings 1 to 7 fill their posting caps with jobs whose bursts never come, so
+// that 28 jobs expire close together and their records queue for the one
+// completion writer, while ring 0 decodes. One more job per ring waits for
+// room under the cap and expires later.
+task hk_top_tests::expiry_burst();
+  hk_ring_feeder feeder;
+  hk_tb_job batch[$];
+  hk_tb_job extra[NUM_RINGS];
+  longint worst;
+  longint earliest_seen;
+  longint unsigned first_limit;
+  longint unsigned last_limit;
+  longint unsigned first_record[NUM_RINGS];
+  int post_timeout;
+  int completed;
+  int waited;
+
+  post_timeout = BURST_POST_TIMEOUT;
+  env.power_up();
+  env.apb.write(REG_POST_TIMEOUT, 32'(post_timeout));
+  env.setup_ring(0, 16, 16);
+  for (int r = 1; r < NUM_RINGS; r++) env.setup_ring(r, 8, 8);
+  feeder = new(env, 0);
+  fork
+    feeder.run();
+  join_none
+  while (feeder.jobs.size() < 2) env.wait_cycles(16);
+
+  for (int r = 1; r < NUM_RINGS; r++) begin
+    for (int n = 0; n <= env.rings[r].cap; n++) begin
+      hk_job_cfg cfg;
+      hk_tb_job  job;
+      cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+      env.place(cfg);
+      job = env.early_job(cfg, ST_NO_BURST);
+      env.submit(job, r);
+      if (n < env.rings[r].cap) batch.push_back(job);
+      else extra[r] = job;
+    end
+  end
+  foreach (batch[n]) env.wait_fetched(batch[n]);
+
+  // every ring holds its cap and fetches no further
+  for (int r = 1; r < NUM_RINGS; r++) begin
+    bit [31:0] value;
+    env.apb.read(env.rings[r].reg_addr(RING_STATUS), value);
+    hk_tb_log::check(int'(value[14:8]) == env.rings[r].cap && !extra[r].fetch_issued, $sformatf(
+                     "ring %0d: JOBS %0d at a cap of %0d, next descriptor %s",
+                     r,
+                     value[14:8],
+                     env.rings[r].cap,
+                     extra[r].fetch_issued ? "read" : "not read"
+                     ));
+  end
+
+  first_limit = limit_cycle(batch[0], post_timeout);
+  last_limit  = first_limit;
+  foreach (batch[n]) begin
+    if (limit_cycle(batch[n], post_timeout) < first_limit)
+      first_limit = limit_cycle(batch[n], post_timeout);
+    if (limit_cycle(batch[n], post_timeout) > last_limit)
+      last_limit = limit_cycle(batch[n], post_timeout);
+  end
+  hk_tb_log::note(
+      $sformatf("%0d jobs posted, limits from %0d to %0d", batch.size(), first_limit, last_limit));
+
+  // bursts of unknown tags while the jobs wait, and of the jobs' own tags
+  // after their latest expiry
+  for (int n = 0; n < 3; n++) begin
+    env.send_stray(env.stray_burst(env.new_stray_tag(), int'($urandom_range(40, 1))));
+    env.wait_cycles(int'($urandom_range(400, 100)));
+  end
+  foreach (batch[n]) late_header(batch[n], post_timeout);
+
+  for (int r = 1; r < NUM_RINGS; r++) batch.push_back(extra[r]);
+  env.wait_jobs(batch, 4 * post_timeout * POST_GRANULE + 20000, "jobs whose bursts never came");
+
+  worst = -1;
+  earliest_seen = longint'(RECOVERY_LIMIT);
+  first_event = 0;
+  foreach (first_record[r]) first_record[r] = 0;
+  foreach (batch[n]) begin
+    hk_tb_job job;
+    job = batch[n];
+    expiry_measure(job.name(), job, post_timeout, worst, earliest_seen);
+    if (job.done && job != extra[job.ring] &&
+        (first_record[job.ring] == 0 || job.done_cycle < first_record[job.ring])) begin
+      first_record[job.ring] = job.done_cycle;
+    end
+  end
+
+  // the job over the cap is read only once an earlier record is written
+  for (int r = 1; r < NUM_RINGS; r++) begin
+    hk_tb_log::check(extra[r].fetched && first_record[r] != 0 && posting_cycle(extra[r]
+                     ) > first_record[r], $sformatf(
+                     "ring %0d: job over the cap read at %0d, first record at %0d",
+                     r,
+                     posting_cycle(
+                         extra[r]
+                     ),
+                     first_record[r]
+                     ));
+  end
+  $display("EXPIRY expiry_burst record after posting plus the limit: %0d to %0d cycles",
+           earliest_seen, worst);
+  $display("RECOVERY expiry_burst %0d", worst);
+
+  // ring 0 decoded through the expiries
+  completed = feeder.done_after(first_limit);
+  waited = 0;
+  while (feeder.done_after(
+      last_limit
+  ) == 0 && waited < 50000) begin
+    env.wait_cycles(16);
+    waited += 16;
+  end
+  hk_tb_log::check(feeder.done_after(last_limit) > 0, "ring 0 completed no job after the expiries");
+  hk_tb_log::note(
+      $sformatf(
+      "ring 0: %0d jobs, %0d completed after the first limit", feeder.jobs.size(), completed));
+  feeder.stopped = 1'b1;
+  wait_quiet(feeder);
+  env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+  env.finish();
 endtask
 
 function string hk_top_tests::job_stage(hk_tb_job job);
