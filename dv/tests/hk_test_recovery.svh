@@ -326,64 +326,154 @@ task hk_top_tests::recover_ecc(int mem, hk_ring_feeder feeder, ref longint worst
                    worst);
 endtask
 
-// posting limit in units of POST_GRANULE cycles, and the expiry window after
-// it, from the cycle of the descriptor's last read beat
+// posting and expiry, in cycles after the last beat of the descriptor read
+// and after posting plus POST_TIMEOUT·POST_GRANULE
+localparam int POST_DELAY = 15;
 localparam int POST_GRANULE = 1024;
-localparam int EXPIRY_EARLIEST = 0;
-localparam int EXPIRY_LATEST = 2048;
+localparam int EXPIRY_FIRST = 1;
+localparam int EXPIRY_LAST = 64;
+localparam int LOOKUP_DELAY = 2;
+
+// headers accepted up to BIND_LAST after the limit always bind, and from
+// DROP_FIRST on never do
+localparam int BIND_LAST = EXPIRY_FIRST - LOOKUP_DELAY;
+localparam int DROP_FIRST = EXPIRY_LAST - LOOKUP_DELAY + 1;
 
 // a short limit, so that the expiring jobs of several rings meet
 localparam int BURST_POST_TIMEOUT = 2;
 
-function longint unsigned hk_top_tests::posting_cycle(hk_tb_job job);
-  return job.fetch_cycle;
-endfunction
+// One process counts the cycles of descriptor reads and headers, so that the
+// two compare exactly. Cycles are given in the bench's count.
+class hk_post_watch;
 
-function longint unsigned hk_top_tests::limit_cycle(hk_tb_job job, int post_timeout);
-  return posting_cycle(job) + longint'(post_timeout * POST_GRANULE);
-endfunction
+  hk_tb_env env;
+  longint unsigned offset;
+  longint unsigned now;
+  longint unsigned read_end[longint unsigned];
+  longint unsigned header_cycle[int];
+
+  local longint unsigned addr_of[int];
+  local bit in_burst;
+
+  function new(hk_tb_env env);
+    this.env = env;
+  endfunction
+
+  // the count is read between clock edges, where it has settled
+  task start();
+    @(negedge env.ctl.clk);
+    offset = hk_tb_log::cycle;
+    now = 0;
+    fork
+      run();
+    join_none
+  endtask
+
+  function longint unsigned bench_now();
+    return offset + now;
+  endfunction
+
+  local task run();
+    forever begin
+      @(posedge env.bus.clk);
+      now++;
+      if (!env.bus.rst_n) begin
+        in_burst = 1'b0;
+        continue;
+      end
+      if (env.bus.arvalid && env.bus.arready) begin
+        addr_of[int'(env.bus.arid)] = longint'(env.bus.araddr);
+      end
+      if (env.bus.rvalid && env.bus.rready && env.bus.rlast && addr_of.exists(
+              int'(env.bus.rid)
+          )) begin
+        read_end[addr_of[int'(env.bus.rid)]] = bench_now();
+      end
+      if (env.sym_vif.tvalid && env.sym_vif.tready) begin
+        if (!in_burst) header_cycle[int'(env.sym_vif.tdata[15:0])] = bench_now();
+        in_burst = !env.sym_vif.tlast;
+      end
+    end
+  endtask
+
+  // Posting as it is when no other descriptor is being validated, and the
+  // earliest posting otherwise. Entries are reused, so this is read soon
+  // after the fetch.
+  function longint unsigned posted(hk_tb_job job);
+    longint unsigned addr;
+    addr = env.rings[job.ring].base + longint'(DESC_BYTES * job.slot);
+    if (!job.fetched || !read_end.exists(addr)) return 0;
+    return read_end[addr] + longint'(POST_DELAY);
+  endfunction
+
+endclass
+
+// Presents a burst so that its header is accepted in the given cycle, which
+// needs an idle symbol source and a block that takes the header at once.
+task hk_top_tests::header_at(hk_post_watch watch, hk_tb_burst burst, longint unsigned cycle);
+  @(negedge env.ctl.clk);
+  while (watch.bench_now() + 1 < cycle) @(negedge env.ctl.clk);
+  hk_tb_log::check(env.source.idle() && watch.bench_now() + 1 == cycle, $sformatf(
+                   "header of tag %04h cannot be placed in cycle %0d", burst.tag, cycle));
+  env.source.send(burst, 1'b1);
+  hk_tb_log::check(watch.header_cycle.exists(burst.tag) && watch.header_cycle[burst.tag] == cycle,
+                   $sformatf(
+                   "header of tag %04h aimed at cycle %0d was accepted in cycle %0d",
+                   burst.tag,
+                   cycle,
+                   watch.header_cycle.exists(
+                       burst.tag
+                   ) ? watch.header_cycle[burst.tag] : 0
+                   ));
+endtask
 
 // A NO_BURST record cannot be written before the earliest expiry, and it
 // must follow posting plus the limit within the recovery bound.
-function void hk_top_tests::expiry_measure(string what, hk_tb_job job, int post_timeout,
+function void hk_top_tests::expiry_measure(string what, hk_tb_job job, longint unsigned limit,
                                            ref longint worst, ref longint earliest_seen);
   longint after_limit;
-  if (!job.done || !job.fetched) begin
-    recovery_measure(what, job.fetched ? limit_cycle(job, post_timeout) : 0, job, worst);
-    return;
+  if (limit != 0 && job.done) begin
+    after_limit = longint'(job.done_cycle) - longint'(limit);
+    hk_tb_log::check(after_limit >= EXPIRY_FIRST, $sformatf(
+                     "%s: NO_BURST record %0d cycles after the limit, before the earliest expiry",
+                     what,
+                     after_limit
+                     ));
+    if (after_limit < earliest_seen) earliest_seen = after_limit;
   end
-  after_limit = longint'(job.done_cycle) - longint'(limit_cycle(job, post_timeout));
-  hk_tb_log::check(after_limit >= EXPIRY_EARLIEST, $sformatf(
-                   "%s: NO_BURST record %0d cycles after the limit, before the earliest expiry",
-                   what,
-                   after_limit
-                   ));
-  if (after_limit < earliest_seen) earliest_seen = after_limit;
-  recovery_measure(what, limit_cycle(job, post_timeout), job, worst);
+  recovery_measure(what, limit, job, worst);
 endfunction
 
-// A header sent after the latest expiry of a job finds no job with its tag
-// and is dropped. The tag is kept from later jobs.
-task hk_top_tests::late_header(hk_tb_job job, int post_timeout);
-  longint unsigned deadline;
-  deadline = limit_cycle(job, post_timeout) + longint'(EXPIRY_LATEST);
-  while (hk_tb_log::cycle <= deadline) env.wait_cycles(1);
+// a burst with the tag of a job that has expired, which must be dropped; the
+// tag is kept from later jobs
+function hk_tb_burst hk_top_tests::own_tag_burst(hk_tb_job job);
   env.stray_tags[job.cfg.tag&'hffff] = 1'b1;
-  env.send_stray(env.stray_burst(job.cfg.tag & 'hffff, int'($urandom_range(24, 1))));
-endtask
+  return env.stray_burst(job.cfg.tag & 'hffff, int'($urandom_range(24, 1)));
+endfunction
 
 // A burst with a wrong tag is dropped, and the job it was meant for ends
-// with NO_BURST when its posting limit expires. A burst with the job's own
-// tag, sent after its latest expiry, is dropped too.
-task hk_top_tests::recover_tag_mismatch(ref longint worst);
+// with NO_BURST when its posting limit expires. The limit is counted from the
+// earliest posting, because the other ring's descriptors may delay it. Then,
+// with the other ring quiet, headers are placed on both edges of the expiry
+// window, and a limit is lowered under a posted job.
+task hk_top_tests::recover_tag_mismatch(hk_ring_feeder feeder, ref longint worst);
+  hk_post_watch watch;
+  hk_job_cfg cfg;
   hk_tb_job batch[$];
-  int stray_tag;
+  hk_tb_job lowered;
+  hk_tb_job binds;
+  hk_tb_job dropped;
+  hk_tb_burst probe;
+  longint unsigned limit[$];
+  longint unsigned written;
   longint earliest_seen;
+  int stray_tag;
 
+  watch = new(env);
+  watch.start();
   env.apb.write(REG_POST_TIMEOUT, 32'h1);
   for (int n = 0; n < 6; n++) begin
-    hk_job_cfg cfg;
-    hk_tb_job  job;
+    hk_tb_job job;
     cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
     job = env.decode_job(cfg, env.esn0_for(cfg, 3.0));
     job.auto_burst = 1'b0;
@@ -391,30 +481,82 @@ task hk_top_tests::recover_tag_mismatch(ref longint worst);
     env.submit(job, 0);
     batch.push_back(job);
     env.wait_fetched(job);
+    limit.push_back(watch.posted(job) + longint'(POST_GRANULE));
     stray_tag = (cfg.tag ^ 'h8000) & 'hffff;
     while (env.tag_in_use(stray_tag)) stray_tag = (stray_tag + 1) & 'hffff;
     env.send_stray(env.stray_burst(stray_tag, 16));
     env.wait_cycles(int'($urandom_range(700, 100)));
   end
-  foreach (batch[n]) late_header(batch[n], 1);
   env.wait_jobs(batch, 20000, "jobs whose bursts carried another tag");
   earliest_seen = longint'(RECOVERY_LIMIT);
   foreach (batch[n]) begin
-    expiry_measure($sformatf("posting limit of job %0d", n), batch[n], 1, worst, earliest_seen);
+    expiry_measure($sformatf("posting limit of job %0d", n), batch[n], limit[n], worst,
+                   earliest_seen);
+    env.send_stray(own_tag_burst(batch[n]));
   end
   $display("EXPIRY tag_mismatch record after posting plus the limit: %0d to %0d cycles",
            earliest_seen, worst);
+
+  // a header on the last cycle that must bind
+  wait_quiet(feeder);
+  cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+  binds = env.decode_job(cfg, env.esn0_for(cfg, 3.0));
+  binds.auto_burst = 1'b0;
+  env.submit(binds, 0);
+  env.wait_fetched(binds);
+  header_at(watch, binds.burst, watch.posted(binds) + longint'(POST_GRANULE + BIND_LAST));
+
+  // a header on the first cycle that must be dropped
+  cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+  env.place(cfg);
+  dropped = env.early_job(cfg, ST_NO_BURST);
+  env.submit(dropped, 0);
+  env.wait_fetched(dropped);
+  limit.delete();
+  limit.push_back(watch.posted(dropped) + longint'(POST_GRANULE));
+  probe = own_tag_burst(dropped);
+  env.dropped_expected++;
+  header_at(watch, probe, limit[0] + longint'(DROP_FIRST));
+  batch.delete();
+  batch.push_back(binds);
+  batch.push_back(dropped);
+  env.wait_jobs(batch, 20000, "jobs with headers at the expiry window");
+  expiry_measure("header after the expiry window", dropped, limit[0], worst, earliest_seen);
+
+  // A lowered limit that has already passed expires within EXPIRY_LAST cycles
+  // of the write. The header allows one cycle for where the write is counted.
+  env.apb.write(REG_POST_TIMEOUT, 32'h4);
+  cfg = env.decode_cfg(256, 1, 3, 0, 0.5);
+  env.place(cfg);
+  lowered = env.early_job(cfg, ST_NO_BURST);
+  env.submit(lowered, 0);
+  env.wait_fetched(lowered);
+  env.wait_cycles(POST_GRANULE + 500 - env.post_margin);
+  env.apb.write(REG_POST_TIMEOUT, 32'h1);
+  written = hk_tb_log::cycle;
+  probe   = own_tag_burst(lowered);
+  env.dropped_expected++;
+  header_at(watch, probe, written + longint'(EXPIRY_LAST - LOOKUP_DELAY + 2));
+  batch.delete();
+  batch.push_back(lowered);
+  env.wait_jobs(batch, 20000, "job under a lowered limit");
+  recovery_measure("limit lowered under a posted job", written, lowered, worst);
+
+  feeder.paused = 1'b0;
   env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
 endtask
 
 // Rings 1 to 7 fill their posting caps with jobs whose bursts never come, so
 // that 28 jobs expire close together and their records queue for the one
 // completion writer, while ring 0 decodes. One more job per ring waits for
-// room under the cap and expires later.
+// room under the cap and expires later. The descriptors are read back to
+// back, so the limits are counted from the earliest posting.
 task hk_top_tests::expiry_burst();
+  hk_post_watch watch;
   hk_ring_feeder feeder;
   hk_tb_job batch[$];
   hk_tb_job extra[NUM_RINGS];
+  longint unsigned limit[int];
   longint worst;
   longint earliest_seen;
   longint unsigned first_limit;
@@ -426,6 +568,8 @@ task hk_top_tests::expiry_burst();
 
   post_timeout = BURST_POST_TIMEOUT;
   env.power_up();
+  watch = new(env);
+  watch.start();
   env.apb.write(REG_POST_TIMEOUT, 32'(post_timeout));
   env.setup_ring(0, 16, 16);
   for (int r = 1; r < NUM_RINGS; r++) env.setup_ring(r, 8, 8);
@@ -462,27 +606,28 @@ task hk_top_tests::expiry_burst();
                      ));
   end
 
-  first_limit = limit_cycle(batch[0], post_timeout);
-  last_limit  = first_limit;
+  first_limit = 0;
+  last_limit  = 0;
   foreach (batch[n]) begin
-    if (limit_cycle(batch[n], post_timeout) < first_limit)
-      first_limit = limit_cycle(batch[n], post_timeout);
-    if (limit_cycle(batch[n], post_timeout) > last_limit)
-      last_limit = limit_cycle(batch[n], post_timeout);
+    limit[batch[n].id] = watch.posted(batch[n]) + longint'(post_timeout * POST_GRANULE);
+    if (first_limit == 0 || limit[batch[n].id] < first_limit) first_limit = limit[batch[n].id];
+    if (limit[batch[n].id] > last_limit) last_limit = limit[batch[n].id];
   end
   hk_tb_log::note(
       $sformatf("%0d jobs posted, limits from %0d to %0d", batch.size(), first_limit, last_limit));
 
-  // bursts of unknown tags while the jobs wait, and of the jobs' own tags
-  // after their latest expiry
+  // bursts of unknown tags while the jobs wait
   for (int n = 0; n < 3; n++) begin
     env.send_stray(env.stray_burst(env.new_stray_tag(), int'($urandom_range(40, 1))));
     env.wait_cycles(int'($urandom_range(400, 100)));
   end
-  foreach (batch[n]) late_header(batch[n], post_timeout);
 
-  for (int r = 1; r < NUM_RINGS; r++) batch.push_back(extra[r]);
-  env.wait_jobs(batch, 4 * post_timeout * POST_GRANULE + 20000, "jobs whose bursts never came");
+  for (int r = 1; r < NUM_RINGS; r++) begin
+    env.wait_fetched(extra[r], 4 * post_timeout * POST_GRANULE);
+    limit[extra[r].id] = watch.posted(extra[r]) + longint'(post_timeout * POST_GRANULE);
+    batch.push_back(extra[r]);
+  end
+  env.wait_jobs(batch, 4 * post_timeout * POST_GRANULE, "jobs whose bursts never came");
 
   worst = -1;
   earliest_seen = longint'(RECOVERY_LIMIT);
@@ -491,7 +636,8 @@ task hk_top_tests::expiry_burst();
   foreach (batch[n]) begin
     hk_tb_job job;
     job = batch[n];
-    expiry_measure(job.name(), job, post_timeout, worst, earliest_seen);
+    expiry_measure(job.name(), job, limit[job.id], worst, earliest_seen);
+    env.send_stray(own_tag_burst(job));
     if (job.done && job != extra[job.ring] &&
         (first_record[job.ring] == 0 || job.done_cycle < first_record[job.ring])) begin
       first_record[job.ring] = job.done_cycle;
@@ -500,15 +646,12 @@ task hk_top_tests::expiry_burst();
 
   // the job over the cap is read only once an earlier record is written
   for (int r = 1; r < NUM_RINGS; r++) begin
-    hk_tb_log::check(extra[r].fetched && first_record[r] != 0 && posting_cycle(extra[r]
-                     ) > first_record[r], $sformatf(
-                     "ring %0d: job over the cap read at %0d, first record at %0d",
-                     r,
-                     posting_cycle(
-                         extra[r]
-                     ),
-                     first_record[r]
-                     ));
+    longint unsigned read_at;
+    read_at = watch.posted(extra[r]) - longint'(POST_DELAY);
+    hk_tb_log::check(
+        extra[r].fetched && first_record[r] != 0 && read_at > first_record[r], $sformatf(
+        "ring %0d: job over the cap read at %0d, first record at %0d", r, read_at, first_record[r]
+        ));
   end
   $display("EXPIRY expiry_burst record after posting plus the limit: %0d to %0d cycles",
            earliest_seen, worst);
@@ -751,7 +894,7 @@ task hk_top_tests::recover(string event_name);
       recover_ecc(ECC_MEM_EXTRINSIC_A, feeder, worst);
       recover_ecc(ECC_MEM_EXTRINSIC_B, feeder, worst);
     end
-    "tag_mismatch": recover_tag_mismatch(worst);
+    "tag_mismatch": recover_tag_mismatch(feeder, worst);
     "abort": recover_abort(worst);
     default: $fatal(1, "no recovery event named %s", event_name);
   endcase

@@ -76,6 +76,7 @@ package hk_top_tests_pkg;
 
   typedef class hk_ring_feeder;
   typedef class hk_write_watch;
+  typedef class hk_post_watch;
 
   class hk_top_tests;
 
@@ -202,12 +203,11 @@ package hk_top_tests_pkg;
     extern task recover_read(region_kind_e kind, ref longint worst);
     extern task recover_write_timeout(ref longint worst);
     extern task recover_ecc(int mem, hk_ring_feeder feeder, ref longint worst);
-    extern task recover_tag_mismatch(ref longint worst);
-    extern function longint unsigned posting_cycle(hk_tb_job job);
-    extern function longint unsigned limit_cycle(hk_tb_job job, int post_timeout);
-    extern function void expiry_measure(string what, hk_tb_job job, int post_timeout,
+    extern task recover_tag_mismatch(hk_ring_feeder feeder, ref longint worst);
+    extern task header_at(hk_post_watch watch, hk_tb_burst burst, longint unsigned cycle);
+    extern function void expiry_measure(string what, hk_tb_job job, longint unsigned limit,
                                         ref longint worst, ref longint earliest_seen);
-    extern task late_header(hk_tb_job job, int post_timeout);
+    extern function hk_tb_burst own_tag_burst(hk_tb_job job);
     extern task expiry_burst();
     extern function string job_stage(hk_tb_job job);
     extern task recover_abort(ref longint worst);
