@@ -76,6 +76,7 @@ package hk_top_tests_pkg;
 
   typedef class hk_ring_feeder;
   typedef class hk_write_watch;
+  typedef class hk_post_watch;
 
   class hk_top_tests;
 
@@ -100,6 +101,7 @@ package hk_top_tests_pkg;
         "short_b2b": short_b2b();
         "throughput": throughput();
         "encode": encode_loop();
+        "enc_abort": enc_abort();
         "ecc": ecc();
         "recover_read_slverr": recover("read_slverr");
         "recover_read_decerr": recover("read_decerr");
@@ -108,6 +110,7 @@ package hk_top_tests_pkg;
         "recover_ecc_ext": recover("ecc_ext");
         "recover_tag_mismatch": recover("tag_mismatch");
         "recover_abort": recover("abort");
+        "recover_expiry_burst": expiry_burst();
         "accuracy": accuracy();
         "short": short_blocks();
         "crc_first": crc_first();
@@ -150,6 +153,7 @@ package hk_top_tests_pkg;
     extern task short_b2b();
     extern task throughput();
     extern task encode_loop();
+    extern task enc_abort();
     extern task ecc();
     extern task recover(string event_name);
     extern task accuracy();
@@ -199,10 +203,17 @@ package hk_top_tests_pkg;
     extern task recover_read(region_kind_e kind, ref longint worst);
     extern task recover_write_timeout(ref longint worst);
     extern task recover_ecc(int mem, hk_ring_feeder feeder, ref longint worst);
-    extern task recover_tag_mismatch(ref longint worst);
+    extern task recover_tag_mismatch(hk_ring_feeder feeder, ref longint worst);
+    extern task header_at(hk_post_watch watch, hk_tb_burst burst, longint unsigned cycle);
+    extern function void expiry_measure(string what, hk_tb_job job, longint unsigned limit,
+                                        ref longint worst, ref longint earliest_seen);
+    extern function hk_tb_burst own_tag_burst(hk_tb_job job);
+    extern task expiry_burst();
     extern function string job_stage(hk_tb_job job);
     extern task recover_abort(ref longint worst);
     extern function hk_job_cfg target2_cfg();
+    extern function hk_tb_job label_job(int k);
+    extern task enc_kill(int k, bit on_last, ref longint worst);
 
   endclass
 
