@@ -165,3 +165,38 @@ the README.
        which is released at once. Blocks end with tlast, and a killed block is
        closed by a tlast beat with tuser set.
      - enc_kmax1024 and enc_kmax8192 (kills with tready held low, closing
+       beat rule in hk_enc_chk), and top_enc_abort at the top level (a label
+       held in mid-block and one on the tlast beat, the next block framed and
+       exact)
+   * - R1
+     - A retransmission was killed while its refill request waited for
+       hk_dma. The soft buffer released the job, the kill cleared, and the
+       refill read was then issued under the freed handle, which a job of
+       another ring had taken. The read counted against that job's limits and
+       its SLVERR ended that job with AXI_ERR.
+     - error charged to the wrong job
+     - The soft buffer holds a job until its refill read has ended or been
+       dropped, so the handle is reused only after the read. A kill drops the
+       unissued bursts, the issued ones run to their end, and their failure
+       is not reported.
+     - rx_softbuf (refill of a killed job) and top_refill_kill at the top
+       level
+   * - R2
+     - A job whose burst never came expired up to 2,048 cycles after its
+       posting limit, so the NO_BURST record after a tag mismatch could come
+       later than the 2,000 cycles of the recovery target.
+     - missed target
+     - Posting stamps in units of 16 cycles and a sweep of one job slot per
+       cycle, so a job expires between 1 and 64 cycles after its limit.
+     - jobq_expiry, top_recover_tag_mismatch (measured from posting plus
+       the limit) and top_recover_expiry_burst (seven rings expire together
+       while the eighth decodes)
+   * - R3
+     - A spill wrote one 55-bit code word per 128-bit beat, so a
+       maximum-size image took 3,074 beats and 49 KB where 1,537 beats would
+       do.
+     - wasted bandwidth and memory
+     - Two code words per beat up to LLR_W = 7, each with its check bits, and
+       SPILL_MAX bytes of spill memory per process.
+     - rx (spill, spill_errors, spill_random) and the top-level spill tests,
+       whose bus watcher fails any access outside the image
