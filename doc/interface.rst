@@ -90,6 +90,8 @@ AXI interconnect and slaves must be reset together with the block. A burst in
 progress on the symbol stream at reset is forgotten, and the first beat after
 reset is taken as the first beat of a burst. Memory contents inside the block
 are not cleared, and no word is read before it has been written since reset.
+Reset leaves every combining process without an image, so the first
+retransmission of a process after reset combines into zeros.
 
 The first cycle after ``rst_n`` rises is a normal cycle. An APB access or a
 symbol beat presented in that cycle completes normally.
