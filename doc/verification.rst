@@ -410,7 +410,12 @@ a SymbiYosys harness, ``formal/mutants/mutant<ID>.sby``, which
 ``scripts/mutant_sby.sh`` runs against a copy of the row's file with the
 mutation applied and the module renamed. The original and the mutated design
 run side by side on the same inputs from the same power-up state, take reset
-together, and must give the same outputs in every cycle.
+together, and must give the same outputs in every cycle. The proved module is
+connected once, in a wrapper (``formal/mutants/hk_mutant<ID>_side.sv``), and
+the script writes a renamed twin of the wrapper around the mutated copy. Mutant
+26 changes a constant input instead, so its harness places the wrapper of the
+job table and completion writer that the one-completion proofs use
+(``formal/jobq/hk_jobq_core.sv``) twice.
 
 .. list-table::
    :header-rows: 1

@@ -19,5 +19,13 @@ cp "$file" "$work/${module}_mutant.sv"
 scripts/mutant_apply.sh "$id" "$work/${module}_mutant.sv"
 sed -i -E "s/^module ${module}\b/module ${module}_mutant/" "$work/${module}_mutant.sv"
 
+# a wrapper of the proved module in the harness gets a twin around the mutated copy
+side=formal/mutants/hk_mutant${id}_side.sv
+if [ -f "$side" ]; then
+  sed -E -e "s/\b${module}\b/${module}_mutant/g" \
+    -e "s/^module hk_mutant${id}_side\b/module hk_mutant${id}_side_mutant/" \
+    "$side" >"$work/hk_mutant${id}_side_mutant.sv"
+fi
+
 MUTANT_WORK=$(cd "$work" && pwd) TMPDIR=/tmp \
   sby -f --prefix "$work/sby" "formal/mutants/mutant$id.sby" >"$work/sby.log" 2>&1

@@ -5,8 +5,7 @@ module hk_jobq_formal
     parameter int SLOTS = 4,
     parameter int RINGS = 2,
     localparam int SLOT_W = $clog2(SLOTS),
-    localparam int RING_SEL_W = $clog2(RINGS),
-    localparam int COUNT_W = $clog2(SLOTS + 1)
+    localparam int RING_SEL_W = $clog2(RINGS)
 ) (
     input logic                       clk,
     // descriptor side
@@ -62,69 +61,45 @@ module hk_jobq_formal
   logic      [     SLOT_W-1:0] free_handle;
   logic                        alloc_valid;
   logic                        final_valid;
-  logic                        proc_hit;
   logic                        bind_valid;
   logic                        dispatch_valid;
   logic                        enc_pop_valid;
   logic                        post_pop_valid;
   logic      [  NUM_UNITS-1:0] evt_valid;
   logic      [END_SOURCES-1:0] end_valid;
-  logic      [     SLOT_W-1:0] end_handle        [END_SOURCES];
-  status_e                     end_status        [END_SOURCES];
-  logic      [   DETAIL_W-1:0] end_detail        [END_SOURCES];
-  logic                        end_crc_ok        [END_SOURCES];
-  logic                        end_nonconv       [END_SOURCES];
-  logic      [     ITER_W-1:0] end_half_iters    [END_SOURCES];
+  logic      [     SLOT_W-1:0] end_handle       [END_SOURCES];
+  status_e                     end_status       [END_SOURCES];
+  logic      [   DETAIL_W-1:0] end_detail       [END_SOURCES];
+  logic                        end_crc_ok       [END_SOURCES];
+  logic                        end_nonconv      [END_SOURCES];
+  logic      [     ITER_W-1:0] end_half_iters   [END_SOURCES];
   logic      [END_SOURCES-1:0] end_effective;
   logic                        abort_kill_valid;
-  logic                        cpl_done_valid;
   logic      [     SLOT_W-1:0] cpl_done_handle;
-  proc_t                       cpl_done_proc;
-  logic                        crc_pass;
   logic      [      SLOTS-1:0] busy;
   logic      [      SLOTS-1:0] ended;
   logic      [      SLOTS-1:0] kill;
   logic      [      SLOTS-1:0] posted;
   logic      [      SLOTS-1:0] queued;
-  logic      [      SLOTS-1:0] completable;
-  logic      [ RING_SEL_W-1:0] ring_of           [      SLOTS];
-  logic      [      RINGS-1:0] ring_active;
-  logic      [      RINGS-1:0] ring_pending;
-  logic      [    COUNT_W-1:0] ring_jobs         [      RINGS];
-  logic      [    COUNT_W-1:0] ring_reserved     [      RINGS];
-  logic                        idle;
-  logic      [     SLOT_W-1:0] result_handle;
-  status_e                     result_status;
-  logic      [   DETAIL_W-1:0] result_detail;
-  logic                        result_crc_ok;
-  logic                        result_nonconv;
-  logic      [     ITER_W-1:0] result_half_iters;
-  logic      [ECC_COUNT_W-1:0] result_ecc;
   logic                        ordered_valid;
   logic      [     SLOT_W-1:0] ordered_handle;
   logic                        wr_req_valid;
-  logic      [ AXI_ADDR_W-1:0] wr_req_addr;
   logic      [     SLOT_W-1:0] wr_req_handle;
   logic      [            3:0] wr_req_tag;
   logic                        wr_data_valid;
-  logic      [ AXI_DATA_W-1:0] wr_data;
   logic                        wr_done_valid;
-  logic      [      RINGS-1:0] ring_cpl_ok;
-  logic      [      RINGS-1:0] ring_cpl_err;
-  logic                        stat_valid;
-  logic      [ RING_SEL_W-1:0] stat_ring;
-  stat_rec_t                   stat;
-  logic      [ AXI_ADDR_W-1:0] cq_addr           [      RINGS];
+  logic      [ AXI_ADDR_W-1:0] cq_addr          [      RINGS];
   cpl_info_t                   info;
+  logic      [         2047:0] seen;
 
   // environment state, kept from the ports alone
   logic      [      SLOTS-1:0] fetching_q;
-  logic      [  NUM_UNITS-1:0] hold_q            [      SLOTS];
+  logic      [  NUM_UNITS-1:0] hold_q           [      SLOTS];
   logic      [      SLOTS-1:0] busy_q;
   logic      [      SLOTS-1:0] kill_q;
   logic      [      SLOTS-1:0] pending_q;
-  logic      [  NUM_UNITS-1:0] hold_prev_q       [      SLOTS];
-  logic      [            1:0] cpl_count_q       [      SLOTS];
+  logic      [  NUM_UNITS-1:0] hold_prev_q      [      SLOTS];
+  logic      [            1:0] cpl_count_q      [      SLOTS];
   logic      [      SLOTS-1:0] cpl_seen_q;
   logic      [      RINGS-1:0] writing_q;
   logic                        data_owed_q;
@@ -184,23 +159,37 @@ module hk_jobq_formal
     for (int u = 0; u < NUM_UNITS; u++) evt_handle_flat[u] = evt_handle[u];
   end
 
-  hk_job_table #(
-      .SLOTS(SLOTS),
-      .RINGS(RINGS)
-  ) u_job_table (
+  hk_job_end #(
+      .SLOTS(SLOTS)
+  ) u_job_end (
       .clk(clk),
       .rst_n(rst_n),
-      .free_valid(free_valid),
-      .free_handle(free_handle),
+      .src_valid(end_valid),
+      .src_handle(end_handle),
+      .busy(busy),
+      .ended(ended),
+      .effective(end_effective),
+      .ordered_valid(ordered_valid),
+      .ordered_handle(ordered_handle)
+  );
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) cq_addr[r] = AXI_ADDR_W'(r);
+    info = '0;
+  end
+
+  hk_jobq_core #(
+      .SLOTS(SLOTS),
+      .RINGS(RINGS)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
       .alloc_valid(alloc_valid),
-      .alloc_handle(free_handle),
       .alloc_ring(alloc_ring),
       .final_valid(final_valid),
       .final_handle(final_handle),
       .final_outcome(final_outcome),
       .final_proc(final_proc),
-      .check_proc(final_proc),
-      .proc_hit(proc_hit),
       .bind_valid(bind_valid),
       .bind_handle(bind_handle),
       .dispatch_valid(dispatch_valid),
@@ -221,93 +210,34 @@ module hk_jobq_formal
       .end_half_iters(end_half_iters),
       .abort_kill_valid(abort_kill_valid),
       .abort_kill_handle(sweep_handle),
-      .cpl_done_valid(cpl_done_valid),
-      .cpl_done_handle(cpl_done_handle),
-      .cpl_done_proc(cpl_done_proc),
       .wr_pending(wr_pending),
-      .busy(busy),
-      .ended(ended),
-      .kill(kill),
-      .posted(posted),
-      .queued(queued),
-      .completable(completable),
-      .ring_of(ring_of),
-      .ring_active(ring_active),
-      .ring_pending(ring_pending),
-      .ring_jobs(ring_jobs),
-      .ring_reserved(ring_reserved),
-      .idle(idle),
-      .result_handle(result_handle),
-      .result_status(result_status),
-      .result_detail(result_detail),
-      .result_crc_ok(result_crc_ok),
-      .result_nonconv(result_nonconv),
-      .result_half_iters(result_half_iters),
-      .result_ecc(result_ecc)
-  );
-
-  hk_job_end #(
-      .SLOTS(SLOTS)
-  ) u_job_end (
-      .clk(clk),
-      .rst_n(rst_n),
-      .src_valid(end_valid),
-      .src_handle(end_handle),
-      .busy(busy),
-      .ended(ended),
-      .effective(end_effective),
-      .ordered_valid(ordered_valid),
-      .ordered_handle(ordered_handle)
-  );
-
-  always_comb begin
-    for (int r = 0; r < RINGS; r++) cq_addr[r] = AXI_ADDR_W'(r);
-    info = '0;
-  end
-
-  hk_cpl_writer #(
-      .SLOTS(SLOTS),
-      .RINGS(RINGS)
-  ) u_cpl_writer (
-      .clk(clk),
-      .rst_n(rst_n),
       .ordered_valid(ordered_valid),
       .ordered_handle(ordered_handle),
-      .ring_of(ring_of),
-      .completable(completable),
       .cq_blocked(cq_blocked),
       .cq_addr(cq_addr),
       .cq_phase('0),
-      .info_valid(final_valid),
-      .info_handle(final_handle),
       .info(info),
-      .result_handle(result_handle),
-      .result_status(result_status),
-      .result_detail(result_detail),
-      .result_crc_ok(result_crc_ok),
-      .result_nonconv(result_nonconv),
-      .result_half_iters(result_half_iters),
-      .result_ecc(result_ecc),
-      .wr_req_valid(wr_req_valid),
       .wr_req_ready(wr_req_ready),
-      .wr_req_addr(wr_req_addr),
-      .wr_req_handle(wr_req_handle),
-      .wr_req_tag(wr_req_tag),
-      .wr_data_valid(wr_data_valid),
       .wr_data_ready(wr_data_ready),
-      .wr_data(wr_data),
       .wr_done_valid(wr_done_valid),
       .wr_done_tag(4'(wr_done_ring)),
       .wr_done_err(wr_done_err),
-      .cpl_done_valid(cpl_done_valid),
-      .cpl_done_handle(cpl_done_handle),
-      .ring_cpl_ok(ring_cpl_ok),
-      .ring_cpl_err(ring_cpl_err),
-      .crc_pass(crc_pass),
-      .stat_valid(stat_valid),
-      .stat_ring(stat_ring),
-      .stat(stat)
+      .busy(busy),
+      .ended(ended),
+      .seen(seen)
   );
+
+  // the rest of the job state, read inside the pair
+  assign free_valid = u_core.free_valid;
+  assign free_handle = u_core.free_handle;
+  assign kill = u_core.kill;
+  assign posted = u_core.posted;
+  assign queued = u_core.queued;
+  assign wr_req_valid = u_core.wr_req_valid;
+  assign wr_req_handle = u_core.wr_req_handle;
+  assign wr_req_tag = u_core.wr_req_tag;
+  assign wr_data_valid = u_core.wr_data_valid;
+  assign cpl_done_handle = u_core.cpl_done_handle;
 
   // environment bookkeeping
   always_ff @(posedge clk) begin
@@ -415,9 +345,6 @@ module hk_jobq_formal
   end
 
   logic unused;
-  assign unused = ^{proc_hit, ring_active, ring_pending, idle, wr_req_addr, wr_data, ring_cpl_ok,
-                    ring_cpl_err, stat_valid, stat_ring, stat, ring_jobs[0], ring_reserved[0],
-                    result_status, result_detail, result_crc_ok, result_nonconv, result_half_iters,
-                    result_ecc, wr_req_tag, cpl_done_proc, crc_pass};
+  assign unused = ^seen;
 
 endmodule

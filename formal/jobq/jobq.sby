@@ -26,8 +26,8 @@ cover_small: smtbmc bitwuzla
 prove: abc pdr
 
 [script]
-big: read_slang --top hk_jobq_formal -G SLOTS=4 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_formal.sv
-small: read_slang --top hk_jobq_formal -G SLOTS=2 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_formal.sv
+big: read_slang --top hk_jobq_formal -G SLOTS=4 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
+small: read_slang --top hk_jobq_formal -G SLOTS=2 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
 prep -top hk_jobq_formal
 memory_map
 opt -fast
@@ -42,4 +42,5 @@ rtl/regs_jobq/hk_popcount.sv
 rtl/regs_jobq/hk_job_table.sv
 rtl/regs_jobq/hk_job_end.sv
 rtl/regs_jobq/hk_cpl_writer.sv
+formal/jobq/hk_jobq_core.sv
 formal/jobq/hk_jobq_formal.sv

@@ -86,103 +86,35 @@ module hk_mutant26_formal
       .ordered_handle(ordered_handle)
   );
 
-  // job table and completion writer with the original CRC_OK of a validation end
-  hk_mutant26_side #(
-      .SLOTS       (SLOTS),
-      .RINGS       (RINGS),
-      .CHECK_CRC_OK(1'b0)
+  // the END_CHECK row of the end sources as the row's old and new text set it
+  logic crc_ok_gold  [END_SOURCES];
+  logic crc_ok_mutant[END_SOURCES];
+
+  always_comb begin
+    for (int i = 0; i < END_SOURCES; i++) begin
+      crc_ok_gold[i]   = i == END_CHECK ? 1'b0 : end_crc_ok[i];
+      crc_ok_mutant[i] = i == END_CHECK ? 1'b1 : end_crc_ok[i];
+    end
+  end
+
+  // job table and completion writer, once with each CRC_OK of a validation end
+  hk_jobq_core #(
+      .SLOTS(SLOTS),
+      .RINGS(RINGS)
   ) u_gold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_ring(alloc_ring),
-      .final_valid(final_valid),
-      .final_handle(final_handle),
-      .final_outcome(final_outcome),
-      .final_proc(final_proc),
-      .bind_valid(bind_valid),
-      .bind_handle(bind_handle),
-      .dispatch_valid(dispatch_valid),
-      .dispatch_handle(dispatch_handle),
-      .enc_pop_valid(enc_pop_valid),
-      .enc_pop_handle(enc_pop_handle),
-      .post_pop_valid(post_pop_valid),
-      .post_pop_handle(post_pop_handle),
-      .evt_valid(evt_valid),
-      .evt_kind(evt_kind),
-      .evt_handle(evt_handle),
-      .end_handle(end_handle),
-      .end_status(end_status),
-      .end_detail(end_detail),
-      .end_crc_ok(end_crc_ok),
-      .end_nonconv(end_nonconv),
-      .end_half_iters(end_half_iters),
-      .abort_kill_valid(abort_kill_valid),
-      .abort_kill_handle(abort_kill_handle),
-      .wr_pending(wr_pending),
-      .cq_blocked(cq_blocked),
-      .cq_addr(cq_addr),
-      .cq_phase(cq_phase),
-      .info(info),
-      .wr_req_ready(wr_req_ready),
-      .wr_data_ready(wr_data_ready),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_tag(wr_done_tag),
-      .wr_done_err(wr_done_err),
-      .end_effective(end_effective),
-      .ordered_valid(ordered_valid),
-      .ordered_handle(ordered_handle),
+      .*,
+      .end_crc_ok(crc_ok_gold),
       .busy(busy_gold),
       .ended(ended_gold),
       .seen(seen_gold)
   );
 
-  // job table and completion writer with the mutated CRC_OK of a validation end
-  hk_mutant26_side #(
-      .SLOTS       (SLOTS),
-      .RINGS       (RINGS),
-      .CHECK_CRC_OK(1'b1)
+  hk_jobq_core #(
+      .SLOTS(SLOTS),
+      .RINGS(RINGS)
   ) u_mutant (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_ring(alloc_ring),
-      .final_valid(final_valid),
-      .final_handle(final_handle),
-      .final_outcome(final_outcome),
-      .final_proc(final_proc),
-      .bind_valid(bind_valid),
-      .bind_handle(bind_handle),
-      .dispatch_valid(dispatch_valid),
-      .dispatch_handle(dispatch_handle),
-      .enc_pop_valid(enc_pop_valid),
-      .enc_pop_handle(enc_pop_handle),
-      .post_pop_valid(post_pop_valid),
-      .post_pop_handle(post_pop_handle),
-      .evt_valid(evt_valid),
-      .evt_kind(evt_kind),
-      .evt_handle(evt_handle),
-      .end_handle(end_handle),
-      .end_status(end_status),
-      .end_detail(end_detail),
-      .end_crc_ok(end_crc_ok),
-      .end_nonconv(end_nonconv),
-      .end_half_iters(end_half_iters),
-      .abort_kill_valid(abort_kill_valid),
-      .abort_kill_handle(abort_kill_handle),
-      .wr_pending(wr_pending),
-      .cq_blocked(cq_blocked),
-      .cq_addr(cq_addr),
-      .cq_phase(cq_phase),
-      .info(info),
-      .wr_req_ready(wr_req_ready),
-      .wr_data_ready(wr_data_ready),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_tag(wr_done_tag),
-      .wr_done_err(wr_done_err),
-      .end_effective(end_effective),
-      .ordered_valid(ordered_valid),
-      .ordered_handle(ordered_handle),
+      .*,
+      .end_crc_ok(crc_ok_mutant),
       .busy(busy_mutant),
       .ended(ended_mutant),
       .seen(seen_mutant)

@@ -62,130 +62,74 @@ module hk_mutant28_formal
       .L_MAX  (L_MAX),
       .KMAX   (KMAX),
       .LLR_W  (LLR_W),
-      .HD_BUFS(HD_BUFS),
-      .MUTANT (1'b0)
+      .HD_BUFS(HD_BUFS)
   ) u_gold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .kill(kill),
-      .set_ready(set_ready),
-      .set_older(set_older),
-      .set_handle(set_handle),
-      .set_cfg(set_cfg),
-      .tails(tails),
-      .qpp_setup_done(qpp_setup_done),
-      .qpp_conflict(qpp_conflict),
-      .hi_done(hi_done),
-      .other_busy(other_busy),
-      .wr_valid(wr_valid),
-      .wr_ofs(wr_ofs),
-      .wr_bit(wr_bit),
-      .ecc_double(ecc_double),
-      .ecc_pending(ecc_pending),
-      .alloc_ok(alloc_ok),
-      .alloc_buf(alloc_buf),
-      .stop(stop),
-      .error_grant(error_grant),
-      .rel_grant(rel_grant),
-      .chk_buf(chk_buf),
-      .chk_rd_en(chk_rd_en),
-      .chk_rd_addr(chk_rd_addr),
-      .out_buf(out_buf),
-      .out_rd_en(out_rd_en),
-      .out_rd_addr(out_rd_addr),
-      .seen(seen_gold),
+      .*,
+      .seen  (seen_gold),
       .cmp_en(cmp_en_gold)
   );
 
-  hk_mutant28_side #(
+  hk_mutant28_side_mutant #(
       .NUM_MAP(NUM_MAP),
       .L_MAX  (L_MAX),
       .KMAX   (KMAX),
       .LLR_W  (LLR_W),
-      .HD_BUFS(HD_BUFS),
-      .MUTANT (1'b1)
+      .HD_BUFS(HD_BUFS)
   ) u_mutant (
-      .clk(clk),
-      .rst_n(rst_n),
-      .kill(kill),
-      .set_ready(set_ready),
-      .set_older(set_older),
-      .set_handle(set_handle),
-      .set_cfg(set_cfg),
-      .tails(tails),
-      .qpp_setup_done(qpp_setup_done),
-      .qpp_conflict(qpp_conflict),
-      .hi_done(hi_done),
-      .other_busy(other_busy),
-      .wr_valid(wr_valid),
-      .wr_ofs(wr_ofs),
-      .wr_bit(wr_bit),
-      .ecc_double(ecc_double),
-      .ecc_pending(ecc_pending),
-      .alloc_ok(alloc_ok),
-      .alloc_buf(alloc_buf),
-      .stop(stop),
-      .error_grant(error_grant),
-      .rel_grant(rel_grant),
-      .chk_buf(chk_buf),
-      .chk_rd_en(chk_rd_en),
-      .chk_rd_addr(chk_rd_addr),
-      .out_buf(out_buf),
-      .out_rd_en(out_rd_en),
-      .out_rd_addr(out_rd_addr),
-      .seen(seen_mutant),
+      .*,
+      .seen  (seen_mutant),
       .cmp_en(cmp_en_mutant)
   );
 
   // both sides power up in the same state, then take the reset together
   always_comb begin
     if (first_q) begin
-      assume (u_gold.g_gold.u_sched.conflict_q == u_mutant.g_mutant.u_sched.conflict_q);
-      assume (u_gold.g_gold.u_sched.ecc_double_q == u_mutant.g_mutant.u_sched.ecc_double_q);
-      assume (u_gold.g_gold.u_sched.dstate_q == u_mutant.g_mutant.u_sched.dstate_q);
-      assume (u_gold.g_gold.u_sched.handle_q == u_mutant.g_mutant.u_sched.handle_q);
-      assume (u_gold.g_gold.u_sched.set_q == u_mutant.g_mutant.u_sched.set_q);
-      assume (u_gold.g_gold.u_sched.error_pend_q == u_mutant.g_mutant.u_sched.error_pend_q);
-      assume (u_gold.g_gold.u_sched.rel_pend_q == u_mutant.g_mutant.u_sched.rel_pend_q);
-      assume (u_gold.g_gold.u_sched.setup_seen_q == u_mutant.g_mutant.u_sched.setup_seen_q);
-      assume (u_gold.g_gold.u_sched.error_status == u_mutant.g_mutant.u_sched.error_status);
-      assume (u_gold.g_gold.u_sched.cfg_q == u_mutant.g_mutant.u_sched.cfg_q);
-      assume (u_gold.g_gold.u_sched.bound_index_q == u_mutant.g_mutant.u_sched.bound_index_q);
-      assume (u_gold.g_gold.u_sched.bound_acc_q == u_mutant.g_mutant.u_sched.bound_acc_q);
-      assume (u_gold.g_gold.u_sched.bounds_done_q == u_mutant.g_mutant.u_sched.bounds_done_q);
-      assume (u_gold.g_gold.u_sched.bound == u_mutant.g_mutant.u_sched.bound);
-      assume (u_gold.g_gold.u_sched.hstate_q == u_mutant.g_mutant.u_sched.hstate_q);
-      assume (u_gold.g_gold.u_sched.h_q == u_mutant.g_mutant.u_sched.h_q);
-      assume (u_gold.g_gold.u_sched.gap_q == u_mutant.g_mutant.u_sched.gap_q);
-      assume (u_gold.g_gold.u_sched.step_q == u_mutant.g_mutant.u_sched.step_q);
-      assume (u_gold.g_gold.u_sched.diff_q == u_mutant.g_mutant.u_sched.diff_q);
-      assume (u_gold.g_gold.u_sched.buf_q == u_mutant.g_mutant.u_sched.buf_q);
-      assume (u_gold.g_gold.u_sched.prev_buf_q == u_mutant.g_mutant.u_sched.prev_buf_q);
-      assume (u_gold.g_gold.u_sched.hi_active == u_mutant.g_mutant.u_sched.hi_active);
-      assume (u_gold.g_gold.u_sched.flush == u_mutant.g_mutant.u_sched.flush);
-      assume (u_gold.g_gold.u_sched.xchg == u_mutant.g_mutant.u_sched.xchg);
-      assume (u_gold.g_gold.u_sched.xchg_load == u_mutant.g_mutant.u_sched.xchg_load);
-      assume (u_gold.g_gold.u_sched.rd_adv == u_mutant.g_mutant.u_sched.rd_adv);
-      assume (u_gold.g_gold.u_sched.rd_first == u_mutant.g_mutant.u_sched.rd_first);
-      assume (u_gold.g_gold.u_sched.qpp_setup == u_mutant.g_mutant.u_sched.qpp_setup);
-      assume (u_gold.g_gold.u_sched.qpp_restart == u_mutant.g_mutant.u_sched.qpp_restart);
-      assume (u_gold.g_gold.u_sched.qpp_interleaved == u_mutant.g_mutant.u_sched.qpp_interleaved);
-      assume (u_gold.g_gold.u_sched.cfg_dec == u_mutant.g_mutant.u_sched.cfg_dec);
-      assume (u_gold.g_gold.u_sched.cfg_uniform == u_mutant.g_mutant.u_sched.cfg_uniform);
-      assume (u_gold.g_gold.u_sched.la_zero == u_mutant.g_mutant.u_sched.la_zero);
-      assume (u_gold.g_gold.u_sched.cmp_en == u_mutant.g_mutant.u_sched.cmp_en);
-      assume (u_gold.g_gold.u_sched.hi_end == u_mutant.g_mutant.u_sched.hi_end);
-      assume (u_gold.g_gold.u_sched.hi_stable == u_mutant.g_mutant.u_sched.hi_stable);
-      assume (u_gold.g_gold.u_sched.cfg_nu == u_mutant.g_mutant.u_sched.cfg_nu);
-      assume (u_gold.g_gold.u_sched.cfg_fb == u_mutant.g_mutant.u_sched.cfg_fb);
-      assume (u_gold.g_gold.u_sched.cfg_ff == u_mutant.g_mutant.u_sched.cfg_ff);
-      assume (u_gold.g_gold.u_sched.cfg_seg_len == u_mutant.g_mutant.u_sched.cfg_seg_len);
-      assume (u_gold.g_gold.u_sched.cfg_win == u_mutant.g_mutant.u_sched.cfg_win);
-      assume (u_gold.g_gold.u_sched.cfg_term == u_mutant.g_mutant.u_sched.cfg_term);
-      assume (u_gold.g_gold.u_sched.cfg_ext_scale == u_mutant.g_mutant.u_sched.cfg_ext_scale);
-      assume (u_gold.g_gold.u_sched.cfg_tail_ls == u_mutant.g_mutant.u_sched.cfg_tail_ls);
-      assume (u_gold.g_gold.u_sched.cfg_tail_lp == u_mutant.g_mutant.u_sched.cfg_tail_lp);
-      assume (u_gold.g_gold.u_sched.engine_active == u_mutant.g_mutant.u_sched.engine_active);
+      assume (u_gold.u_sched.conflict_q == u_mutant.u_sched.conflict_q);
+      assume (u_gold.u_sched.ecc_double_q == u_mutant.u_sched.ecc_double_q);
+      assume (u_gold.u_sched.dstate_q == u_mutant.u_sched.dstate_q);
+      assume (u_gold.u_sched.handle_q == u_mutant.u_sched.handle_q);
+      assume (u_gold.u_sched.set_q == u_mutant.u_sched.set_q);
+      assume (u_gold.u_sched.error_pend_q == u_mutant.u_sched.error_pend_q);
+      assume (u_gold.u_sched.rel_pend_q == u_mutant.u_sched.rel_pend_q);
+      assume (u_gold.u_sched.setup_seen_q == u_mutant.u_sched.setup_seen_q);
+      assume (u_gold.u_sched.error_status == u_mutant.u_sched.error_status);
+      assume (u_gold.u_sched.cfg_q == u_mutant.u_sched.cfg_q);
+      assume (u_gold.u_sched.bound_index_q == u_mutant.u_sched.bound_index_q);
+      assume (u_gold.u_sched.bound_acc_q == u_mutant.u_sched.bound_acc_q);
+      assume (u_gold.u_sched.bounds_done_q == u_mutant.u_sched.bounds_done_q);
+      assume (u_gold.u_sched.bound == u_mutant.u_sched.bound);
+      assume (u_gold.u_sched.hstate_q == u_mutant.u_sched.hstate_q);
+      assume (u_gold.u_sched.h_q == u_mutant.u_sched.h_q);
+      assume (u_gold.u_sched.gap_q == u_mutant.u_sched.gap_q);
+      assume (u_gold.u_sched.step_q == u_mutant.u_sched.step_q);
+      assume (u_gold.u_sched.diff_q == u_mutant.u_sched.diff_q);
+      assume (u_gold.u_sched.buf_q == u_mutant.u_sched.buf_q);
+      assume (u_gold.u_sched.prev_buf_q == u_mutant.u_sched.prev_buf_q);
+      assume (u_gold.u_sched.hi_active == u_mutant.u_sched.hi_active);
+      assume (u_gold.u_sched.flush == u_mutant.u_sched.flush);
+      assume (u_gold.u_sched.xchg == u_mutant.u_sched.xchg);
+      assume (u_gold.u_sched.xchg_load == u_mutant.u_sched.xchg_load);
+      assume (u_gold.u_sched.rd_adv == u_mutant.u_sched.rd_adv);
+      assume (u_gold.u_sched.rd_first == u_mutant.u_sched.rd_first);
+      assume (u_gold.u_sched.qpp_setup == u_mutant.u_sched.qpp_setup);
+      assume (u_gold.u_sched.qpp_restart == u_mutant.u_sched.qpp_restart);
+      assume (u_gold.u_sched.qpp_interleaved == u_mutant.u_sched.qpp_interleaved);
+      assume (u_gold.u_sched.cfg_dec == u_mutant.u_sched.cfg_dec);
+      assume (u_gold.u_sched.cfg_uniform == u_mutant.u_sched.cfg_uniform);
+      assume (u_gold.u_sched.la_zero == u_mutant.u_sched.la_zero);
+      assume (u_gold.u_sched.cmp_en == u_mutant.u_sched.cmp_en);
+      assume (u_gold.u_sched.hi_end == u_mutant.u_sched.hi_end);
+      assume (u_gold.u_sched.hi_stable == u_mutant.u_sched.hi_stable);
+      assume (u_gold.u_sched.cfg_nu == u_mutant.u_sched.cfg_nu);
+      assume (u_gold.u_sched.cfg_fb == u_mutant.u_sched.cfg_fb);
+      assume (u_gold.u_sched.cfg_ff == u_mutant.u_sched.cfg_ff);
+      assume (u_gold.u_sched.cfg_seg_len == u_mutant.u_sched.cfg_seg_len);
+      assume (u_gold.u_sched.cfg_win == u_mutant.u_sched.cfg_win);
+      assume (u_gold.u_sched.cfg_term == u_mutant.u_sched.cfg_term);
+      assume (u_gold.u_sched.cfg_ext_scale == u_mutant.u_sched.cfg_ext_scale);
+      assume (u_gold.u_sched.cfg_tail_ls == u_mutant.u_sched.cfg_tail_ls);
+      assume (u_gold.u_sched.cfg_tail_lp == u_mutant.u_sched.cfg_tail_lp);
+      assume (u_gold.u_sched.engine_active == u_mutant.u_sched.engine_active);
       assume (u_gold.u_hd.diff_q == u_mutant.u_hd.diff_q);
       assume (u_gold.u_hd.cmp_valid_q == u_mutant.u_hd.cmp_valid_q);
       assume (u_gold.u_hd.chk_rd_data == u_mutant.u_hd.chk_rd_data);

@@ -23,7 +23,7 @@ cover: smtbmc bitwuzla
 
 [script]
 lemma: read_slang --top hk_mutant20_formal hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_fifo.sv hk_hd_if.sv hk_ctx_if.sv hk_evt_if.sv hk_kill_if.sv hk_dma_wr_if.sv hk_stat_if.sv hk_crc_engine.sv hk_crc_lane.sv hk_out_pack.sv hk_out_lane.sv hk_stats.sv hk_crc_out.sv hk_mutant20_formal.sv
-lane: read_slang --top hk_mutant20_lane_formal hk_pkg.sv hk_crc_engine.sv hk_out_lane.sv hk_out_lane_mutant.sv hk_mutant20_lane_formal.sv
+lane: read_slang --top hk_mutant20_lane_formal hk_pkg.sv hk_crc_engine.sv hk_out_lane.sv hk_out_lane_mutant.sv hk_mutant20_side.sv hk_mutant20_side_mutant.sv hk_mutant20_lane_formal.sv
 lemma: prep -top hk_mutant20_formal
 lane: prep -top hk_mutant20_lane_formal
 memory_map
@@ -48,5 +48,7 @@ rtl/crc_out/hk_out_lane.sv
 rtl/crc_out/hk_stats.sv
 rtl/crc_out/hk_crc_out.sv
 formal/mutants/hk_mutant20_formal.sv
+formal/mutants/hk_mutant20_side.sv
 formal/mutants/hk_mutant20_lane_formal.sv
 $MUTANT_WORK/hk_out_lane_mutant.sv
+$MUTANT_WORK/hk_mutant20_side_mutant.sv

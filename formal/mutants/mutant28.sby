@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top hk_mutant28_formal hk_pkg.sv hk_iter_pkg.sv hk_iter_hd.sv hk_iter_sched.sv hk_iter_sched_mutant.sv hk_mutant28_side.sv hk_mutant28_formal.sv
+read_slang --top hk_mutant28_formal hk_pkg.sv hk_iter_pkg.sv hk_iter_hd.sv hk_iter_sched.sv hk_iter_sched_mutant.sv hk_mutant28_side.sv hk_mutant28_side_mutant.sv hk_mutant28_formal.sv
 prep -top hk_mutant28_formal
 memory_map
 opt -fast
@@ -28,3 +28,4 @@ rtl/iter/hk_iter_sched.sv
 formal/mutants/hk_mutant28_side.sv
 formal/mutants/hk_mutant28_formal.sv
 $MUTANT_WORK/hk_iter_sched_mutant.sv
+$MUTANT_WORK/hk_mutant28_side_mutant.sv

@@ -1,13 +1,12 @@
-module hk_mutant26_side
+module hk_jobq_core
   import hk_pkg::*;
   import hk_jobq_pkg::*;
 #(
-    parameter  int SLOTS        = 2,
-    parameter  int RINGS        = 2,
-    parameter  bit CHECK_CRC_OK = 1'b0,
-    localparam int SLOT_W       = $clog2(SLOTS),
-    localparam int RING_SEL_W   = $clog2(RINGS),
-    localparam int COUNT_W      = $clog2(SLOTS + 1)
+    parameter  int SLOTS      = 2,
+    parameter  int RINGS      = 2,
+    localparam int SLOT_W     = $clog2(SLOTS),
+    localparam int RING_SEL_W = $clog2(RINGS),
+    localparam int COUNT_W    = $clog2(SLOTS + 1)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -54,9 +53,6 @@ module hk_mutant26_side
     output logic      [         2047:0] seen
 );
 
-  // the END_CHECK row of the end sources as the row's old or new text sets it
-  logic                        crc_ok            [END_SOURCES];
-
   logic                        free_valid;
   logic      [     SLOT_W-1:0] free_handle;
   logic                        proc_hit;
@@ -65,11 +61,11 @@ module hk_mutant26_side
   logic      [      SLOTS-1:0] posted;
   logic      [      SLOTS-1:0] queued;
   logic      [      SLOTS-1:0] completable;
-  logic      [ RING_SEL_W-1:0] ring_of           [      SLOTS];
+  logic      [ RING_SEL_W-1:0] ring_of           [SLOTS];
   logic      [      RINGS-1:0] ring_active;
   logic      [      RINGS-1:0] ring_pending;
-  logic      [    COUNT_W-1:0] ring_jobs         [      RINGS];
-  logic      [    COUNT_W-1:0] ring_reserved     [      RINGS];
+  logic      [    COUNT_W-1:0] ring_jobs         [RINGS];
+  logic      [    COUNT_W-1:0] ring_reserved     [RINGS];
   logic                        idle;
   logic      [     SLOT_W-1:0] result_handle;
   status_e                     result_status;
@@ -92,12 +88,6 @@ module hk_mutant26_side
   logic                        stat_valid;
   logic      [ RING_SEL_W-1:0] stat_ring;
   stat_rec_t                   stat;
-
-  always_comb begin
-    for (int i = 0; i < END_SOURCES; i++) begin
-      crc_ok[i] = i == END_CHECK ? CHECK_CRC_OK : end_crc_ok[i];
-    end
-  end
 
   hk_job_table #(
       .SLOTS(SLOTS),
@@ -131,7 +121,7 @@ module hk_mutant26_side
       .end_handle(end_handle),
       .end_status(end_status),
       .end_detail(end_detail),
-      .end_crc_ok(crc_ok),
+      .end_crc_ok(end_crc_ok),
       .end_nonconv(end_nonconv),
       .end_half_iters(end_half_iters),
       .abort_kill_valid(abort_kill_valid),
