@@ -350,6 +350,11 @@ the behaviour that is checked. The harnesses are in ``formal/``.
      - 2 slots, 2 rings
      - unbounded (PDR)
      - 34
+   * - ``jobq_live``
+     - The record write of every ended job ends within 18 cycles
+     - 2 slots, 2 rings
+     - 28, bounded
+     - TIME_LIVE
 
 In the interleaver harness f1, f2, the two positions that are compared and
 the half-iteration (natural or interleaved) are free, with f1 and f2 limited
@@ -394,11 +399,36 @@ every simulation.
    * - ``a_beat_before_request``, ``a_beat_after_request``
      - ``a_wr_not_both``, ``a_wr_data_after_req`` and ``a_wr_data_hold`` in
        hk_regs_jobq_chk
+   * - ``a_record_in_time``
+     - ``a_abort_record_in_time`` in hk_jobq_live_chk
 
 The proofs show that no job gets a second record and that no slot is reused
-before its one record is written. That every accepted job does end is not
-proved. The recovery tests and the completion time limits of the top-level
-bench check it in simulation.
+before its one record is written. ``jobq_live`` adds the other half, that the
+record of an ended job is written in bounded time. Its environment releases an
+ended job within one cycle (no unit holds it, none of its writes is pending,
+its descriptor fetch has returned and it is not queued for the encoder). A
+record request and its beat each wait at most one cycle for ready, the response
+comes at most two cycles after the beat, a completion queue becomes full only
+in the cycle after a record of its ring is written, and it is freed within one
+cycle. The bound counts from the first cycle in which the job is marked ended to
+the cycle of its write response, good or failed.
+
+At two slots at most one job of the same ring ended before the job that is
+measured. Both are released and listed in their ring within 2 cycles. Each
+record takes 7 cycles from its pick to its response at the longest, and the
+next record of the ring waits one cycle for the ring to clear and one for queue
+space, which gives 2 + 7 + 1 + 1 + 7 = 18 cycles. A record of the other ring
+can be written first only when no job of the measured job's ring is ahead, and
+it costs less. The cover ``c_whole_bound`` reaches 18 cycles at step 25, so the
+bound is exact, and the bounded proof checks every step up to 27.
+
+That a job ends at all is left to the units and to software. A unit error
+kills the job, an abort or the posting time limit ends it, and a decode or
+encode that runs on ends it by its own result. In simulation the specification's
+limit is checked instead: while a ring aborts, every job of the ring has its
+record within 2,000 cycles in which its completion queue has space
+(``a_abort_record_in_time``). The recovery tests and the completion time limits
+of the top-level bench check the rest.
 
 Mutant equivalence
 ------------------

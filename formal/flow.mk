@@ -1,7 +1,8 @@
-# one-completion proof: bounded at four slots, unbounded at two, each with its cover
-FORMAL += jobq_big jobq_small
+# one-completion proof: bounded at four slots, unbounded at two, each with its cover, and the
+# bounded record time at two slots
+FORMAL += jobq_big jobq_small jobq_live
 
-.PHONY: formal-jobq_big formal-jobq_small
+.PHONY: formal-jobq_big formal-jobq_small formal-jobq_live
 formal-jobq_big:
 	@mkdir -p $(BUILD_DIR)/formal
 	sby -f --prefix $(BUILD_DIR)/formal/jobq_big formal/jobq/jobq.sby bmc cover
@@ -9,6 +10,10 @@ formal-jobq_big:
 formal-jobq_small:
 	@mkdir -p $(BUILD_DIR)/formal
 	sby -f --prefix $(BUILD_DIR)/formal/jobq_small formal/jobq/jobq.sby prove cover_small
+
+formal-jobq_live:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f --prefix $(BUILD_DIR)/formal/jobq_live formal/jobq/jobq.sby live live_cover
 
 # each entry has its own prefix, because tasks of one .sby file that run side by side
 # otherwise share one status database

@@ -4,6 +4,7 @@ module hk_jobq_formal
 #(
     parameter int SLOTS = 4,
     parameter int RINGS = 2,
+    parameter bit LIVENESS = 1'b0,
     localparam int SLOT_W = $clog2(SLOTS),
     localparam int RING_SEL_W = $clog2(RINGS)
 ) (
@@ -333,6 +334,108 @@ module hk_jobq_formal
       c_record_and_release :
       cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
       c_reuse : cover (alloc_valid && free_handle == '0 && cpl_seen_q[0]);
+    end
+  end
+
+  // The record of an ended job is written within RECORD_LIMIT cycles, at two slots. The
+  // environment answers within the limits below, and only a record fills a queue.
+  if (LIVENESS) begin : g_live
+    localparam int RELEASE_LIMIT = 1;
+    localparam int READY_LIMIT = 1;
+    localparam int RESPONSE_LIMIT = 1;
+    localparam int FULL_LIMIT = 1;
+
+    // At two slots at most one job of the same ring ended before this one. Both are released
+    // and listed within SETTLE cycles of the end. A record takes WRITE_TIME cycles from its
+    // pick to its response, and the next record of the ring waits a cycle for the ring to
+    // clear and up to FULL_LIMIT cycles for queue space. A record of the other ring can go
+    // first only when no job of this ring is ahead, which costs less than that.
+    localparam int SETTLE = RELEASE_LIMIT + 1 > SLOTS ? RELEASE_LIMIT + 1 : SLOTS;
+    localparam int WRITE_TIME = 4 + 2 * READY_LIMIT + RESPONSE_LIMIT;
+    localparam int RECORD_LIMIT = SETTLE + 2 * WRITE_TIME + FULL_LIMIT + 1;
+
+    if (SLOTS != 2 || FULL_LIMIT > SETTLE) begin : g_size
+      $error("RECORD_LIMIT holds at two slots only");
+    end
+
+    localparam int AGE_W = $clog2(RECORD_LIMIT + 2);
+    localparam logic [AGE_W-1:0] AGE_MAX = '1;
+
+    logic [AGE_W-1:0] end_age_q   [SLOTS];
+    logic [AGE_W-1:0] req_wait_q;
+    logic [AGE_W-1:0] data_wait_q;
+    logic [AGE_W-1:0] write_age_q [RINGS];
+    logic [AGE_W-1:0] full_age_q  [RINGS];
+    logic [RINGS-1:0] blocked_q;
+    logic [RINGS-1:0] filled_q;
+    logic [SLOTS-1:0] waiting;
+
+    always_comb begin
+      for (int h = 0; h < SLOTS; h++) begin
+        waiting[h] = busy[h] && ended[h] && !cpl_seen_q[h]
+            && !(wr_done_valid && cpl_done_handle == SLOT_W'(h));
+      end
+    end
+
+    // cycle counters
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        req_wait_q <= '0;
+        data_wait_q <= '0;
+        blocked_q <= '0;
+        filled_q <= '0;
+        for (int h = 0; h < SLOTS; h++) end_age_q[h] <= '0;
+        for (int r = 0; r < RINGS; r++) begin
+          write_age_q[r] <= '0;
+          full_age_q[r]  <= '0;
+        end
+      end else begin
+        for (int h = 0; h < SLOTS; h++) begin
+          end_age_q[h] <= !waiting[h] ? '0 : end_age_q[h] + AGE_W'(end_age_q[h] != AGE_MAX);
+        end
+        req_wait_q  <= wr_req_valid && !wr_req_ready ? req_wait_q + 1'b1 : '0;
+        data_wait_q <= wr_data_valid && !wr_data_ready ? data_wait_q + 1'b1 : '0;
+        blocked_q   <= cq_blocked;
+        for (int r = 0; r < RINGS; r++) begin
+          write_age_q[r] <= writing_q[r] ? write_age_q[r] + 1'b1 : '0;
+          full_age_q[r] <= cq_blocked[r] ? full_age_q[r] + 1'b1 : '0;
+          filled_q[r] <= wr_done_valid && wr_done_ring == RING_SEL_W'(r);
+        end
+      end
+    end
+
+    // environment limits
+    always_comb begin
+      if (rst_n) begin
+        for (int h = 0; h < SLOTS; h++) begin
+          assume (end_age_q[h] < AGE_W'(RELEASE_LIMIT) || (hold_q[h] == '0 && !wr_pending[h]
+              && !fetching_q[h] && !queued[h]));
+        end
+        assume (req_wait_q < AGE_W'(READY_LIMIT) || wr_req_ready || !wr_req_valid);
+        assume (data_wait_q < AGE_W'(READY_LIMIT) || wr_data_ready || !wr_data_valid);
+        for (int r = 0; r < RINGS; r++) begin
+          assume (write_age_q[r] < AGE_W'(RESPONSE_LIMIT) || !writing_q[r]
+              || (wr_done_req && wr_done_ring == RING_SEL_W'(r)));
+          assume (!cq_blocked[r] || blocked_q[r] || filled_q[r]);
+          assume (!cq_blocked[r] || full_age_q[r] < AGE_W'(FULL_LIMIT));
+        end
+      end
+    end
+
+    for (genvar h = 0; h < SLOTS; h++) begin : g_slot
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          a_record_in_time : assert (end_age_q[h] <= AGE_W'(RECORD_LIMIT));
+        end
+      end
+    end
+
+    // a record follows an end, and a job can wait the whole bound
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        c_record_after_end : cover (wr_done_valid && end_age_q[cpl_done_handle] != '0);
+        c_whole_bound : cover (end_age_q[0] == AGE_W'(RECORD_LIMIT));
+      end
     end
   end
 

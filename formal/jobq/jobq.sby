@@ -3,11 +3,15 @@
 # allocation to release (the cover task releases a slot at step 14).
 # prove: unbounded PDR run at two slots and two rings, with cover_small showing that
 # configuration releases slots too.
+# live: the record time bound of 18 cycles at two slots and two rings, to depth 28. The shortest
+# trace that reaches the bound ends at step 25 (c_whole_bound in live_cover).
 [tasks]
 bmc big
 cover big
 prove small
 cover_small small
+live live_size
+live_cover live_size
 
 [options]
 timeout 900
@@ -18,16 +22,23 @@ cover: depth 24
 cover_small: mode cover
 cover_small: depth 24
 prove: mode prove
+live: mode bmc
+live: depth 28
+live_cover: mode cover
+live_cover: depth 28
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 cover_small: smtbmc bitwuzla
 prove: abc pdr
+live: abc bmc3
+live_cover: smtbmc bitwuzla
 
 [script]
 big: read_slang --top hk_jobq_formal -G SLOTS=4 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
 small: read_slang --top hk_jobq_formal -G SLOTS=2 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
+live_size: read_slang --top hk_jobq_formal -G SLOTS=2 -G LIVENESS=1 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
 prep -top hk_jobq_formal
 memory_map
 opt -fast
