@@ -301,60 +301,61 @@ the behaviour that is checked. The harnesses are in ``formal/``.
        address against the polynomial, read spacing free
      - 2 engines, K = 16
      - 34, bounded
-     - 5
+     - 11
    * - ``qpp_p2_l16``
      - As above, reads at full rate
      - 2 engines, K = 32
      - 42, bounded
-     - 4
+     - 7
    * - ``qpp_p2_l24``
      - As above
      - 2 engines, K = 48
      - 50, bounded
-     - 16
+     - 31
    * - ``qpp_p2_l32``
      - As above
      - 2 engines, K = 64
      - 58, bounded
-     - 9
+     - 13
    * - ``qpp_p4_l8``
      - As for ``qpp_p2_l8``
      - 4 engines, K = 32
      - 37, bounded
-     - 26
+     - 56
    * - ``qpp_p4_l16``
      - Permutation and distinct read banks, read spacing free, no polynomial
        check
      - 4 engines, K = 64
      - 45, bounded
-     - 63
+     - 130
    * - ``qpp_p4_l16f``
      - As for ``qpp_p2_l16``
      - 4 engines, K = 64
      - 45, bounded
-     - 5
+     - 10
    * - ``qpp_wrbuf_l3``, ``_l10``, ``_l13``
      - The window address buffer gives back every recorded entry at its step
      - windows of 4, segments of 3, 10 and 13
      - 14, 26 and 28, bounded
-     - 34
+     - 2, 18 and 38
    * - ``jobq_big``
      - At most one completion record per accepted descriptor, a slot released
        only after its record is written and no unit holds it, a free slot held
        by no unit, record request and beat in order
      - 4 slots, 2 rings
      - 24, bounded
-     - 80
+     - 313
    * - ``jobq_small``
      - As for ``jobq_big``
      - 2 slots, 2 rings
      - unbounded (PDR)
-     - 34
+     - 115
    * - ``jobq_live``
-     - The record write of every ended job ends within 18 cycles
+     - The record write of every ended job ends within 18 cycles, with the
+       environment limits given below
      - 2 slots, 2 rings
      - 28, bounded
-     - TIME_LIVE
+     - 205
 
 In the interleaver harness f1, f2, the two positions that are compared and
 the half-iteration (natural or interleaved) are free, with f1 and f2 limited
@@ -362,8 +363,8 @@ to valid QPP coefficients. Two different positions never read one address,
 so the interleaver is a permutation. The write addresses are the read
 addresses of the same step, given back by the window address buffer, so its
 proof and the distinct read banks give distinct write banks too. The times are
-the wall-clock seconds of each entry in one run of ``make formal RUN_JOBS=4``,
-which took 104 s on a shared machine.
+the wall-clock seconds of each entry in one run of ``make formal RUN_JOBS=2``,
+which took 488 s on a shared machine while other builds ran.
 
 Each property is also a concurrent assertion in a bound checker and runs in
 every simulation.
