@@ -301,55 +301,61 @@ the behaviour that is checked. The harnesses are in ``formal/``.
        address against the polynomial, read spacing free
      - 2 engines, K = 16
      - 34, bounded
-     - 5
+     - 11
    * - ``qpp_p2_l16``
      - As above, reads at full rate
      - 2 engines, K = 32
      - 42, bounded
-     - 4
+     - 7
    * - ``qpp_p2_l24``
      - As above
      - 2 engines, K = 48
      - 50, bounded
-     - 16
+     - 31
    * - ``qpp_p2_l32``
      - As above
      - 2 engines, K = 64
      - 58, bounded
-     - 9
+     - 13
    * - ``qpp_p4_l8``
      - As for ``qpp_p2_l8``
      - 4 engines, K = 32
      - 37, bounded
-     - 26
+     - 56
    * - ``qpp_p4_l16``
      - Permutation and distinct read banks, read spacing free, no polynomial
        check
      - 4 engines, K = 64
      - 45, bounded
-     - 63
+     - 130
    * - ``qpp_p4_l16f``
      - As for ``qpp_p2_l16``
      - 4 engines, K = 64
      - 45, bounded
-     - 5
+     - 10
    * - ``qpp_wrbuf_l3``, ``_l10``, ``_l13``
      - The window address buffer gives back every recorded entry at its step
      - windows of 4, segments of 3, 10 and 13
      - 14, 26 and 28, bounded
-     - 34
+     - 2, 18 and 38
    * - ``jobq_big``
      - At most one completion record per accepted descriptor, a slot released
        only after its record is written and no unit holds it, a free slot held
        by no unit, record request and beat in order
      - 4 slots, 2 rings
      - 24, bounded
-     - 80
+     - 313
    * - ``jobq_small``
      - As for ``jobq_big``
      - 2 slots, 2 rings
      - unbounded (PDR)
-     - 34
+     - 115
+   * - ``jobq_live``
+     - The record write of every ended job ends within 18 cycles, with the
+       environment limits given below
+     - 2 slots, 2 rings
+     - 28, bounded
+     - 205
 
 In the interleaver harness f1, f2, the two positions that are compared and
 the half-iteration (natural or interleaved) are free, with f1 and f2 limited
@@ -357,8 +363,8 @@ to valid QPP coefficients. Two different positions never read one address,
 so the interleaver is a permutation. The write addresses are the read
 addresses of the same step, given back by the window address buffer, so its
 proof and the distinct read banks give distinct write banks too. The times are
-the wall-clock seconds of each entry in one run of ``make formal RUN_JOBS=4``,
-which took 104 s on a shared machine.
+the wall-clock seconds of each entry in one run of ``make formal RUN_JOBS=2``,
+which took 488 s on a shared machine while other builds ran.
 
 Each property is also a concurrent assertion in a bound checker and runs in
 every simulation.
@@ -394,11 +400,36 @@ every simulation.
    * - ``a_beat_before_request``, ``a_beat_after_request``
      - ``a_wr_not_both``, ``a_wr_data_after_req`` and ``a_wr_data_hold`` in
        hk_regs_jobq_chk
+   * - ``a_record_in_time``
+     - ``a_abort_record_in_time`` in hk_jobq_live_chk
 
 The proofs show that no job gets a second record and that no slot is reused
-before its one record is written. That every accepted job does end is not
-proved. The recovery tests and the completion time limits of the top-level
-bench check it in simulation.
+before its one record is written. ``jobq_live`` adds the other half, that the
+record of an ended job is written in bounded time. Its environment releases an
+ended job within one cycle (no unit holds it, none of its writes is pending,
+its descriptor fetch has returned and it is not queued for the encoder). A
+record request and its beat each wait at most one cycle for ready, the response
+comes at most two cycles after the beat, a completion queue becomes full only
+in the cycle after a record of its ring is written, and it is freed within one
+cycle. The bound counts from the first cycle in which the job is marked ended to
+the cycle of its write response, good or failed.
+
+At two slots at most one job of the same ring ended before the job that is
+measured. Both are released and listed in their ring within 2 cycles. Each
+record takes 7 cycles from its pick to its response at the longest, and the
+next record of the ring waits one cycle for the ring to clear and one for queue
+space, which gives 2 + 7 + 1 + 1 + 7 = 18 cycles. A record of the other ring
+can be written first only when no job of the measured job's ring is ahead, and
+it costs less. The cover ``c_whole_bound`` reaches 18 cycles at step 25, so the
+bound is exact, and the bounded proof checks every step up to 27.
+
+That a job ends at all is left to the units and to software. A unit error
+kills the job, an abort or the posting time limit ends it, and a decode or
+encode that runs on ends it by its own result. In simulation the specification's
+limit is checked instead: while a ring aborts, every job of the ring has its
+record within 2,000 cycles in which its completion queue has space
+(``a_abort_record_in_time``). The recovery tests and the completion time limits
+of the top-level bench check the rest.
 
 Mutant equivalence
 ------------------
@@ -410,7 +441,12 @@ a SymbiYosys harness, ``formal/mutants/mutant<ID>.sby``, which
 ``scripts/mutant_sby.sh`` runs against a copy of the row's file with the
 mutation applied and the module renamed. The original and the mutated design
 run side by side on the same inputs from the same power-up state, take reset
-together, and must give the same outputs in every cycle.
+together, and must give the same outputs in every cycle. The proved module is
+connected once, in a wrapper (``formal/mutants/hk_mutant<ID>_side.sv``), and
+the script writes a renamed twin of the wrapper around the mutated copy. Mutant
+26 changes a constant input instead, so its harness places the wrapper of the
+job table and completion writer that the one-completion proofs use
+(``formal/jobq/hk_jobq_core.sv``) twice.
 
 .. list-table::
    :header-rows: 1
