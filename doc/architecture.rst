@@ -109,7 +109,7 @@ read or written in reset.
      - 4 slots × 3,168 words × (48 + 7)
      - 696,960
    * - channel sets
-     - 2 sets × 8 engines × 3 streams × 128 words × 48
+     - 8 engines × (256 + 512) words × 48
      - 294,912
    * - extrinsic A and B
      - 2 × 8 engines × 1,024 words × (7 + 5)
@@ -117,6 +117,16 @@ read or written in reset.
    * - hard-decision buffers
      - 2 × 8 × 1,024, in flops
      - 16,384
+
+Every engine has two channel RAMs with one read and one write port, one for
+systematic and one for parity LLRs. A word holds 8 consecutive positions of one
+set. The set, and for parity the constituent stream, are the low address bits,
+so both sets share each RAM and the load of one set never takes a port from the
+decoding of the other. At KMAX = 8192 every channel RAM is above 4,096 bits up
+to NUM_MAP = 16, so the channel memory is built from macros at every engine
+count. The hard-decision buffers stay in flops, because the engines write single
+bits at interleaved offsets and the RAM wrappers write whole words only. They
+hold HD_BUFS × KMAX bits at any engine count.
 
 Soft buffer
 -----------

@@ -37,8 +37,11 @@ module hk_iter_chan #(
   localparam int WORDS = L_MAX / 8;
   localparam int WORD_W = $clog2(WORDS);
   localparam int DATA_W = 8 * LLR_W;
-  localparam int STREAMS = 3;
   localparam int TAIL_W = $clog2(TAIL_LLRS);
+  localparam int SYS_DEPTH = 2 * WORDS;
+  localparam int PAR_DEPTH = 4 * WORDS;
+  localparam int SYS_ADDR_W = $clog2(SYS_DEPTH);
+  localparam int PAR_ADDR_W = $clog2(PAR_DEPTH);
 
   // load stage
   logic              ld_valid_q;
@@ -79,61 +82,75 @@ module hk_iter_chan #(
   end
 
   // read stage
-  logic                    rd_set_q;
   logic [NUM_MAP-1:0][2:0] sys_lane_q;
   logic [        2:0]      par_lane_q;
-  logic                    par_dec2_q;
 
   always_ff @(posedge clk) begin
-    rd_set_q   <= rd_set;
     par_lane_q <= par_ofs[2:0];
-    par_dec2_q <= par_dec2;
     for (int bank = 0; bank < NUM_MAP; bank++) begin
       sys_lane_q[bank] <= sys_ofs[bank][2:0];
     end
   end
 
-  logic [1:0][NUM_MAP-1:0][STREAMS-1:0][DATA_W-1:0] rdata;
+  // set and parity stream are the low address bits, so one bank holds both sets and the
+  // load of one set never takes the port that decoding of the other set reads from
+  logic                              ld_dec2;
+  logic [SYS_ADDR_W-1:0]             sys_waddr;
+  logic [PAR_ADDR_W-1:0]             par_waddr;
+  logic [PAR_ADDR_W-1:0]             par_raddr;
+  logic [   NUM_MAP-1:0][DATA_W-1:0] sys_rdata;
+  logic [   NUM_MAP-1:0][DATA_W-1:0] par_rdata;
 
-  for (genvar set = 0; set < 2; set++) begin : g_set
-    for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_bank
-      for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
-        logic              write;
-        logic              read;
-        logic [WORD_W-1:0] addr;
+  assign ld_dec2   = ld_stream_q == 2'd2;
+  assign sys_waddr = {ld_word_q, ld_set_q};
+  assign par_waddr = {ld_word_q, ld_set_q, ld_dec2};
+  assign par_raddr = {par_ofs[OFS_W-1:3], rd_set, par_dec2};
 
-        assign write = ld_valid_q && ld_set_q == 1'(set) && 32'(ld_bank_q) == bank
-            && 32'(ld_stream_q) == stream;
+  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_bank
+    logic                  ld_bank_match;
+    logic                  sys_write;
+    logic                  par_write;
+    logic [SYS_ADDR_W-1:0] sys_raddr;
 
-        if (stream == 0) begin : g_sys
-          assign read = sys_valid[bank] && rd_set == 1'(set);
-          assign addr = write ? ld_word_q : sys_ofs[bank][OFS_W-1:3];
-        end else begin : g_par
-          assign read = par_valid && rd_set == 1'(set) && par_dec2 == (stream == 2);
-          assign addr = write ? ld_word_q : par_ofs[OFS_W-1:3];
-        end
+    assign ld_bank_match = ld_valid_q && 32'(ld_bank_q) == bank;
+    assign sys_write = ld_bank_match && ld_stream_q == 2'd0;
+    assign par_write = ld_bank_match && (ld_stream_q == 2'd1 || ld_stream_q == 2'd2);
+    assign sys_raddr = {sys_ofs[bank][OFS_W-1:3], rd_set};
 
-        hk_ram_sp #(
-            .DEPTH(WORDS),
-            .WIDTH(DATA_W)
-        ) u_ram (
-            .clk(clk),
-            .rst_n(rst_n),
-            .en(rst_n && (write || read)),
-            .we(write),
-            .addr(addr),
-            .wdata(ld_data_q),
-            .rdata(rdata[set][bank][stream])
-        );
-      end
-    end
+    hk_ram_1r1w #(
+        .DEPTH(SYS_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_sys_ram (
+        .clk(clk),
+        .rst_n(rst_n),
+        .re(rst_n && sys_valid[bank]),
+        .raddr(sys_raddr),
+        .rdata(sys_rdata[bank]),
+        .we(rst_n && sys_write),
+        .waddr(sys_waddr),
+        .wdata(ld_data_q)
+    );
+
+    hk_ram_1r1w #(
+        .DEPTH(PAR_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_par_ram (
+        .clk(clk),
+        .rst_n(rst_n),
+        .re(rst_n && par_valid),
+        .raddr(par_raddr),
+        .rdata(par_rdata[bank]),
+        .we(rst_n && par_write),
+        .waddr(par_waddr),
+        .wdata(ld_data_q)
+    );
   end
 
   // lane select
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < NUM_MAP; bank++) begin
-      sys_llr[bank] <= rdata[rd_set_q][bank][0][LLR_W*sys_lane_q[bank]+:LLR_W];
-      par_llr[bank] <= rdata[rd_set_q][bank][par_dec2_q?2 : 1][LLR_W*par_lane_q+:LLR_W];
+      sys_llr[bank] <= sys_rdata[bank][LLR_W*sys_lane_q[bank]+:LLR_W];
+      par_llr[bank] <= par_rdata[bank][LLR_W*par_lane_q+:LLR_W];
     end
   end
 
