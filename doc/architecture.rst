@@ -108,6 +108,9 @@ read or written in reset.
    * - soft buffer
      - 4 slots × 3,168 words × (48 + 7)
      - 696,960
+   * - refill beat buffer
+     - 64 beats × (2 · 55 + 11)
+     - 7,744
    * - channel sets
      - 2 sets × 8 engines × 3 streams × 128 words × 48
      - 294,912
@@ -193,11 +196,11 @@ Spill
 
 One spill runs at a time. The slot goes to SPILL and its process to SPILLING,
 and the spill location (the SPILL_ADDR of the job that last bound the image,
-and the image size Ncb/8 words) is recorded for the process. One write
-request of Ncb/8 beats is made on the spill client of hk_dma, with the process
-ID in place of a job handle, so a job kill never drops it and it is not
-counted as a write of any job. Words are read out at one per cycle while the
-write port accepts, through a 4-entry buffer whose free space gates every read.
+and the image size W = Ncb/8 words) is recorded for the process. One write
+request of the whole image is made on the spill client of hk_dma, with the
+process ID in place of a job handle, so a job kill never drops it and it is not
+counted as a write of any job. Words are read out at one per cycle and paired
+into beats, through a buffer of four words whose free space gates every read.
 The slot becomes FREE in the cycle after its last word is read. The process
 becomes SPILLED on the write response, or LOST when the response reports an
 error or the transfer timed out. A process that has meanwhile been bound with
@@ -211,25 +214,46 @@ new data or released keeps its new state.
      - Content
    * - SPILL_ADDR + 16·i
      - CODE_W − 1 : 0
-     - code word i of the image, raw, check bits included
+     - code word 2i of the image, raw, check bits included
    * - SPILL_ADDR + 16·i
-     - 127 : CODE_W
+     - 2·CODE_W − 1 : CODE_W
+     - code word 2i + 1, or zero in the last beat of an odd image
+   * - SPILL_ADDR + 16·i
+     - 127 : 2·CODE_W
      - zero
 
-An image of Ncb positions takes 2·Ncb bytes, within the 2·NCB_MAX bytes the
-specification asks software to provide. At K = 6,144 an image is 2,400 words,
-so a spill or a refill with an accepting bus takes about 2,400 cycles.
+The layout holds where two code words fit in a beat (LLR_W = 5 to 7). At
+LLR_W = 8 a code word is 72 bits, so beat i holds word i alone in bits 71:0.
+An image therefore takes ⌈W/2⌉ beats, or W beats at LLR_W = 8, which is the
+Ncb or 2·Ncb bytes of the specification. Because W is a multiple of 96, the
+odd case never arises from a valid descriptor, but both engines handle it.
+Spill and refill run at one word per cycle, the rate of the single bank port.
+A maximum image at KMAX = 8192 (3,168 words) takes 1,584 beats, so either
+transfer leaves the bus free for every other beat.
 
 Refill
 ~~~~~~
 
 One refill runs at a time, on the job handle of the retransmission that needs
-it. The slot is cleared and goes to FILL, the process goes to FILLING, and one
-read of Ncb/8 beats is made from the recorded location. Read beats carry their
-word offset and are written one cycle after they arrive, in any order. When
-the read has ended and the last word is in the bank, the slot becomes a
-prefetched slot of that job holding the image, and the bind takes it as a
-resident image. The combine stream, and so tready, waits until then.
+it. The slot is cleared and goes to FILL, the process goes to FILLING, and the
+image is read from the recorded location in order of offset. Read beats carry
+their beat offset and may arrive in any order.
+
+With two words to a beat, beats can arrive twice as fast as the bank port
+takes their words, so they pass through a 64-beat buffer (a register file
+macro) and each beat is written as two words in consecutive cycles. Reads are
+made in pieces of at most 16 beats, and a piece is requested only while the
+beats requested and not yet written leave room for all of it, so the buffer
+never overflows. At most 8 reads are open at once. This keeps the refill at one
+word per cycle for read latencies up to about 90 cycles. At LLR_W = 8 one read
+of the whole image is made and each beat is written one cycle after it arrives.
+
+No read is started after the job is killed or after a read reports an error.
+The refill ends when every open read has returned its status and the last word
+is in the bank, and it reports an error if a read failed or if part of the
+image was never read. After a good end the slot becomes a prefetched slot of
+that job holding the image, and the bind takes it as a resident image. The
+combine stream, and so tready, waits until then.
 
 A retransmission whose process is SPILLING waits until the last spill response
 before its refill is started, so a refill never reads an image still being

@@ -211,6 +211,7 @@ module hk_softbuf
       .start_addr(fill_addr),
       .start_words(fill_words),
       .busy(fill_busy),
+      .kill(kill.kill),
       .wr_valid(fill_wr_valid),
       .wr_slot(fill_wr_slot),
       .wr_addr(fill_wr_addr),

@@ -6,6 +6,11 @@ package hk_softbuf_pkg;
   localparam int SPILL_ADDR_W = AXI_ADDR_W - 4;
   localparam int IMAGE_WORDS_W = K0_W - 3;
 
+  // code words per spill beat, two where they fit
+  function automatic int spill_pack(int code_w);
+    return 2 * code_w <= AXI_DATA_W ? 2 : 1;
+  endfunction
+
   // where the image of a combining process is
   typedef enum logic [2:0] {
     PROC_EMPTY    = 3'd0,

@@ -33,9 +33,12 @@ module hk_softbuf_spill
     hk_dma_wr_if.client dma
 );
 
-  localparam int DEPTH = 4;
+  localparam int PACK = spill_pack(CODE_W);
+  localparam int BEAT_W = PACK * CODE_W;
+  localparam int DEPTH = 4 / PACK;
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int ENTRY_W = CODE_W + 1;
+  localparam int ENTRY_W = BEAT_W + 1;
+  localparam int HELD_W = $clog2(PACK * DEPTH + 1);
 
   logic                      active_q;
   logic                      req_pending_q;
@@ -44,21 +47,28 @@ module hk_softbuf_spill
   proc_t                     proc_q;
   logic  [ SPILL_ADDR_W-1:0] addr_q;
   logic  [IMAGE_WORDS_W-1:0] words_q;
+  logic  [IMAGE_WORDS_W-1:0] beats_q;
   logic  [IMAGE_WORDS_W-1:0] next_q;
   logic                      read_q;
   logic                      read_last_q;
+  logic                      low_held_q;
   logic                      read_last;
+  logic                      push;
+  logic  [       BEAT_W-1:0] push_beat;
   logic                      fifo_in_ready;
   logic                      fifo_out_valid;
   logic  [      ENTRY_W-1:0] fifo_out_data;
   logic  [      COUNT_W-1:0] fifo_count;
+  logic  [       HELD_W-1:0] held;
   logic                      room;
   logic                      response;
 
   assign busy = active_q;
 
-  // words are read only while the buffer has room for them, so no read is lost to backpressure
-  assign room = COUNT_W'(fifo_count) + COUNT_W'(read_q) < COUNT_W'(DEPTH);
+  // Words are counted against the buffer from their read on, so the buffer never refuses a beat.
+  // A beat with one word left over counts as full.
+  assign held = HELD_W'(PACK) * HELD_W'(fifo_count) + HELD_W'(low_held_q) + HELD_W'(read_q);
+  assign room = held < HELD_W'(PACK * DEPTH);
   assign rd_valid = rst_n && reading_q && room;
   assign rd_slot = slot_q;
   assign rd_addr = ADDR_W'(next_q);
@@ -71,9 +81,11 @@ module hk_softbuf_spill
       reading_q     <= 1'b0;
       read_q        <= 1'b0;
       read_last_q   <= 1'b0;
+      low_held_q    <= 1'b0;
     end else begin
       read_q      <= rd_valid;
       read_last_q <= rd_valid && read_last;
+      if (read_q) low_held_q <= !push;
       if (start_valid && !active_q) begin
         active_q      <= 1'b1;
         req_pending_q <= 1'b1;
@@ -92,6 +104,7 @@ module hk_softbuf_spill
       proc_q  <= start_proc;
       addr_q  <= start_addr;
       words_q <= start_words;
+      beats_q <= PACK == 2 ? (start_words >> 1) + IMAGE_WORDS_W'(start_words[0]) : start_words;
       next_q  <= '0;
     end else if (rd_valid) begin
       next_q <= next_q + 1'b1;
@@ -101,16 +114,36 @@ module hk_softbuf_spill
   assign drained = read_last_q;
   assign drained_slot = slot_q;
 
-  // raw code words, check bits included
+  // beat assembly, even word in the low bits
+  if (PACK == 2) begin : g_pair
+
+    logic              read_high_q;
+    logic [CODE_W-1:0] low_q;
+
+    always_ff @(posedge clk) begin
+      if (rd_valid) read_high_q <= next_q[0];
+      if (read_q && !push) low_q <= rd_code;
+    end
+
+    assign push = read_q && (read_high_q || read_last_q);
+    assign push_beat = read_high_q ? {rd_code, low_q} : BEAT_W'(rd_code);
+
+  end else begin : g_single
+
+    assign push = read_q;
+    assign push_beat = rd_code;
+
+  end
+
   hk_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
-  ) u_words (
+  ) u_beats (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(read_q),
+      .in_valid(push),
       .in_ready(fifo_in_ready),
-      .in_data({read_last_q, rd_code}),
+      .in_data({read_last_q, push_beat}),
       .out_valid(fifo_out_valid),
       .out_ready(dma.data_ready),
       .out_data(fifo_out_data),
@@ -120,16 +153,16 @@ module hk_softbuf_spill
   // write request, by process and not by job
   assign dma.req_valid = rst_n && req_pending_q;
   assign dma.req_addr = {addr_q, 4'b0};
-  assign dma.req_beats = DMA_LEN_W'(words_q);
+  assign dma.req_beats = DMA_LEN_W'(beats_q);
   assign dma.req_handle = '0;
   assign dma.req_spill = 1'b1;
   assign dma.req_proc = proc_q;
   assign dma.req_tag = '0;
 
   assign dma.data_valid = rst_n && fifo_out_valid;
-  assign dma.data = AXI_DATA_W'(fifo_out_data[CODE_W-1:0]);
+  assign dma.data = AXI_DATA_W'(fifo_out_data[BEAT_W-1:0]);
   assign dma.data_strb = '1;
-  assign dma.data_last = fifo_out_data[CODE_W];
+  assign dma.data_last = fifo_out_data[BEAT_W];
 
   // the response can only follow the last beat, which follows the drain
   assign response = active_q && dma.done_valid && dma.done_spill;
@@ -137,7 +170,6 @@ module hk_softbuf_spill
   assign done_proc = proc_q;
   assign done_err = dma.done_err;
 
-  // reads wait for room, so the buffer never refuses a word
   logic unused_fields;
   assign unused_fields = ^{fifo_in_ready, dma.done_handle, dma.done_proc, dma.done_tag};
 

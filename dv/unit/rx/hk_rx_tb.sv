@@ -120,14 +120,27 @@ module hk_rx_tb;
   int refill_log[$];
   bit check_lru;
   int spill_ready_pct;
+  int dma_ready_pct;
+  int refill_gap_pct;
+  int refill_latency_max;
   int spill_delay_next;
   bit spill_fail_next;
   bit refill_fail_next;
+  bit odd_images;
+  int image_words[NUM_PROC];
+  int spilled_words[NUM_PROC];
   int flip_proc;
-  int flip_word;
+  int flip_beat;
   int flip_bits;
   int spills_done;
-  int refills_done;
+  refill_read refill_reads[$];
+  refill_read refill_dones[$];
+
+  // spill and refill times of the last image
+  longint spill_start_time;
+  longint spill_last_time;
+  longint fill_start_time;
+  longint fill_done_time;
 
   // decoder stub
   rx_job loading;
@@ -413,6 +426,7 @@ module hk_rx_tb;
           repeat (delay - 1) @(negedge clk);
           bus.rsp_valid = 1'b1;
           bus.rsp_ctx   = make_ctx(j.cfg);
+          if (port == "soft buffer") bus.rsp_ctx.ncb = K0_W'(8 * sb_words(j.cfg));
         end
       end
     end
@@ -436,6 +450,18 @@ module hk_rx_tb;
     resident_q.push_back(p);
   endfunction
 
+  // Odd processes can be given one word more than their circular buffer on the soft buffer's
+  // context port, so that their spill ends in a half beat. The word past the image is zero.
+  function automatic int sb_words(hk_job_cfg c);
+    if (odd_images && c.proc % 2 == 1 && c.ncb() + 8 <= ncb_max(KMAX)) return c.ncb() / 8 + 1;
+    return c.ncb() / 8;
+  endfunction
+
+  // beats of a spilled image, two code words to a beat where they fit
+  function automatic int image_beats(int words);
+    return LLR_W == 8 ? words : (words + 1) / 2;
+  endfunction
+
   // a spill takes the process's whole image to the address of its latest job
   function automatic void spill_begin(int p, longint base, int beats);
     spill_log.push_back(p);
@@ -445,9 +471,10 @@ module hk_rx_tb;
     check(base == spill_addr_of[p] >> 4, $sformatf(
           "spill of process %0d to beat %0h, its address is %0h", p, base, spill_addr_of[p]));
     if (image_valid[p]) begin
-      check(beats == image[p].image.size() / 8, $sformatf(
-            "spill of process %0d: %0d beats for %0d positions", p, beats, image[p].image.size()));
+      check(beats == image_beats(image_words[p]), $sformatf(
+            "spill of process %0d: %0d beats for %0d words", p, beats, image_words[p]));
     end
+    spilled_words[p] = image_words[p];
     if (check_lru) begin
       check(resident_q.size() != 0 && resident_q[0] == p, $sformatf(
             "spill of process %0d, the least recently used image is process %0d",
@@ -472,25 +499,59 @@ module hk_rx_tb;
       in_memory[p]  = 1;
       spilled_at[p] = base;
       if (flip_proc == p) begin
-        // data bits of one stored word, to be found by secded after the refill
-        for (int b = 0; b < flip_bits; b++) spill_mem[base+flip_word][b] ^= 1'b1;
+        // bits 1:0 of a beat lie in one stored word, so secded finds them after the refill
+        for (int b = 0; b < flip_bits; b++) spill_mem[base+flip_beat][b] ^= 1'b1;
         flip_proc = -1;
       end
     end
   endfunction
 
   // a refill reads the image back from where it was spilled, never before the spill ended
-  function automatic void refill_begin(rx_job j, longint base, int beats);
+  function automatic void refill_begin(rx_job j, longint base);
     int p;
     p = j.cfg.proc;
     refill_log.push_back(p);
     j.refilled = 1;
+    j.refill_base = base;
+    j.refill_beats = {};
+    repeat (image_beats(spilled_words[p])) j.refill_beats.push_back(1'b0);
+    j.refill_beats_read = 0;
+    j.refill_bad_beat = refill_fail_next ? $urandom_range(j.refill_beats.size() - 1) : -1;
+    refill_fail_next = 0;
     check(in_memory[p] && !spilling[p], $sformatf(
           "refill of process %0d, whose image is not in memory (spilling %0d)", p, spilling[p]));
     check(base == spilled_at[p], $sformatf(
           "refill of process %0d from beat %0h, spilled to %0h", p, base, spilled_at[p]));
-    check(beats == j.cfg.ncb() / 8, $sformatf("refill of process %0d: %0d beats", p, beats));
     in_memory[p] = 0;
+  endfunction
+
+  // every read of a refill stays inside the image and reads each beat once
+  function automatic void refill_request(refill_read r);
+    rx_job j;
+    j = r.job;
+    if (r.ofs == 0) refill_begin(j, r.base);
+    check(j.refilled && r.base == j.refill_base + longint'(r.ofs), $sformatf(
+          "refill read of process %0d at beat %0h for offset %0d of the image at %0h",
+          j.cfg.proc,
+          r.base,
+          r.ofs,
+          j.refill_base
+          ));
+    check(r.beats > 0 && r.ofs + r.beats <= j.refill_beats.size(), $sformatf(
+          "refill read of process %0d: beats %0d to %0d of %0d",
+          j.cfg.proc,
+          r.ofs,
+          r.ofs + r.beats - 1,
+          j.refill_beats.size()
+          ));
+    for (int b = r.ofs; b < r.ofs + r.beats && b < j.refill_beats.size(); b++) begin
+      if (j.refill_beats[b])
+        fail($sformatf("refill of process %0d reads beat %0d twice", j.cfg.proc, b));
+      j.refill_beats[b] = 1'b1;
+    end
+    j.refill_beats_read += r.beats;
+    r.failed = j.refill_bad_beat >= r.ofs && j.refill_bad_beat < r.ofs + r.beats;
+    if (r.failed) j.refill_err = 1;
   endfunction
 
   // dma write client of the spill: request, data with random backpressure, then the response
@@ -511,7 +572,7 @@ module hk_rx_tb;
       int delay;
       bit failed;
       @(negedge clk);
-      spill_bus.req_ready = rst_n && chance(60);
+      spill_bus.req_ready = rst_n && chance(dma_ready_pct);
       @(posedge clk);
       if (!(rst_n && spill_bus.req_valid && spill_bus.req_ready)) continue;
       base  = longint'(spill_bus.req_addr >> 4);
@@ -527,6 +588,7 @@ module hk_rx_tb;
         @(posedge clk);
         if (rst_n && spill_bus.data_valid && spill_bus.data_ready) begin
           spill_mem[base+sent] = spill_bus.data;
+          spill_last_time = cycle;
           check(spill_bus.data_last == (sent == beats - 1), $sformatf(
                 "spill of process %0d: last flag on beat %0d of %0d", p, sent, beats));
           check(spill_bus.data_strb == '1, "spill beats write every byte");
@@ -554,78 +616,114 @@ module hk_rx_tb;
     end
   end
 
-  // dma read client of the refill: beats of 16-beat bursts in a shuffled order, then the status
+  // dma read client of the refill: every read is taken after a latency, in bursts of up to 16
+  // beats, with the bursts of all open reads in random order, and one status per read
   initial begin
-    refill_bus.req_ready   = 1'b0;
+    refill_bus.req_ready = 1'b0;
+    forever begin
+      refill_read r;
+      @(negedge clk);
+      refill_bus.req_ready = rst_n && chance(dma_ready_pct);
+      @(posedge clk);
+      if (!(rst_n && refill_bus.req_valid && refill_bus.req_ready)) continue;
+      r = new();
+      r.handle = int'(refill_bus.req_handle);
+      r.base = longint'(refill_bus.req_addr >> 4);
+      r.ofs = int'(refill_bus.req_ofs);
+      r.beats = int'(refill_bus.req_beats);
+      r.due = cycle + longint'(rand_range(1, refill_latency_max));
+      r.job = by_handle[r.handle];
+      check(refill_bus.req_addr[3:0] == 4'h0, "refill read on a beat boundary");
+      if (r.job == null) begin
+        fail($sformatf("refill for free handle %0d", r.handle));
+        continue;
+      end
+      refill_request(r);
+      refill_reads.push_back(r);
+    end
+  end
+
+  initial begin
     refill_bus.data_valid  = 1'b0;
     refill_bus.data        = '0;
     refill_bus.data_ofs    = '0;
     refill_bus.data_handle = '0;
     refill_bus.data_tag    = '0;
     refill_bus.data_err    = 1'b0;
+    @(negedge clk);
+    forever begin
+      refill_read ready[$];
+      refill_read r;
+      if (!rst_n) begin
+        refill_reads = {};
+        refill_dones = {};
+        @(negedge clk);
+        continue;
+      end
+      ready = refill_reads.find(read) with (read.due <= cycle);
+      if (ready.size() == 0) begin
+        @(negedge clk);
+        continue;
+      end
+      r = ready[$urandom_range(ready.size()-1)];
+
+      // a killed job's reads are not carried on
+      if (kill_vec[r.handle]) begin
+        r.dropped = 1;
+        r.sent = r.beats;
+      end
+      for (int n = 0; n < 16 && r.sent < r.beats && rst_n; n++) begin
+        longint beat;
+        while (chance(refill_gap_pct)) @(negedge clk);
+        beat = r.base + longint'(r.sent);
+        if (!spill_mem.exists(beat)) fail($sformatf("refill reads beat %0h never written", beat));
+        refill_bus.data_valid = 1'b1;
+        refill_bus.data = spill_mem.exists(beat) ? spill_mem[beat] : '0;
+        refill_bus.data_ofs = DMA_OFS_W'(r.ofs + r.sent);
+        refill_bus.data_handle = handle_t'(r.handle);
+        refill_bus.data_err = r.ofs + r.sent == r.job.refill_bad_beat;
+        r.sent++;
+        @(negedge clk);
+        refill_bus.data_valid = 1'b0;
+        refill_bus.data_err   = 1'b0;
+      end
+      if (r.sent == r.beats) begin
+        foreach (refill_reads[i]) begin
+          if (refill_reads[i] == r) begin
+            refill_reads.delete(i);
+            break;
+          end
+        end
+        r.due = cycle + longint'(rand_range(1, 8));
+        refill_dones.push_back(r);
+      end
+    end
+  end
+
+  initial begin
     refill_bus.done_valid  = 1'b0;
     refill_bus.done_handle = '0;
     refill_bus.done_tag    = '0;
     refill_bus.done_err    = 1'b0;
     forever begin
-      longint base;
-      int beats;
-      int handle;
-      int bursts[$];
-      int bad_beat;
-      bit failed;
-      bit dropped;
-      rx_job j;
-      @(negedge clk);
-      refill_bus.req_ready = rst_n && chance(60);
-      @(posedge clk);
-      if (!(rst_n && refill_bus.req_valid && refill_bus.req_ready)) continue;
-      base   = longint'(refill_bus.req_addr >> 4);
-      beats  = int'(refill_bus.req_beats);
-      handle = int'(refill_bus.req_handle);
-      check(refill_bus.req_ofs == '0, "refill starts at word 0");
-      j = by_handle[handle];
-      if (j == null) begin
-        fail($sformatf("refill for free handle %0d", handle));
-        continue;
-      end
-      refill_begin(j, base, beats);
-      failed = refill_fail_next;
-      refill_fail_next = 0;
-      bad_beat = failed ? $urandom_range(beats - 1) : -1;
-      if (failed) j.refill_err = 1;
-      @(negedge clk);
-      refill_bus.req_ready = 1'b0;
-      for (int b = 0; b < (beats + 15) / 16; b++) bursts.push_back(b);
-      bursts.shuffle();
-      dropped = 0;
-      foreach (bursts[i]) begin
-        if (kill_vec[handle] || !rst_n) begin
-          dropped = 1;
-          break;
-        end
-        for (int w = 16 * bursts[i]; w < beats && w < 16 * bursts[i] + 16; w++) begin
-          while (chance(20)) @(negedge clk);
-          if (!spill_mem.exists(base + w))
-            fail($sformatf("refill reads beat %0h never written", base + w));
-          refill_bus.data_valid = 1'b1;
-          refill_bus.data = spill_mem.exists(base + w) ? spill_mem[base+w] : '0;
-          refill_bus.data_ofs = DMA_OFS_W'(w);
-          refill_bus.data_handle = handle_t'(handle);
-          refill_bus.data_err = w == bad_beat;
-          @(negedge clk);
-          refill_bus.data_valid = 1'b0;
-          refill_bus.data_err   = 1'b0;
-        end
-      end
-      if (!rst_n) continue;
-      repeat (rand_range(1, 8)) @(negedge clk);
-      refill_bus.done_valid = 1'b1;
-      refill_bus.done_handle = handle_t'(handle);
-      refill_bus.done_err = failed || dropped;
-      refills_done++;
       @(negedge clk);
       refill_bus.done_valid = 1'b0;
+      if (rst_n && refill_dones.size() != 0 && refill_dones[0].due <= cycle) begin
+        refill_read r;
+        r = refill_dones.pop_front();
+        refill_bus.done_valid = 1'b1;
+        refill_bus.done_handle = handle_t'(r.handle);
+        refill_bus.done_err = r.failed || r.dropped;
+      end
+    end
+  end
+
+  // spill and refill times, from the start order to the last beat and to the end of the refill
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_softbuf.spill_start) spill_start_time <= cycle;
+      if (u_softbuf.fill_start) fill_start_time <= cycle;
+      if (u_softbuf.fill_done) fill_done_time <= cycle;
     end
   end
 
@@ -658,6 +756,7 @@ module hk_rx_tb;
     j.acked = 1;
     j.ack_err = bind_bus.ack_err;
     j.slot = int'(bind_bus.ack_slot);
+    image_words[j.cfg.proc] = sb_words(j.cfg);
     spill_gen[j.cfg.proc]++;
     if (j.ack_err) begin
       j.status = int'(bind_bus.ack_status);
@@ -1007,6 +1106,14 @@ module hk_rx_tb;
   // a finished job was decoded unless it was killed
   function automatic void expect_loaded(rx_job j);
     check(j.finished && !j.killed && j.loaded, $sformatf("job %0d was not loaded", j.id));
+    if (j.refilled) begin
+      check(j.refill_beats_read == j.refill_beats.size(), $sformatf(
+            "job %0d loaded after a refill of %0d of %0d beats",
+            j.id,
+            j.refill_beats_read,
+            j.refill_beats.size()
+            ));
+    end
   endfunction
 
   task automatic run_jobs(rx_job jobs[$], int limit);
@@ -1548,7 +1655,7 @@ module hk_rx_tb;
     // one flipped bit in a spilled word is corrected once and counted
     p = resident_q[0];
     flip_proc = p;
-    flip_word = $urandom_range(first_of[p].ncb() / 8 - 1);
+    flip_beat = $urandom_range(image_beats(sb_words(first_of[p])) - 1);
     flip_bits = 1;
     new_process(39);
     corr_before = corr_pulses;
@@ -1563,7 +1670,7 @@ module hk_rx_tb;
     // two flipped bits end the job with ECC_ERR soon after the word is read
     p = resident_q[0];
     flip_proc = p;
-    flip_word = $urandom_range(first_of[p].ncb() / 8 - 1);
+    flip_beat = $urandom_range(image_beats(sb_words(first_of[p])) - 1);
     flip_bits = 2;
     new_process(40);
     uncorr_before = uncorr_pulses;
@@ -1596,6 +1703,57 @@ module hk_rx_tb;
     release_all();
   endtask
 
+  // request acceptance, refill beat gaps and refill read latency of the memory
+  task automatic memory_pace(int ready_pct, int gap_pct, int latency_max);
+    dma_ready_pct = ready_pct;
+    refill_gap_pct = gap_pct;
+    refill_latency_max = latency_max;
+  endtask
+
+  // A maximum image is spilled and refilled with a memory that takes every beat at once and
+  // answers a read in the next cycle. Both run at one word per cycle, with 32 cycles allowed
+  // for the pipeline and the read status.
+  task automatic test_spill_time();
+    hk_job_cfg c;
+    rx_job r;
+    int p;
+    int words;
+    longint spill_cycles;
+    longint refill_cycles;
+    test_name = "spill_time";
+    knobs(0, 100, 100);
+    release_all();
+    memory_pace(100, 0, 1);
+    spill_ready_pct = 100;
+
+    p = 42;
+    c = make_cfg(KMAX, 8, 0, 3, 1, 0, 0, 0, p, 1);
+    c.e = c.qm() * (c.stream_len() / c.qm());
+    first_of[p] = c;
+    words = c.ncb() / 8;
+    check(c.ncb() == ncb_max(KMAX), $sformatf("K = %0d gives Ncb %0d", KMAX, c.ncb()));
+    run_one(make_job(c, 0));
+    for (int q = 43; q < 46; q++) run_one(make_job(small_cfg(q, 1), 0));
+    new_process(46);
+    check(spill_log[$] == p, $sformatf("process %0d spilled, expected %0d", spill_log[$], p));
+    spill_cycles = spill_last_time - spill_start_time + 1;
+
+    r = make_job(small_retx(p), 0);
+    run_one(r);
+    check(r.refilled, $sformatf("retransmission of process %0d refilled it", p));
+    refill_cycles = fill_done_time - fill_start_time + 1;
+    $display("spill_time: %0d words in %0d beats, spill %0d cycles, refill %0d cycles", words,
+             image_beats(words), spill_cycles, refill_cycles);
+    check(spill_cycles <= longint'(words + 32), $sformatf(
+          "spill of %0d words took %0d cycles", words, spill_cycles));
+    check(refill_cycles <= longint'(words + 32), $sformatf(
+          "refill of %0d words took %0d cycles", words, refill_cycles));
+
+    memory_pace(60, 20, 30);
+    spill_ready_pct = 80;
+    release_all();
+  endtask
+
   // a process whose prefetch failed refills at its next retransmission
   task automatic refill_again(int p);
     int earlier;
@@ -1606,7 +1764,8 @@ module hk_rx_tb;
 
   // more processes than slots, so images move out and back while jobs overlap
   task automatic test_spill_random(int batches);
-    test_name = "spill_random";
+    test_name  = "spill_random";
+    odd_images = 1;
     for (int b = 0; b < batches; b++) begin
       rx_job jobs[$];
       rx_job order[$];
@@ -1640,6 +1799,7 @@ module hk_rx_tb;
     spill_ready_pct = 80;
     knobs(0, 100, 100);
     release_all();
+    odd_images = 0;
   endtask
 
   // cases the tests are meant to reach, counted from inside the units
@@ -1668,6 +1828,7 @@ module hk_rx_tb;
     REACH_REFILL_PREFETCH,
     REACH_REFILL_BIND,
     REACH_REFILL_WAIT,
+    REACH_ODD_SPILL,
     REACH_COUNT
   } reach_e;
 
@@ -1708,6 +1869,7 @@ module hk_rx_tb;
       if (u_softbuf.u_ctrl.bind_busy_q && u_softbuf.u_ctrl.bind_hold
           && u_softbuf.u_ctrl.table_rd_state[0] == hk_softbuf_pkg::PROC_SPILLING)
         reach[REACH_REFILL_WAIT]++;
+      if (u_softbuf.spill_start && u_softbuf.spill_words[0]) reach[REACH_ODD_SPILL]++;
     end
   end
 
@@ -1789,6 +1951,7 @@ module hk_rx_tb;
     csr_bus.ecc_inject_arm = 1'b0;
     ctx_delay_max = 6;
     spill_ready_pct = 80;
+    memory_pace(60, 20, 30);
     flip_proc = -1;
     knobs(0, 100, 100);
     for (int p = 0; p < NUM_PROC; p++) begin
@@ -1821,6 +1984,7 @@ module hk_rx_tb;
     if (tests == "all" || tests == "spill") test_spill();
     if (tests == "all" || tests == "spill_errors") test_spill_errors();
     if (tests == "all" || tests == "spill_random") test_spill_random(random_count);
+    if (tests == "all" || tests == "spill_time") test_spill_time();
     settle();
     report_reach(tests == "all");
 

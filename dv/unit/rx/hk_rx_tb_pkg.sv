@@ -42,6 +42,10 @@ package hk_rx_tb_pkg;
     int ecc_corr;
     bit refilled;
     bit refill_err;
+    longint refill_base;
+    int refill_bad_beat = -1;
+    bit refill_beats[$];
+    int refill_beats_read;
     int symbols_sent;
     int words_loaded;
     longint first_beat_time = -1;
@@ -63,6 +67,19 @@ package hk_rx_tb_pkg;
       return cfg.e / cfg.qm();
     endfunction
 
+  endclass
+
+  // one read of a refill as the dma takes it
+  class refill_read;
+    rx_job job;
+    int handle;
+    longint base;
+    int ofs;
+    int beats;
+    int sent;
+    bit failed;
+    bit dropped;
+    longint due;
   endclass
 
 endpackage

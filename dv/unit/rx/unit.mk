@@ -1,6 +1,8 @@
 RX_TB := dv/unit/rx
 RX_LISTS := rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f rtl/ratematch/ratematch.f rtl/softbuf/softbuf.f
-RX_SOURCES := dv/sva/hk_ratematch_chk.sv dv/sva/hk_softbuf_chk.sv $(RX_TB)/hk_rx_tb_pkg.sv $(RX_TB)/hk_rx_tb.sv
+RX_CHECKERS := dv/sva/hk_ratematch_chk.sv dv/sva/hk_softbuf_chk.sv dv/sva/hk_softbuf_spill_chk.sv \
+  dv/sva/hk_softbuf_refill_chk.sv
+RX_SOURCES := $(RX_CHECKERS) $(RX_TB)/hk_rx_tb_pkg.sv $(RX_TB)/hk_rx_tb.sv
 
 # the decoder load interface has a signal named abort, which Verilator flags as a C++ word
 RX_FLAGS := -Wno-SYMRSVDWORD
@@ -12,7 +14,7 @@ $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),
 $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=8 -GKMAX=2048,+random=20))
 
 # the soft buffer alone, with combine requests that meet the read-after-write hazard
-$(eval $(call vl_test,rx_softbuf,hk_sb_tb,$(RX_LISTS),dv/sva/hk_softbuf_chk.sv $(RX_TB)/hk_sb_tb.sv,$(RX_FLAGS)))
+$(eval $(call vl_test,rx_softbuf,hk_sb_tb,$(RX_LISTS),$(filter-out %ratematch_chk.sv,$(RX_CHECKERS)) $(RX_TB)/hk_sb_tb.sv,$(RX_FLAGS)))
 
 # rate matcher and soft buffer joined, at the default and the extreme widths and sizes
 RX_LINT := default w5_k1024 w8_k2048
