@@ -54,7 +54,8 @@ module hk_ratematch_chk
     input logic                             walk_running,
     input logic    [       1:0]             stage_count_q,
     input logic    [       2:0]             queue_count,
-    input logic    [ SLOTS-1:0][       2:0] slot_count_q
+    input logic    [ SLOTS-1:0][       2:0] slot_count_q,
+    input logic                             xpose_write
 );
 
   // record states, in the order of hk_ratematch
@@ -181,6 +182,10 @@ module hk_ratematch_chk
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !evt_valid && !cmb_valid && !word_valid && !start_valid);
 
+  // the transpose buffer is a flop array outside the RAM wrappers, so its writes are checked here
+  a_xpose_quiet :
+  assert property (@(posedge clk) !rst_n |-> !xpose_write);
+
   // records
   a_one_load :
   assert property (@(posedge clk) disable iff (!rst_n) loading_records <= 1);
@@ -276,5 +281,6 @@ bind hk_ratematch hk_ratematch_chk #(
     .walk_running(u_cmb.state_q == 3'd4),
     .stage_count_q(u_cmb.u_walk.stage_count_q),
     .queue_count(u_cmb.queue_count),
-    .slot_count_q(u_cmb.slot_count_q)
+    .slot_count_q(u_cmb.slot_count_q),
+    .xpose_write(u_load.u_xpose.wr_en)
 );
