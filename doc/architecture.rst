@@ -229,7 +229,7 @@ Ncb or 2·Ncb bytes of the specification. Because W is a multiple of 96, the
 odd case never arises from a valid descriptor, but both engines handle it.
 Spill and refill run at one word per cycle, the rate of the single bank port.
 A maximum image at KMAX = 8192 (3,168 words) takes 1,584 beats, so either
-transfer leaves the bus free for every other beat.
+transfer holds the bus for one cycle in two.
 
 Refill
 ~~~~~~

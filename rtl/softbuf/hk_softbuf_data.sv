@@ -229,24 +229,22 @@ module hk_softbuf_data #(
     end
   end
 
+  // Stage registers load in every cycle and carry no enable, because the pipelines never stall
+  // and every use of them is qualified by its valid bit.
   always_ff @(posedge clk) begin
-    if (cmb_fire) begin
-      c1_slot_q <= cmb_slot;
-      c1_addr_q <= cmb_addr;
-      c1_mask_q <= cmb_mask;
-      c1_llr_q  <= cmb_llr;
-    end
+    c1_slot_q <= cmb_slot;
+    c1_addr_q <= cmb_addr;
+    c1_mask_q <= cmb_mask;
+    c1_llr_q  <= cmb_llr;
   end
 
   // combine stage 2, stored code word
   always_ff @(posedge clk) begin
-    if (c1_valid_q) begin
-      c2_slot_q <= c1_slot_q;
-      c2_addr_q <= c1_addr_q;
-      c2_mask_q <= c1_mask_q;
-      c2_llr_q  <= c1_llr_q;
-      c2_code_q <= bank_rdata[c1_slot_q];
-    end
+    c2_slot_q <= c1_slot_q;
+    c2_addr_q <= c1_addr_q;
+    c2_mask_q <= c1_mask_q;
+    c2_llr_q  <= c1_llr_q;
+    c2_code_q <= bank_rdata[c1_slot_q];
   end
 
   hk_secded_dec #(
@@ -260,15 +258,13 @@ module hk_softbuf_data #(
 
   // combine stage 3, corrected word
   always_ff @(posedge clk) begin
-    if (c2_valid_q) begin
-      c3_slot_q   <= c2_slot_q;
-      c3_addr_q   <= c2_addr_q;
-      c3_mask_q   <= c2_mask_q;
-      c3_llr_q    <= c2_llr_q;
-      c3_data_q   <= c2_data;
-      c3_single_q <= c2_single;
-      c3_double_q <= c2_double;
-    end
+    c3_slot_q   <= c2_slot_q;
+    c3_addr_q   <= c2_addr_q;
+    c3_mask_q   <= c2_mask_q;
+    c3_llr_q    <= c2_llr_q;
+    c3_data_q   <= c2_data;
+    c3_single_q <= c2_single;
+    c3_double_q <= c2_double;
   end
 
   // saturating addition per lane
@@ -313,12 +309,10 @@ module hk_softbuf_data #(
 
   // combine stage 4, write back
   always_ff @(posedge clk) begin
-    if (c3_valid_q) begin
-      c4_slot_q   <= c3_slot_q;
-      c4_addr_q   <= c3_addr_q;
-      c4_code_q   <= c3_inject ? c3_code ^ inject_mask : c3_code;
-      c4_inject_q <= c3_inject;
-    end
+    c4_slot_q   <= c3_slot_q;
+    c4_addr_q   <= c3_addr_q;
+    c4_code_q   <= c3_inject ? c3_code ^ inject_mask : c3_code;
+    c4_inject_q <= c3_inject;
   end
 
   // load stages
@@ -337,15 +331,11 @@ module hk_softbuf_data #(
   end
 
   always_ff @(posedge clk) begin
-    if (rd_fire) begin
-      l1_slot_q <= rd_slot;
-      l1_addr_q <= rd_addr;
-    end
-    if (l1_valid_q) begin
-      l2_slot_q <= l1_slot_q;
-      l2_addr_q <= l1_addr_q;
-      l2_code_q <= bank_rdata[l1_slot_q];
-    end
+    l1_slot_q <= rd_slot;
+    l1_addr_q <= rd_addr;
+    l2_slot_q <= l1_slot_q;
+    l2_addr_q <= l1_addr_q;
+    l2_code_q <= bank_rdata[l1_slot_q];
   end
 
   hk_secded_dec #(
@@ -358,13 +348,11 @@ module hk_softbuf_data #(
   );
 
   always_ff @(posedge clk) begin
-    if (l2_valid_q) begin
-      l3_slot_q   <= l2_slot_q;
-      l3_addr_q   <= l2_addr_q;
-      l3_data_q   <= l2_data;
-      l3_single_q <= l2_single;
-      l3_double_q <= l2_double;
-    end
+    l3_slot_q   <= l2_slot_q;
+    l3_addr_q   <= l2_addr_q;
+    l3_data_q   <= l2_data;
+    l3_single_q <= l2_single;
+    l3_double_q <= l2_double;
   end
 
   hk_secded_enc #(
@@ -376,12 +364,10 @@ module hk_softbuf_data #(
 
   // a corrected word is written back so the error does not linger
   always_ff @(posedge clk) begin
-    if (l3_valid_q) begin
-      l4_slot_q   <= l3_slot_q;
-      l4_addr_q   <= l3_addr_q;
-      l4_code_q   <= l3_inject ? l3_code ^ inject_mask : l3_code;
-      l4_inject_q <= l3_inject;
-    end
+    l4_slot_q   <= l3_slot_q;
+    l4_addr_q   <= l3_addr_q;
+    l4_code_q   <= l3_inject ? l3_code ^ inject_mask : l3_code;
+    l4_inject_q <= l3_inject;
   end
 
   // responses and findings
