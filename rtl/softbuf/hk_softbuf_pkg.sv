@@ -9,6 +9,11 @@ package hk_softbuf_pkg;
   // corrected words of one slot not yet reported
   localparam int CORR_COUNT_W = 4;
 
+  // code words per spill beat, two where they fit
+  function automatic int spill_pack(int code_w);
+    return 2 * code_w <= AXI_DATA_W ? 2 : 1;
+  endfunction
+
   // where the image of a combining process is
   typedef enum logic [2:0] {
     PROC_EMPTY    = 3'd0,
