@@ -70,8 +70,24 @@ module hk_regs_jobq_chk
     input ring_t                      fetch_ring,
     input logic                       cpl_done_valid,
     input handle_t                    cpl_done_handle,
-    input logic      [    JOBS_W-1:0] end_queue_count
+    input logic      [    JOBS_W-1:0] end_queue_count,
+    // posting limit
+    input logic      [          15:0] post_timeout,
+    input logic                       final_valid,
+    input outcome_e                   final_outcome,
+    input handle_t                    final_handle,
+    input logic      [ JOB_SLOTS-1:0] posted,
+    input logic                       sweep_valid,
+    input handle_t                    sweep_handle,
+    input status_e                    sweep_status,
+    input logic      [ NUM_RINGS-1:0] aborting,
+    input ring_t                      ring_of        [JOB_SLOTS]
 );
+
+  // a posted job expires 1 to 64 cycles after its limit, and a new limit reaches every posted
+  // job within 64 cycles
+  localparam int EXPIRY_SPAN = 64;
+  localparam int POST_AGE_W = 28;
 
   // shadow state, built from the ports alone
   logic    [NUM_UNITS-1:0] shadow_hold  [JOB_SLOTS];
@@ -169,6 +185,37 @@ module hk_regs_jobq_chk
     ctx_handle_q  <= ctx_req_handle;
   end
 
+  // posting limit
+  logic [POST_AGE_W-1:0] post_age       [JOB_SLOTS];
+  logic [POST_AGE_W-1:0] post_limit;
+  logic [          15:0] post_timeout_q;
+  logic [           7:0] limit_age_q;
+  logic [           7:0] limit_age;
+
+  // cycles since posting, and since the limit last changed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        post_age[h] <= '1;
+      end
+      post_timeout_q <= post_timeout;
+      limit_age_q <= '0;
+    end else begin
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        if (final_valid && final_outcome == OUTCOME_POST && final_handle == HANDLE_W'(h)) begin
+          post_age[h] <= POST_AGE_W'(1);
+        end else if (post_age[h] != '1) begin
+          post_age[h] <= post_age[h] + 1'b1;
+        end
+      end
+      post_timeout_q <= post_timeout;
+      limit_age_q <= limit_age == '1 ? limit_age : limit_age + 1'b1;
+    end
+  end
+
+  assign limit_age  = post_timeout != post_timeout_q ? '0 : limit_age_q;
+  assign post_limit = POST_AGE_W'(post_timeout) << 10;
+
   // apb protocol
 
   a_apb_reset_quiet :
@@ -244,6 +291,19 @@ module hk_regs_jobq_chk
   a_lookup_hit_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && rsp_hit |-> shadow_hold[rsp_handle][UNIT_DEMAP]);
+
+  // posting limit
+  a_expiry_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_valid && sweep_status == ST_NO_BURST |-> post_timeout != '0
+      && post_age[sweep_handle] > post_limit);
+
+  for (genvar h = 0; h < JOB_SLOTS; h++) begin : g_expiry
+    a_expiry_not_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        posted[h] && post_timeout != '0 && limit_age >= 8'(EXPIRY_SPAN) && !aborting[ring_of[h]]
+        |-> post_age[h] <= post_limit + POST_AGE_W'(EXPIRY_SPAN));
+  end
 
   // hand-over streams
   a_job_hold :
@@ -424,5 +484,15 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .fetch_ring(u_desc_fetch.req_ring_q),
     .cpl_done_valid(cpl_done_valid),
     .cpl_done_handle(cpl_done_handle),
-    .end_queue_count(u_job_end.count_q)
+    .end_queue_count(u_job_end.count_q),
+    .post_timeout(post_timeout),
+    .final_valid(final_valid),
+    .final_outcome(final_outcome),
+    .final_handle(final_handle),
+    .posted(posted),
+    .sweep_valid(sweep_valid),
+    .sweep_handle(sweep_handle),
+    .sweep_status(sweep_status),
+    .aborting(ring_aborting),
+    .ring_of(ring_of)
 );

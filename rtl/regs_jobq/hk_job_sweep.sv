@@ -25,18 +25,19 @@ module hk_job_sweep
     output logic    [    SLOT_W-1:0] abort_kill_handle
 );
 
-  localparam int PRESCALE_W = $clog2(POST_TICK);
+  // the scan visits every slot once per round of SLOTS cycles
+  localparam int ROUND_SHIFT = $clog2(POST_TICK / SLOTS);
+  localparam int AGE_W = 16 + ROUND_SHIFT;
 
-  logic [     SLOTS-1:0] doomed;
-  logic                  walk_valid;
-  logic [    SLOT_W-1:0] walk_handle;
-  logic [PRESCALE_W-1:0] prescale_q;
-  logic [    TICK_W-1:0] tick_q;
-  logic [    TICK_W-1:0] stamp_q     [SLOTS];
-  logic [    SLOT_W-1:0] scan_q;
-  logic [    TICK_W-1:0] waited;
-  logic                  expiry_due;
-  logic                  expire;
+  logic [ SLOTS-1:0] doomed;
+  logic              walk_valid;
+  logic [SLOT_W-1:0] walk_handle;
+  logic [SLOT_W-1:0] scan_q;
+  logic [ AGE_W-1:0] age_q       [SLOTS];
+  logic [ AGE_W-1:0] age;
+  logic [ AGE_W-1:0] limit;
+  logic              expiry_due;
+  logic              expire;
 
   // abort walk, one job per cycle
   always_comb begin
@@ -56,46 +57,42 @@ module hk_job_sweep
     end
   end
 
-  // posting time in units of 1024 cycles
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prescale_q <= '0;
-      tick_q <= '0;
-    end else begin
-      prescale_q <= prescale_q + 1'b1;
-      if (prescale_q == '1) begin
-        tick_q <= tick_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (post_valid) begin
-      stamp_q[post_handle] <= tick_q;
-    end
-  end
-
-  // expiry scan, paused while an abort walks
+  // expiry scan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_q <= '0;
-    end else if (!walk_valid) begin
+    end else begin
       scan_q <= scan_q + 1'b1;
     end
   end
 
-  // whole ticks are counted from the posting tick, so a job expires up to one tick past
-  // the limit, plus one scan round
-  assign waited = tick_q - stamp_q[scan_q];
-  assign expiry_due = posted[scan_q] && post_timeout != '0 && waited > TICK_W'(post_timeout);
+  // age in whole rounds since posting, saturating
+  assign age = age_q[scan_q];
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < SLOTS; h++) begin
+      if (post_valid && post_handle == SLOT_W'(h)) begin
+        age_q[h] <= '0;
+      end else if (scan_q == SLOT_W'(h) && age != '1) begin
+        age_q[h] <= age + 1'b1;
+      end
+    end
+  end
+
+  // the first visit comes 1 to SLOTS cycles after posting, so the limit is met late by at most
+  // one round
+  assign limit = AGE_W'(post_timeout) << ROUND_SHIFT;
+  assign expiry_due = posted[scan_q] && post_timeout != '0 && age >= limit
+      && !aborting[ring_of[scan_q]];
 
   // a lookup in the same cycle binds the job instead
-  assign expire = !walk_valid && expiry_due && !bind_match[scan_q];
+  assign expire = expiry_due && !bind_match[scan_q];
 
-  assign end_valid = walk_valid || expire;
-  assign end_handle = walk_valid ? walk_handle : scan_q;
-  assign end_status = walk_valid ? ST_ABORTED : ST_NO_BURST;
-  assign abort_kill_valid = walk_valid;
+  // the scan never waits, so an expiry goes ahead of the walk, which takes the next cycle
+  assign end_valid = expire || walk_valid;
+  assign end_handle = expire ? scan_q : walk_handle;
+  assign end_status = expire ? ST_NO_BURST : ST_ABORTED;
+  assign abort_kill_valid = walk_valid && !expire;
   assign abort_kill_handle = walk_handle;
 
 endmodule

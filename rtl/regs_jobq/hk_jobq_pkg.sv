@@ -34,7 +34,6 @@ package hk_jobq_pkg;
   localparam int DETAIL_W = 5;
   localparam int ECC_COUNT_W = 16;
   localparam int JOBS_W = HANDLE_W + 1;
-  localparam int TICK_W = 17;
 
   // what the completion record needs beside the result
   typedef struct packed {

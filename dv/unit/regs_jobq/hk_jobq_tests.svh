@@ -522,6 +522,53 @@ endtask
 
 // ------------------------------------------------------------------
 // posting time limit and the same-cycle lookup
+longint post_cycle_of  [JOB_SLOTS];
+longint expiry_cycle_of[JOB_SLOTS];
+
+always @(negedge clk) begin
+  if (rst_n && u_dut.final_valid && u_dut.final_outcome == hk_jobq_pkg::OUTCOME_POST) begin
+    post_cycle_of[u_dut.final_handle]   = cycle;
+    expiry_cycle_of[u_dut.final_handle] = -1;
+  end
+  if (rst_n && u_dut.sweep_valid && u_dut.sweep_status == ST_NO_BURST) begin
+    expiry_cycle_of[u_dut.sweep_handle] = cycle;
+  end
+end
+
+// one lookup of the job's tag taken in cycle at, answered two cycles later
+task automatic probe_lookup(hk_jobq_tb_job job, longint at, bit want_hit, string what);
+  check(cycle < at, $sformatf("%s: lookup cycle %0d already passed", what, at));
+  while (cycle < at) begin
+    @(posedge clk);
+    #1;
+  end
+  race_lookup_valid = 1'b1;
+  race_lookup_tag   = tag_t'(job.desc.tag);
+  @(posedge clk);
+  #1;
+  race_lookup_valid = 1'b0;
+  @(posedge clk);
+  @(negedge clk);
+  check(tag_if.rsp_valid, $sformatf("%s: no lookup answer", what));
+  if (want_hit) begin
+    check(tag_if.rsp_hit && int'(tag_if.rsp_handle) == job.handle, $sformatf(
+          "%s: lookup compared %0d cycles after posting did not bind",
+          what,
+          at + 1 - post_cycle_of[job.handle]
+          ));
+  end else begin
+    check(!tag_if.rsp_hit, $sformatf(
+          "%s: lookup compared %0d cycles after posting bound the job",
+          what,
+          at + 1 - post_cycle_of[job.handle]
+          ));
+  end
+  if (tag_if.rsp_valid && tag_if.rsp_hit) begin
+    job.bound = 1'b1;
+    take_over(job.handle, UNIT_DEMAP, job);
+  end
+endtask
+
 // the lookup compares one cycle after it is taken, so it is offered in the cycle before the
 // scan reaches the job with its time already run out
 task automatic race_lookup(hk_jobq_tb_job job, output bit raced);
@@ -532,9 +579,7 @@ task automatic race_lookup(hk_jobq_tb_job job, output bit raced);
     @(posedge clk);
     #1;
     if (int'(u_dut.u_job_sweep.scan_q) == (job.handle + JOB_SLOTS - 1) % JOB_SLOTS
-          && !u_dut.u_job_sweep.walk_valid
-          && u_dut.u_job_sweep.tick_q + 17'(u_dut.u_job_sweep.prescale_q == '1)
-          - u_dut.u_job_sweep.stamp_q[job.handle] > 17'(u_dut.u_job_sweep.post_timeout)) begin
+          && u_dut.u_job_sweep.age_q[job.handle] >= u_dut.u_job_sweep.limit) begin
       race_lookup_valid = 1'b1;
       race_lookup_tag = tag_t'(job.desc.tag);
       raced = 1'b1;
@@ -558,54 +603,153 @@ task automatic race_lookup(hk_jobq_tb_job job, output bit raced);
   end
 endtask
 
+// returns how far past the limit the job expired
+function automatic int check_expiry_window(hk_jobq_tb_job job, int limit);
+  longint posted;
+  longint expired;
+  posted  = post_cycle_of[job.handle];
+  expired = expiry_cycle_of[job.handle];
+  check(
+      expired >= posted + 1024 * limit + 1 && expired <= posted + 1024 * limit + 64, $sformatf(
+      "job %0d expired %0d cycles after posting at a limit of %0d", job.id, expired - posted, limit
+      ));
+  return int'(expired - posted - 1024 * limit);
+endfunction
+
 task automatic test_expiry();
-  hk_jobq_tb_job late[$];
-  longint posted_at[$];
+  hk_jobq_tb_job waiting[$];
+  hk_jobq_tb_job expired;
+  int tag;
+  int late_min;
+  int late_max;
+  longint written;
   fresh_start();
+  for (int r = 0; r < NUM_RINGS; r++) setup_ring(r, 32, 32, 4);
+  tag = 'h900;
+
+  // lookups at both edges of the window, one job at a time
+  for (int limit = 1; limit <= 2; limit++) begin
+    apb_write(REG_POST_TIMEOUT, limit);
+    for (int n = 0; n < 6; n++) begin
+      hk_jobq_tb_job job;
+      bit late;
+      late = n % 2 == 1;
+      job = make_job(n % 3 == 0 ? 0 : 2, 1'b1, tag++, 6 * limit + n);
+      job.burst = 1'b0;
+      if (late) override(job, ST_NO_BURST);
+      submit(job);
+      wait_notice(job, 2000);
+      wait_cycles(urange(0, 63));
+      if (late) begin
+        probe_lookup(job, post_cycle_of[job.handle] + 1024 * limit + 64, 1'b0, "after expiry");
+        wait_completed(job, 500);
+        void'(check_expiry_window(job, limit));
+      end else begin
+        probe_lookup(job, post_cycle_of[job.handle] + 1024 * limit, 1'b1, "at the limit");
+      end
+    end
+  end
+
+  // several at once, all expiring
   apb_write(REG_POST_TIMEOUT, 1);
-  setup_ring(0, 32, 32, 4);
-  setup_ring(2, 32, 32, 4);
-  for (int i = 0; i < 4; i++) begin
+  for (int i = 0; i < 6; i++) begin
     hk_jobq_tb_job job;
-    job = make_job(i % 2 == 0 ? 0 : 2, 1'b1, 'h900 + i, i);
+    job = make_job(i % 2 == 0 ? 0 : 2, 1'b1, tag++, 20 + i);
     job.burst = 1'b0;
     override(job, ST_NO_BURST);
     submit(job);
-    late.push_back(job);
+    waiting.push_back(job);
+    wait_cycles(urange(0, 40));
   end
-  foreach (late[i]) begin
-    longint t;
-    wait_notice(late[i], 2000);
-    t = late[i].read_done_at;
-    wait_completed(late[i], 4000);
-    // the record follows the expiry by a few cycles
-    check(cycle - t >= 1024, $sformatf(
-          "job %0d expired %0d cycles after its read", late[i].id, cycle - t));
-    check(cycle - late[i].posted_at <= 2048 + 1024 + 100, $sformatf(
-          "job %0d expired %0d cycles after posting", late[i].id, cycle - late[i].posted_at));
+  foreach (waiting[i]) begin
+    wait_completed(waiting[i], 4000);
+    void'(check_expiry_window(waiting[i], 1));
   end
+  expired = waiting[0];
+  waiting.delete();
+
   // a header after expiry finds nothing
-  schedule_burst(late[0], 0);
+  schedule_burst(expired, 0);
   wait_cycles(20);
+
+  // a lower limit reaches jobs already posted
+  apb_write(REG_POST_TIMEOUT, 0);
+  for (int i = 0; i < 3; i++) begin
+    hk_jobq_tb_job job;
+    job = make_job(0, 1'b1, tag++, 26 + i);
+    job.burst = 1'b0;
+    override(job, ST_NO_BURST);
+    submit(job);
+    waiting.push_back(job);
+  end
+  foreach (waiting[i]) wait_notice(waiting[i], 2000);
+  wait_cycles(1500);
+  apb_write(REG_POST_TIMEOUT, 1);
+  written = cycle;
+  foreach (waiting[i]) begin
+    wait_completed(waiting[i], 2000);
+    check(
+        expiry_cycle_of[waiting[i].handle] > written - 8
+          && expiry_cycle_of[waiting[i].handle] <= written + 64,
+        $sformatf(
+        "job %0d expired %0d cycles after the limit was written",
+        waiting[i].id,
+        expiry_cycle_of[waiting[i].handle] - written
+        ));
+  end
+  waiting.delete();
+
   // lookups that meet the expiry in one cycle bind
   for (int n = 0; n < 3; n++) begin
     hk_jobq_tb_job job;
     bit raced;
-    job = make_job(n % 2 == 0 ? 2 : 0, 1'b1, 'hA00 + n, 10 + n);
+    job = make_job(n % 2 == 0 ? 2 : 0, 1'b1, tag++, 30 + n);
     job.burst = 1'b0;
     submit(job);
     wait_notice(job, 2000);
     race_lookup(job, raced);
   end
+
   // more jobs at a longer limit, bound in time
   apb_write(REG_POST_TIMEOUT, 3);
   for (int n = 0; n < 6; n++) begin
     hk_jobq_tb_job job;
-    job = make_job(0, 1'b1, 'hB00 + n, 20 + n);
+    job = make_job(0, 1'b1, tag++, 40 + n);
     job.burst_delay = urange(100, 2000);
     submit(job);
   end
   wait_all_completed(40000);
+
+  // every ring full of jobs that expire, until both ends of the window have been seen
+  apb_write(REG_POST_TIMEOUT, 1);
+  late_min = 1000;
+  late_max = -1;
+  for (int batch = 0; batch < 16; batch++) begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int k = 0; k < 4; k++) begin
+        hk_jobq_tb_job job;
+        job = make_job(r, 1'b1, tag++, 4 * r + k);
+        job.burst = 1'b0;
+        override(job, ST_NO_BURST);
+        submit(job);
+        waiting.push_back(job);
+      end
+    end
+    foreach (waiting[i]) begin
+      int late;
+      wait_completed(waiting[i], 4000);
+      late = check_expiry_window(waiting[i], 1);
+      late_min = late < late_min ? late : late_min;
+      late_max = late > late_max ? late : late_max;
+    end
+    waiting.delete();
+  end
+  check(late_min == 1 && late_max == 64, $sformatf(
+        "expiries came %0d to %0d cycles past the limit, the window ends were not both reached",
+        late_min,
+        late_max
+        ));
+
   check_idle();
   check_stats();
   check_dropped();
