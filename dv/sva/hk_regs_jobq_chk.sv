@@ -81,7 +81,11 @@ module hk_regs_jobq_chk
     input handle_t                    sweep_handle,
     input status_e                    sweep_status,
     input logic      [ NUM_RINGS-1:0] aborting,
-    input ring_t                      ring_of        [JOB_SLOTS]
+    input ring_t                      ring_of        [JOB_SLOTS],
+    // descriptor check
+    input logic                       check_parsed,
+    input logic                       check_capture,
+    input logic                       check_pop
 );
 
   // a posted job expires 1 to 64 cycles after its limit, and a new limit reaches every posted
@@ -305,6 +309,10 @@ module hk_regs_jobq_chk
         |-> post_age[h] <= post_limit + POST_AGE_W'(EXPIRY_SPAN));
   end
 
+  // the second stage parses the same staging words and entry as the first
+  a_check_words_held :
+  assert property (@(posedge clk) disable iff (!rst_n) check_parsed |-> !check_capture && !check_pop);
+
   // hand-over streams
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -494,5 +502,8 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .sweep_handle(sweep_handle),
     .sweep_status(sweep_status),
     .aborting(ring_aborting),
-    .ring_of(ring_of)
+    .ring_of(ring_of),
+    .check_parsed(u_desc_check.a_valid_q),
+    .check_capture(u_desc_check.capture_q),
+    .check_pop(u_desc_check.pop)
 );

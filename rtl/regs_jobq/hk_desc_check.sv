@@ -108,8 +108,8 @@ module hk_desc_check
   logic        [          15:0] label_mask;
   logic        [    CHECKS-1:0] early_pass;
   logic                         b_valid_q;
-  fetch_done_t                  b_entry_q;
-  job_ctx_t                     b_ctx_q;
+  logic        [           8:0] b_rows_q;
+  logic        [       K_W-1:0] b_stream_len_q;
   logic                         b_decode_q;
   logic                         b_encode_q;
   logic        [    CHECKS-1:0] b_pass_q;
@@ -333,8 +333,8 @@ module hk_desc_check
 
   always_ff @(posedge clk) begin
     if (a_valid_q) begin
-      b_entry_q <= a_entry_q;
-      b_ctx_q <= parsed;
+      b_rows_q <= parsed.rows;
+      b_stream_len_q <= parsed.stream_len;
       b_decode_q <= is_decode;
       b_encode_q <= is_encode;
       b_pass_q <= early_pass;
@@ -344,23 +344,31 @@ module hk_desc_check
     end
   end
 
-  // stage b writes the context, which nobody reads before the job is posted
-  assign ctx_write_valid = b_valid_q && !b_entry_q.err;
-  assign ctx_write_handle = b_entry_q.handle;
-  assign ctx_write = b_ctx_q;
+  // stage b writes the context, which nobody reads before the job is posted. It parses the
+  // staging words again rather than keep a copy, because the next descriptor overwrites them
+  // and the entry no earlier than three cycles after stage a.
+  assign ctx_write_valid  = b_valid_q && !a_entry_q.err;
+  assign ctx_write_handle = a_entry_q.handle;
+
+  always_comb begin
+    ctx_write = parsed;
+    ctx_write.rows = b_rows_q;
+    ctx_write.ncb = K0_W'(b_ncb_q);
+    ctx_write.stream_len = b_stream_len_q;
+  end
 
   assign digit_sum = 3'(b_digits_q[1:0]) + 3'(b_digits_q[3:2]) + 3'(b_digits_q[4]);
 
   always_comb begin
-    case (b_ctx_q.modulation)
-      MOD_QPSK: e_fits = !b_ctx_q.e[0];
+    case (parsed.modulation)
+      MOD_QPSK: e_fits = !parsed.e[0];
       MOD_8PSK: e_fits = digit_sum == 3'd0 || digit_sum == 3'd3 || digit_sum == 3'd6;
-      default:  e_fits = b_ctx_q.e[1:0] == '0;
+      default:  e_fits = parsed.e[1:0] == '0;
     endcase
     late_pass = b_pass_q;
-    late_pass[CHK_L] = b_pass_q[CHK_L] && (!b_decode_q || b_product_q == PRODUCT_W'(b_ctx_q.k));
-    late_pass[CHK_E] = e_fits && E_W'(b_ctx_q.qm) <= b_ctx_q.e;
-    late_pass[CHK_K0] = WIDE_W'(b_ctx_q.k0) < b_ncb_q;
+    late_pass[CHK_L] = b_pass_q[CHK_L] && (!b_decode_q || b_product_q == PRODUCT_W'(parsed.k));
+    late_pass[CHK_E] = e_fits && E_W'(parsed.qm) <= parsed.e;
+    late_pass[CHK_K0] = WIDE_W'(parsed.k0) < b_ncb_q;
   end
 
   // first failing check
@@ -392,7 +400,7 @@ module hk_desc_check
     end
   end
 
-  assign b_bits = b_ctx_q.k - b_ctx_q.filler;
+  assign b_bits = parsed.k - parsed.filler;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -404,13 +412,13 @@ module hk_desc_check
 
   always_ff @(posedge clk) begin
     if (b_valid_q) begin
-      c_entry_q <= b_entry_q;
+      c_entry_q <= a_entry_q;
       c_decode_q <= b_decode_q;
       c_encode_q <= b_encode_q;
-      c_tag_q <= b_ctx_q.tag;
-      c_proc_q <= b_ctx_q.proc;
-      c_new_data_q <= b_ctx_q.new_data;
-      c_crc_used_q <= b_decode_q && b_ctx_q.crc_sel != CRC_NONE;
+      c_tag_q <= parsed.tag;
+      c_proc_q <= parsed.proc;
+      c_new_data_q <= parsed.new_data;
+      c_crc_used_q <= b_decode_q && parsed.crc_sel != CRC_NONE;
       c_bits_q <= b_bits;
       c_code_q <= code;
     end

@@ -6,7 +6,7 @@ module hk_desc_fetch
     input  logic                                 rst_n,
     // rings that may fetch
     input  logic        [         NUM_RINGS-1:0] ring_ready,
-    input  logic        [        AXI_ADDR_W-1:0] ring_desc_addr [NUM_RINGS],
+    input  logic        [        AXI_ADDR_W-1:0] ring_desc_base [NUM_RINGS],
     input  logic        [        RING_IDX_W-1:0] ring_head      [NUM_RINGS],
     output logic                                 issue_valid,
     output ring_t                                issue_ring,
@@ -45,6 +45,7 @@ module hk_desc_fetch
 
   localparam int STAGE_DEPTH = FETCH_BUFS * DESC_BEATS;
   localparam int STAGE_ADDR_W = FETCH_BUF_W + BEAT_W;
+  localparam int DESC_SHIFT = $clog2(DESC_BYTES);
 
   logic    [ FETCH_BUFS-1:0] buffer_busy_q;
   logic    [ FETCH_BUFS-1:0] buffer_err_q;
@@ -60,7 +61,8 @@ module hk_desc_fetch
   logic                      load;
   logic                      req_valid_q;
   ring_t                     req_ring_q;
-  logic    [ AXI_ADDR_W-1:0] req_addr_q;
+  logic    [ AXI_ADDR_W-1:0] req_base_q;
+  logic    [ RING_IDX_W-1:0] req_head_q;
   handle_t                   req_handle_q;
   logic    [FETCH_BUF_W-1:0] req_buffer_q;
   logic    [ FETCH_BUFS-1:0] buffer_done_q;
@@ -115,7 +117,8 @@ module hk_desc_fetch
   always_ff @(posedge clk) begin
     if (load) begin
       req_ring_q   <= ring_pick;
-      req_addr_q   <= ring_desc_addr[ring_pick];
+      req_base_q   <= ring_desc_base[ring_pick];
+      req_head_q   <= ring_head[ring_pick];
       req_handle_q <= free_handle;
       req_buffer_q <= buffer_pick;
     end
@@ -128,7 +131,8 @@ module hk_desc_fetch
   assign issue_ring = req_ring_q;
 
   assign rd_req_valid = req_valid_q;
-  assign rd_req_addr = req_addr_q;
+  // the entry offset is added after the pick, so that one adder serves every ring
+  assign rd_req_addr = req_base_q + AXI_ADDR_W'({req_head_q, DESC_SHIFT'(0)});
   assign rd_req_beats = DMA_LEN_W'(DESC_BEATS);
   assign rd_req_ofs = DMA_OFS_W'({req_buffer_q, BEAT_W'(0)});
   assign rd_req_handle = req_handle_q;

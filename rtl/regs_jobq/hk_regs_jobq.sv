@@ -44,7 +44,7 @@ module hk_regs_jobq
   logic        [         NUM_RINGS-1:0] ring_offset_valid;
   logic        [        APB_DATA_W-1:0] ring_rd_data      [  NUM_RINGS];
   logic        [         NUM_RINGS-1:0] ring_fetch_ready;
-  logic        [        AXI_ADDR_W-1:0] ring_desc_addr    [  NUM_RINGS];
+  logic        [        AXI_ADDR_W-1:0] ring_desc_base    [  NUM_RINGS];
   logic        [        RING_IDX_W-1:0] ring_head         [  NUM_RINGS];
   logic        [         NUM_RINGS-1:0] ring_cq_blocked;
   logic        [        AXI_ADDR_W-1:0] ring_cq_addr      [  NUM_RINGS];
@@ -225,7 +225,7 @@ module hk_regs_jobq
         .jobs(ring_jobs[r]),
         .reserved(ring_reserved[r]),
         .fetch_ready(ring_fetch_ready[r]),
-        .desc_addr(ring_desc_addr[r]),
+        .desc_base(ring_desc_base[r]),
         .head(ring_head[r]),
         .issue(issue_valid && issue_ring == RING_W'(r)),
         .cpl_ok(ring_cpl_ok[r]),
@@ -243,7 +243,7 @@ module hk_regs_jobq
       .clk(clk),
       .rst_n(rst_n),
       .ring_ready(ring_fetch_ready),
-      .ring_desc_addr(ring_desc_addr),
+      .ring_desc_base(ring_desc_base),
       .ring_head(ring_head),
       .issue_valid(issue_valid),
       .issue_ring(issue_ring),
