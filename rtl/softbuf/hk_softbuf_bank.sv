@@ -13,9 +13,15 @@ module hk_softbuf_bank #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WORDS-1:0] written_q;
-  logic             read_written_q;
-  logic [WIDTH-1:0] ram_rdata;
+  localparam int LOW_W = 5;
+  localparam int GROUP = 1 << LOW_W;
+  localparam int GROUPS = (WORDS + GROUP - 1) / GROUP;
+
+  logic [ WORDS-1:0]            written_q;
+  logic [GROUPS-1:0][GROUP-1:0] written_groups;
+  logic [ GROUP-1:0]            read_group_q;
+  logic [ LOW_W-1:0]            read_low_q;
+  logic [ WIDTH-1:0]            ram_rdata;
 
   hk_ram_sp #(
       .DEPTH(WORDS),
@@ -39,14 +45,20 @@ module hk_softbuf_bank #(
     end
   end
 
+  // the flag is picked in two steps, a group of 32 by the high address bits in the address cycle
+  // and the bit beside the RAM output, because one wide select does not fit the address cycle
+  assign written_groups = (GROUPS * GROUP)'(written_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_written_q <= 1'b0;
+      read_group_q <= '0;
+      read_low_q   <= '0;
     end else if (en && !we) begin
-      read_written_q <= written_q[addr];
+      read_group_q <= written_groups[addr[ADDR_W-1:LOW_W]];
+      read_low_q   <= addr[LOW_W-1:0];
     end
   end
 
-  assign rdata = read_written_q ? ram_rdata : '0;
+  assign rdata = read_group_q[read_low_q] ? ram_rdata : '0;
 
 endmodule
