@@ -59,22 +59,25 @@ module hk_softbuf_chk
     input logic        [   SLOTS-1:0]             slot_fill_bound_q,
 
     // spill and refill
-    input logic               spill_start,
-    input logic  [SLOT_W-1:0] spill_slot,
-    input proc_t              spill_proc,
-    input logic               spill_busy,
-    input logic               spill_end_q,
-    input logic               spill_drained,
-    input logic  [SLOT_W-1:0] spill_drained_slot,
-    input logic               fill_start,
-    input logic  [SLOT_W-1:0] fill_slot,
-    input proc_t              fill_proc,
-    input logic               fill_busy,
-    input logic               sp_valid,
-    input logic  [SLOT_W-1:0] sp_slot,
-    input logic               fill_valid,
-    input logic  [SLOT_W-1:0] fill_wr_slot,
-    input logic  [ SLOTS-1:0] ram_en
+    input logic                 spill_start,
+    input logic    [SLOT_W-1:0] spill_slot,
+    input proc_t                spill_proc,
+    input logic                 spill_busy,
+    input logic                 spill_end_q,
+    input logic                 spill_drained,
+    input logic    [SLOT_W-1:0] spill_drained_slot,
+    input logic                 fill_start,
+    input logic    [SLOT_W-1:0] fill_slot,
+    input handle_t              fill_handle,
+    input logic                 refill_req_valid,
+    input handle_t              refill_req_handle,
+    input proc_t                fill_proc,
+    input logic                 fill_busy,
+    input logic                 sp_valid,
+    input logic    [SLOT_W-1:0] sp_slot,
+    input logic                 fill_valid,
+    input logic    [SLOT_W-1:0] fill_wr_slot,
+    input logic    [ SLOTS-1:0] ram_en
 );
 
   // accesses per slot port this cycle
@@ -89,6 +92,30 @@ module hk_softbuf_chk
     if (fill_valid && fill_wr_slot == SLOT_W'(s)) count++;
     return count;
   endfunction
+
+  // kills as the soft buffer sees them, one cycle late
+  logic [JOB_SLOTS-1:0] kill_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen <= '0;
+    end else begin
+      kill_seen <= kill;
+    end
+  end
+
+  // jobs held through the event port
+  logic [JOB_SLOTS-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else if (evt_valid && evt.kind == EVT_TAKE) begin
+      held[evt.handle] <= 1'b1;
+    end else if (evt_valid && evt.kind inside {EVT_PASS, EVT_RELEASED}) begin
+      held[evt.handle] <= 1'b0;
+    end
+  end
 
   // handshakes hold until taken, except that a killed job's request may leave
   a_bind_req_hold :
@@ -128,7 +155,7 @@ module hk_softbuf_chk
   // an ack answers the request being served, and never a killed job
   a_ack_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_ack_valid |-> bind_busy_q && !kill[bind_ack_handle]);
+      bind_ack_valid |-> bind_busy_q && !kill_seen[bind_ack_handle]);
 
   a_ack_take :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,7 +175,17 @@ module hk_softbuf_chk
   // no event for a killed job but its release
   a_evt_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && kill[evt.handle] |-> evt.kind == EVT_RELEASED);
+      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED);
+
+  // a refill request or read runs only on a job the soft buffer holds, so its handle cannot be
+  // reused under it
+  a_refill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_busy || refill_req_valid) |-> held[refill_req_handle]);
+
+  a_fill_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_start |-> evt_valid && evt.kind == EVT_TAKE && evt.handle == fill_handle);
 
   // requests only for the job that holds the slot
   a_cmb_owner :
@@ -410,6 +447,9 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .spill_drained_slot(spill_drained_slot),
     .fill_start(fill_start),
     .fill_slot(fill_slot),
+    .fill_handle(fill_handle),
+    .refill_req_valid(refill.req_valid),
+    .refill_req_handle(refill.req_handle),
     .fill_proc(u_ctrl.loc_rd_proc),
     .fill_busy(fill_busy),
     .sp_valid(spill_rd_valid),

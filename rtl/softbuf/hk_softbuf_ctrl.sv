@@ -97,119 +97,124 @@ module hk_softbuf_ctrl
   typedef logic [IMAGE_WORDS_W-1:0] words_t;
 
   // slot records
-  slot_state_e [SLOTS-1:0]                   slot_state_q;
-  proc_t       [SLOTS-1:0]                   slot_proc_q;
-  handle_t     [SLOTS-1:0]                   slot_handle_q;
-  logic        [SLOTS-1:0]                   slot_image_q;
-  logic        [SLOTS-1:0]                   slot_failed_q;
-  logic        [SLOTS-1:0]                   slot_ended_q;
-  logic        [SLOTS-1:0]                   slot_killed_q;
-  logic        [SLOTS-1:0]                   slot_err_q;
-  logic        [SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q;
-  spill_addr_t [SLOTS-1:0]                   slot_addr_q;
-  words_t      [SLOTS-1:0]                   slot_words_q;
-  logic        [SLOTS-1:0]                   slot_fill_bound_q;
-  logic        [SLOTS-1:0]                   slot_fill_killed_q;
+  slot_state_e [    SLOTS-1:0]                   slot_state_q;
+  proc_t       [    SLOTS-1:0]                   slot_proc_q;
+  handle_t     [    SLOTS-1:0]                   slot_handle_q;
+  logic        [    SLOTS-1:0]                   slot_image_q;
+  logic        [    SLOTS-1:0]                   slot_failed_q;
+  logic        [    SLOTS-1:0]                   slot_ended_q;
+  logic        [    SLOTS-1:0]                   slot_killed_q;
+  logic        [    SLOTS-1:0]                   slot_err_q;
+  logic        [    SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q;
+  spill_addr_t [    SLOTS-1:0]                   slot_addr_q;
+  words_t      [    SLOTS-1:0]                   slot_words_q;
+  logic        [    SLOTS-1:0]                   slot_fill_bound_q;
+  logic        [    SLOTS-1:0]                   slot_fill_killed_q;
 
   // process table
-  proc_t       [READS-1:0]                   table_rd_proc;
-  proc_state_e [READS-1:0]                   table_rd_state;
-  slot_t       [READS-1:0]                   table_rd_slot;
+  proc_t       [    READS-1:0]                   table_rd_proc;
+  proc_state_e [    READS-1:0]                   table_rd_state;
+  slot_t       [    READS-1:0]                   table_rd_slot;
 
   // slot classes
-  logic        [SLOTS-1:0]                   is_image;
-  logic        [SLOTS-1:0]                   is_prep;
-  logic        [SLOTS-1:0]                   is_bound;
-  logic        [SLOTS-1:0]                   is_close;
-  logic        [SLOTS-1:0]                   is_fill;
-  logic        [SLOTS-1:0]                   prep_hit;
-  logic        [SLOTS-1:0]                   prep_killed;
-  logic                                      prep_room;
+  logic        [    SLOTS-1:0]                   is_image;
+  logic        [    SLOTS-1:0]                   is_prep;
+  logic        [    SLOTS-1:0]                   is_bound;
+  logic        [    SLOTS-1:0]                   is_close;
+  logic        [    SLOTS-1:0]                   is_fill;
+  logic        [    SLOTS-1:0]                   prep_hit;
+  logic        [    SLOTS-1:0]                   prep_killed;
+  logic                                          prep_room;
 
   // victim choice
-  logic                                      free_any;
-  slot_t                                     free_slot;
-  logic                                      old_any;
-  slot_t                                     old_slot;
-  logic                                      take_any;
-  slot_t                                     take_slot;
+  logic                                          free_any;
+  slot_t                                         free_slot;
+  logic                                          old_any;
+  slot_t                                         old_slot;
+  logic                                          take_any;
+  slot_t                                         take_slot;
 
   // bind request and decision
-  logic                                      bind_busy_q;
-  handle_t                                   bind_handle_q;
-  proc_t                                     bind_proc_q;
-  spill_addr_t                               bind_addr_q;
-  words_t                                    bind_words_q;
-  logic                                      bind_lost;
-  logic                                      bind_resident;
-  slot_t                                     bind_slot;
-  logic                                      bind_keep;
-  logic                                      bind_go;
-  logic                                      bind_fill_go;
-  logic                                      bind_spill_go;
-  logic                                      bind_drop_ready;
-  logic                                      bind_fill_failed;
+  logic                                          bind_busy_q;
+  handle_t                                       bind_handle_q;
+  proc_t                                         bind_proc_q;
+  spill_addr_t                                   bind_addr_q;
+  words_t                                        bind_words_q;
+  logic                                          bind_lost;
+  logic                                          bind_resident;
+  slot_t                                         bind_slot;
+  logic                                          bind_keep;
+  logic                                          bind_go;
+  logic                                          bind_fill_go;
+  logic                                          bind_spill_go;
+  logic                                          bind_drop_ready;
+  logic                                          bind_fill_failed;
 
   // engines idle for a new order
-  logic                                      fill_end_q;
-  logic                                      spill_end_q;
-  logic                                      fill_idle;
-  logic                                      spill_idle;
+  logic                                          fill_end_q;
+  logic                                          spill_end_q;
+  logic                                          fill_idle;
+  logic                                          spill_idle;
 
   // process table writes and spill locations
-  logic        [      1:0]                   table_wr_valid;
-  proc_t       [      1:0]                   table_wr_proc;
-  proc_state_e [      1:0]                   table_wr_state;
-  slot_t       [      1:0]                   table_wr_slot;
-  proc_t                                     loc_rd_proc;
-  spill_addr_t                               loc_rd_addr;
-  words_t                                    loc_rd_words;
+  logic        [          1:0]                   table_wr_valid;
+  proc_t       [          1:0]                   table_wr_proc;
+  proc_state_e [          1:0]                   table_wr_state;
+  slot_t       [          1:0]                   table_wr_slot;
+  proc_t                                         loc_rd_proc;
+  spill_addr_t                                   loc_rd_addr;
+  words_t                                        loc_rd_words;
 
   // post request and decision
-  handle_t                                   post_handle_q;
-  proc_t                                     post_proc_q;
-  logic                                      post_found;
-  slot_t                                     post_slot;
-  logic                                      post_refill;
-  logic                                      post_spill;
-  logic                                      post_go;
+  handle_t                                       post_handle_q;
+  proc_t                                         post_proc_q;
+  logic                                          post_found;
+  slot_t                                         post_slot;
+  logic                                          post_refill;
+  logic                                          post_spill;
+  logic                                          post_go;
 
   // release, close and engine ends
-  logic                                      release_resident;
-  slot_t                                     release_slot;
-  logic                                      close_any;
-  slot_t                                     close_slot;
-  logic                                      fill_live;
-  logic                                      fill_killed;
-  logic                                      fill_bound;
-  logic                                      fill_ok;
+  logic                                          release_resident;
+  slot_t                                         release_slot;
+  logic                                          close_any;
+  slot_t                                         close_slot;
+  logic                                          fill_live;
+  logic                                          fill_killed;
+  logic                                          fill_bound;
+  logic                                          fill_ok;
 
   // operations this cycle, one table operation at most
-  logic                                      op_release;
-  logic                                      op_close;
-  logic                                      op_bind;
-  logic                                      op_bind_fill;
-  logic                                      op_drop;
-  logic        [SLOTS-1:0]                   close_drops;
-  logic                                      op_fill_end;
-  logic                                      op_fill_evt;
-  logic                                      op_spill_end;
-  logic                                      op_spill;
-  logic                                      op_post;
-  logic                                      op_err;
-  logic                                      op_corr;
-  slot_t                                     err_slot;
-  slot_t                                     corr_slot;
-  logic        [SLOTS-1:0]                   err_ready;
-  logic        [SLOTS-1:0]                   corr_ready;
+  logic                                          op_release;
+  logic                                          op_close;
+  logic                                          op_bind;
+  logic                                          op_bind_fill;
+  logic                                          op_drop;
+  logic        [    SLOTS-1:0]                   close_drops;
+  logic                                          op_fill_end;
+  logic                                          op_fill_evt;
+  logic                                          op_spill_end;
+  logic                                          op_spill;
+  logic                                          op_post;
+  logic                                          op_err;
+  logic                                          op_corr;
+  slot_t                                         err_slot;
+  slot_t                                         corr_slot;
+  logic        [    SLOTS-1:0]                   err_ready;
+  logic        [    SLOTS-1:0]                   corr_ready;
 
   // engine results waiting for the process table
-  proc_t                                     spill_end_proc_q;
-  logic                                      spill_end_err_q;
-  logic                                      fill_end_err_q;
-  slot_t                                     fill_slot_q;
+  proc_t                                         spill_end_proc_q;
+  logic                                          spill_end_err_q;
+  logic                                          fill_end_err_q;
+  slot_t                                         fill_slot_q;
 
-  logic        [SLOTS-1:0]                   slot_clear_q;
+  logic        [    SLOTS-1:0]                   slot_clear_q;
+
+  // kills seen and refill holds
+  logic        [JOB_SLOTS-1:0]                   kill_q;
+  logic                                          owed_valid;
+  logic                                          op_owed;
 
   hk_softbuf_victim u_victim (
       .clk(clk),
@@ -221,7 +226,7 @@ module hk_softbuf_ctrl
       .slot_image(slot_image_q),
       .slot_fill_bound(slot_fill_bound_q),
       .bind_handle(bind_handle_q),
-      .kill(kill),
+      .kill(kill_q),
       .is_image(is_image),
       .is_prep(is_prep),
       .is_bound(is_bound),
@@ -238,7 +243,18 @@ module hk_softbuf_ctrl
       .old_slot(old_slot)
   );
 
-  assign fill_idle  = !fill_busy && !fill_end_q;
+  // kill is taken a cycle late, so that no job port reaches the event or ack ports through the
+  // operation chain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= kill;
+    end
+  end
+
+  // a refill waits while the release of a failed one is owed, so that one register holds it
+  assign fill_idle  = !fill_busy && !fill_end_q && !owed_valid;
   assign spill_idle = !spill_busy && !spill_end_q;
 
   hk_softbuf_bind u_bind (
@@ -277,7 +293,7 @@ module hk_softbuf_ctrl
       .old_any(old_any),
       .fill_idle(fill_idle),
       .spill_idle(spill_idle),
-      .kill(kill),
+      .kill(kill_q),
       .bind_lost(bind_lost),
       .bind_resident(bind_resident),
       .bind_slot(bind_slot),
@@ -311,7 +327,7 @@ module hk_softbuf_ctrl
       .old_any(old_any),
       .fill_idle(fill_idle),
       .spill_idle(spill_idle),
-      .kill(kill),
+      .kill(kill_q),
       .post_found(post_found),
       .post_slot(post_slot),
       .post_refill(post_refill),
@@ -330,7 +346,7 @@ module hk_softbuf_ctrl
       .slot_killed_q(slot_killed_q),
       .slot_err_q(slot_err_q),
       .slot_corr_q(slot_corr_q),
-      .kill(kill),
+      .kill(kill_q),
       .close_any(close_any),
       .close_slot(close_slot),
       .err_ready(err_ready),
@@ -339,7 +355,13 @@ module hk_softbuf_ctrl
       .corr_slot(corr_slot),
       .op_close(op_close),
       .op_bind(op_bind),
+      .fill_start(fill_start),
+      .fill_handle(fill_handle),
+      .op_fill_end(op_fill_end),
+      .fill_killed(fill_killed),
       .op_fill_evt(op_fill_evt),
+      .owed_valid(owed_valid),
+      .op_owed(op_owed),
       .op_err(op_err),
       .op_corr(op_corr),
       .bind_lost(bind_lost),
@@ -391,14 +413,15 @@ module hk_softbuf_ctrl
 
   // a refill ends in a prefetched slot, or leaves the image where it was when its job never bound
   assign fill_live = table_rd_state[4] == PROC_FILLING;
-  assign fill_killed = slot_fill_killed_q[fill_slot_q] || kill[slot_handle_q[fill_slot_q]];
+  assign fill_killed = slot_fill_killed_q[fill_slot_q] || kill_q[slot_handle_q[fill_slot_q]];
   assign fill_bound = slot_fill_bound_q[fill_slot_q];
   assign fill_ok = fill_live && !fill_killed && !fill_end_err_q;
 
   // a job that fails, or is killed before its load pass ends, leaves no image
   assign close_drops = slot_failed_q | (slot_killed_q & ~slot_ended_q);
 
-  // release has no ready, and close, bind and a failed prefetch own the event port in their cycle
+  // release has no ready, and close, bind and the start and end of a refill own the event port in
+  // their cycle
   assign op_release = rst_n && release_valid;
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
@@ -412,8 +435,10 @@ module hk_softbuf_ctrl
   assign op_spill = rst_n && bind_spill_go && !op_release && !op_close && !op_fill_end && !op_spill_end;
   assign op_post = rst_n && post_go && !op_release && !op_close && !op_bind && !op_bind_fill && !op_drop
       && !op_fill_end && !op_spill_end && !op_spill;
-  assign op_err = rst_n && |err_ready && !op_close && !op_bind && !op_fill_evt;
-  assign op_corr = rst_n && |corr_ready && !op_close && !op_bind && !op_fill_evt && !op_err;
+  assign op_owed = rst_n && owed_valid && !op_close && !op_bind;
+  assign op_err = rst_n && |err_ready && !op_close && !op_bind && !fill_start && !op_fill_end && !op_owed;
+  assign op_corr = rst_n && |corr_ready && !op_close && !op_bind && !fill_start && !op_fill_end
+      && !op_owed && !op_err;
 
   // engine orders
   assign spill_start = op_spill || (op_post && post_spill);
@@ -564,7 +589,7 @@ module hk_softbuf_ctrl
           slot_fill_killed_q[s] <= 1'b0;
           touched = 1'b1;
         end else if (is_fill[s]) begin
-          if (kill[slot_handle_q[s]]) slot_fill_killed_q[s] <= 1'b1;
+          if (kill_q[slot_handle_q[s]]) slot_fill_killed_q[s] <= 1'b1;
           if (bind_busy_q && bind_handle_q == slot_handle_q[s] && bind_proc_q == slot_proc_q[s]
               && !slot_fill_killed_q[s]) begin
             slot_fill_bound_q[s] <= 1'b1;
@@ -586,12 +611,12 @@ module hk_softbuf_ctrl
           slot_state_q[s] <= SLOT_CLOSE;
           slot_ended_q[s] <= 1'b1;
         end
-        if (is_bound[s] && kill[slot_handle_q[s]]) begin
+        if (is_bound[s] && kill_q[slot_handle_q[s]]) begin
           slot_state_q[s]  <= SLOT_CLOSE;
           slot_killed_q[s] <= 1'b1;
           slot_err_q[s]    <= 1'b0;
         end
-        if (is_close[s] && kill[slot_handle_q[s]]) begin
+        if (is_close[s] && kill_q[slot_handle_q[s]]) begin
           slot_killed_q[s] <= 1'b1;
         end
 
@@ -599,7 +624,7 @@ module hk_softbuf_ctrl
         if ((is_bound[s] || is_close[s])
             && ((cmb_uncorr && cmb_ecc_slot == slot_t'(s)) || (ld_uncorr && ld_ecc_slot == slot_t'(s)))) begin
           slot_failed_q[s] <= 1'b1;
-          if (!slot_failed_q[s] && is_bound[s] && !kill[slot_handle_q[s]]) slot_err_q[s] <= 1'b1;
+          if (!slot_failed_q[s] && is_bound[s] && !kill_q[slot_handle_q[s]]) slot_err_q[s] <= 1'b1;
         end
         if (op_err && err_slot == slot_t'(s)) begin
           slot_err_q[s] <= 1'b0;
@@ -607,7 +632,7 @@ module hk_softbuf_ctrl
 
         corr_add = CORR_COUNT_W'(cmb_corr && cmb_ecc_slot == slot_t'(s))
             + CORR_COUNT_W'(ld_corr && ld_ecc_slot == slot_t'(s));
-        if (!(is_bound[s] || is_close[s]) || kill[slot_handle_q[s]] || slot_killed_q[s]) begin
+        if (!(is_bound[s] || is_close[s]) || kill_q[slot_handle_q[s]] || slot_killed_q[s]) begin
           slot_corr_q[s] <= '0;
         end else begin
           slot_corr_q[s] <= slot_corr_q[s] + corr_add - CORR_COUNT_W'(op_corr && corr_slot == slot_t'(s));

@@ -59,31 +59,71 @@ module hk_sb_tb;
   int reads;
   bit combining;
 
+  // driven by the refill ownership case
+  logic [JOB_SLOTS-1:0] kill_mask;
+  logic post_valid;
+  handle_t post_handle;
+  proc_t post_proc;
+  logic post_new;
+  logic refill_accept;
+  logic refill_done;
+  logic refill_done_err;
+  typedef struct {
+    evt_kind_e kind;
+    handle_t   handle;
+  } sb_event_t;
+  sb_event_t events[$];
+
   assign evt_bus.ready = 1'b1;
-  assign kill_bus.kill = '0;
-  assign post_bus.valid = 1'b0;
-  assign post_bus.handle = '0;
-  assign post_bus.proc = '0;
-  assign post_bus.new_data = 1'b0;
+  assign kill_bus.kill = kill_mask;
+  assign post_bus.valid = post_valid;
+  assign post_bus.handle = post_handle;
+  assign post_bus.proc = post_proc;
+  assign post_bus.new_data = post_new;
   assign post_bus.rel_valid = 1'b0;
   assign post_bus.rel_proc = '0;
   assign csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
   assign csr_bus.ecc_inject_double = 1'b0;
   assign csr_bus.ecc_inject_arm = 1'b0;
 
-  // two new-data jobs never spill or refill, so the context is all the soft buffer reads
+  // the context gives each job a spill location of its own
   assign ctx_bus.req_ready = 1'b1;
-  assign refill_bus.req_ready = 1'b0;
-  assign refill_bus.data_valid = 1'b0;
-  assign refill_bus.done_valid = 1'b0;
-  assign spill_bus.req_ready = 1'b0;
-  assign spill_bus.data_ready = 1'b0;
-  assign spill_bus.done_valid = 1'b0;
 
   always_ff @(posedge clk) begin
     ctx_bus.rsp_valid <= rst_n && ctx_bus.req_valid;
     ctx_bus.rsp_ctx <= '0;
     ctx_bus.rsp_ctx.ncb <= K0_W'(ncb_max(KMAX));
+    ctx_bus.rsp_ctx.spill_addr <= AXI_ADDR_W'(ctx_bus.req_handle) << 16;
+  end
+
+  // refill reads are accepted and ended only when the case says so, and carry no data
+  assign refill_bus.req_ready  = refill_accept;
+  assign refill_bus.data_valid = 1'b0;
+  assign refill_bus.data_err   = 1'b0;
+  assign refill_bus.done_valid = refill_done;
+  assign refill_bus.done_err   = refill_done_err;
+
+  // spill writes are taken at once and answered a few cycles after the last beat
+  logic [3:0] spill_answer_q;
+
+  assign spill_bus.req_ready  = 1'b1;
+  assign spill_bus.data_ready = 1'b1;
+  assign spill_bus.done_valid = spill_answer_q == 4'd1;
+  assign spill_bus.done_spill = 1'b1;
+  assign spill_bus.done_err   = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_answer_q <= '0;
+    end else if (spill_bus.data_valid && spill_bus.data_last) begin
+      spill_answer_q <= 4'd8;
+    end else if (spill_answer_q != '0) begin
+      spill_answer_q <= spill_answer_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && evt_bus.valid) events.push_back('{evt_bus.evt.kind, evt_bus.evt.handle});
   end
 
   initial begin
@@ -182,6 +222,119 @@ module hk_sb_tb;
     end
   end
 
+  task automatic end_job(int handle, int slot);
+    @(negedge clk);
+    sbrd_bus.end_valid  = 1'b1;
+    sbrd_bus.end_handle = handle_t'(handle);
+    sbrd_bus.end_slot   = SB_SLOT_W'(slot);
+    @(negedge clk);
+    sbrd_bus.end_valid = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic post_job(int handle, int proc, bit new_data);
+    @(negedge clk);
+    post_valid  = 1'b1;
+    post_handle = handle_t'(handle);
+    post_proc   = proc_t'(proc);
+    post_new    = new_data;
+    do @(posedge clk); while (!post_bus.ready);
+    @(negedge clk);
+    post_valid = 1'b0;
+  endtask
+
+  function automatic int count_events(evt_kind_e kind, int handle);
+    int count;
+    count = 0;
+    foreach (events[i])
+    if (events[i].kind == kind && events[i].handle == handle_t'(handle)) count++;
+    return count;
+  endfunction
+
+  task automatic wait_refill_request(int handle);
+    int cycles;
+    cycles = 0;
+    while (!refill_bus.req_valid && cycles < 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(refill_bus.req_valid && refill_bus.req_handle == handle_t'(handle), $sformatf(
+          "refill request of job %0d", handle));
+  endtask
+
+  task automatic answer_refill(bit err);
+    @(negedge clk);
+    refill_accept = 1'b1;
+    @(negedge clk);
+    refill_accept = 1'b0;
+    repeat (3) @(negedge clk);
+    refill_done = 1'b1;
+    refill_done_err = err;
+    @(negedge clk);
+    refill_done = 1'b0;
+    refill_done_err = 1'b0;
+  endtask
+
+  // a retransmission killed while its refill waits for the bus keeps its job until the read has
+  // been dropped, and leaves the image in memory for the next one
+  task automatic test_refill_kill();
+    int taken;
+    int slots[4];
+    bit held_during_wait;
+    slots[0] = slot_of[0];
+    slots[1] = slot_of[1];
+    end_job(1, slots[0]);
+    end_job(2, slots[1]);
+    bind_job(3, 3, slots[2]);
+    bind_job(4, 4, slots[3]);
+    end_job(3, slots[2]);
+    end_job(4, slots[3]);
+
+    // a new job with every slot holding an image spills the oldest, that of process 1
+    post_job(5, 5, 1'b1);
+    repeat (3000) begin
+      @(posedge clk);
+      if (u_softbuf.u_ctrl.u_table.state_q[1] == hk_softbuf_pkg::PROC_SPILLED) break;
+    end
+    check(u_softbuf.u_ctrl.u_table.state_q[1] == hk_softbuf_pkg::PROC_SPILLED, "process 1 spilled");
+
+    post_job(6, 1, 1'b0);
+    wait_refill_request(6);
+    check(refill_bus.req_addr == AXI_ADDR_W'(1) << 16,
+          "refill from the spill location of process 1");
+    taken = count_events(EVT_TAKE, 6);
+    check(taken == 1, "refill takes its job");
+
+    @(negedge clk);
+    kill_mask[6] = 1'b1;
+    held_during_wait = 1'b1;
+    repeat (100) begin
+      @(posedge clk);
+      if (count_events(EVT_RELEASED, 6) + count_events(EVT_PASS, 6) != 0) held_during_wait = 1'b0;
+    end
+    check(held_during_wait, "killed job held while its refill request waits");
+    check(refill_bus.req_valid, "refill request kept until taken");
+
+    // the bus takes the request and drops it for the killed job
+    answer_refill(1'b1);
+    repeat (10) @(posedge clk);
+    check(count_events(EVT_RELEASED, 6) == 1, "killed job released after its refill was dropped");
+    check(count_events(EVT_ERROR, 6) == 0, "no error charged for a dropped refill");
+    @(negedge clk);
+    kill_mask[6] = 1'b0;
+
+    // the next retransmission reads the image from the same place
+    post_job(7, 1, 1'b0);
+    wait_refill_request(7);
+    check(refill_bus.req_addr == AXI_ADDR_W'(1) << 16, "image still in memory");
+    answer_refill(1'b0);
+    repeat (10) @(posedge clk);
+    check(count_events(EVT_TAKE, 7) == 1 && count_events(EVT_PASS, 7) == 1,
+          "refill of a live job taken and passed on");
+    check(u_softbuf.u_ctrl.u_table.state_q[1] == hk_softbuf_pkg::PROC_RESIDENT,
+          "refilled image resident");
+  endtask
+
   initial begin
     int slot;
     errors = 0;
@@ -191,6 +344,11 @@ module hk_sb_tb;
     cmb_bus.valid = 1'b0;
     sbrd_bus.req_valid = 1'b0;
     sbrd_bus.end_valid = 1'b0;
+    kill_mask = '0;
+    post_valid = 1'b0;
+    refill_accept = 1'b0;
+    refill_done = 1'b0;
+    refill_done_err = 1'b0;
     foreach (image[j, w, lane]) image[j][w][lane] = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -217,6 +375,8 @@ module hk_sb_tb;
     repeat (10) @(posedge clk);
     check(expect_q.size() == 0, "every read answered");
     check(hazard_stalls > 0, "combine requests met the read-after-write hazard");
+
+    test_refill_kill();
 
     $display(
         "hk_sb_tb LLR_W %0d: %0d combines, %0d reads, %0d hazard stalls, %0d checks, %0d errors",
