@@ -211,8 +211,10 @@ module hk_softbuf_ctrl
 
   logic        [    SLOTS-1:0]                   slot_clear_q;
 
-  // kills seen and refill holds
+  // kills and image releases seen, and refill holds
   logic        [JOB_SLOTS-1:0]                   kill_q;
+  logic                                          release_valid_q;
+  proc_t                                         release_proc_q;
   logic                                          owed_valid;
   logic                                          op_owed;
 
@@ -243,14 +245,20 @@ module hk_softbuf_ctrl
       .old_slot(old_slot)
   );
 
-  // kill is taken a cycle late, so that no job port reaches the event or ack ports through the
-  // operation chain
+  // kills and image releases are taken a cycle late, so that no input port reaches the event or
+  // ack ports through the operation chain
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kill_q <= '0;
+      kill_q          <= '0;
+      release_valid_q <= 1'b0;
     end else begin
-      kill_q <= kill;
+      kill_q          <= kill;
+      release_valid_q <= release_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_valid) release_proc_q <= release_proc;
   end
 
   // a refill waits while the release of a failed one is owed, so that one register holds it
@@ -400,7 +408,7 @@ module hk_softbuf_ctrl
 
   assign table_rd_proc[0] = bind_proc_q;
   assign table_rd_proc[1] = post_proc_q;
-  assign table_rd_proc[2] = release_proc;
+  assign table_rd_proc[2] = release_proc_q;
   assign table_rd_proc[3] = spill_end_proc_q;
   assign table_rd_proc[4] = slot_proc_q[fill_slot_q];
 
@@ -422,7 +430,7 @@ module hk_softbuf_ctrl
 
   // release has no ready, and close, bind and the start and end of a refill own the event port in
   // their cycle
-  assign op_release = rst_n && release_valid;
+  assign op_release = rst_n && release_valid_q;
   assign op_close = rst_n && close_any && !op_release;
   assign op_bind = rst_n && bind_go && !op_release && !op_close;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
@@ -462,7 +470,7 @@ module hk_softbuf_ctrl
     table_wr_slot  = '0;
     if (op_release) begin
       table_wr_valid[0] = !(release_resident && is_bound[release_slot]);
-      table_wr_proc[0]  = release_proc;
+      table_wr_proc[0]  = release_proc_q;
     end else if (op_close) begin
       table_wr_valid[0] = close_drops[close_slot] && slot_image_q[close_slot];
       table_wr_proc[0]  = slot_proc_q[close_slot];
