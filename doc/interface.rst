@@ -1258,17 +1258,17 @@ A spilled image is brought back by one refill read from the spill location,
 made for the retransmission that needs it, either while the job is posted or
 when its burst binds. The read belongs to that job and to no other. Its bursts
 count against the job's 8 live reads, and a failure of the read (SLVERR,
-DECERR or time limit) ends that job with AXI_ERR. The job's completion record
-is written only after its refill read has ended, that is, after every issued
-burst of the read has had its last response or reached its time limit and no
-burst remains to be issued. Until then the job slot is not given to a new job,
-so no later job is charged with the read.
+DECERR or time limit) ends that job with AXI_ERR.
 
 When a job is killed during its refill, the bursts of the read not yet issued
 are dropped and the issued bursts run to their end, as for any read of a
 killed job. A failure of these bursts is not reported, and the job keeps the
-status it was killed with. A job killed before its burst bound leaves the
-image in memory, and the next retransmission of the process refills it again.
+status it was killed with. The job's completion record is written only after
+the read has ended, that is, after every issued burst has had its last
+response or reached its time limit and no burst remains to be issued. Until
+then the job slot is not given to a new job, so no later job is charged with
+the read. A job killed before its burst bound leaves the image in memory, and
+the next retransmission of the process refills it again.
 
 Load into the decoder
 ~~~~~~~~~~~~~~~~~~~~~

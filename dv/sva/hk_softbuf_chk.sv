@@ -68,8 +68,7 @@ module hk_softbuf_chk
     input logic    [SLOT_W-1:0] spill_drained_slot,
     input logic                 fill_start,
     input logic    [SLOT_W-1:0] fill_slot,
-    input handle_t              fill_handle,
-    input logic                 refill_req_valid,
+    input logic                 fill_end_q,
     input handle_t              refill_req_handle,
     input proc_t                fill_proc,
     input logic                 fill_busy,
@@ -103,6 +102,10 @@ module hk_softbuf_chk
       kill_seen <= kill;
     end
   end
+
+  logic killed_refill;
+
+  assign killed_refill = fill_busy && kill_seen[refill_req_handle];
 
   // jobs held through the event port
   logic [JOB_SLOTS-1:0] held;
@@ -172,20 +175,23 @@ module hk_softbuf_chk
       bind_ack_handle
   ));
 
-  // no event for a killed job but its release
+  // no event for a killed job but its release, or the hold taken by its refill
   a_evt_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED);
+      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED || (evt.kind == EVT_TAKE
+      && evt.handle == refill_req_handle && (fill_busy || fill_end_q)));
 
-  // a refill request or read runs only on a job the soft buffer holds, so its handle cannot be
-  // reused under it
-  a_refill_held :
+  // a job is never let go while its refill request or read is outstanding, and the refill of a
+  // killed job holds it from the cycle after the kill is seen
+  a_refill_not_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fill_busy || refill_req_valid) |-> held[refill_req_handle]);
+      evt_valid && evt.kind inside {EVT_PASS, EVT_RELEASED} && evt.handle == refill_req_handle
+      |-> !fill_busy);
 
-  a_fill_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill_start |-> evt_valid && evt.kind == EVT_TAKE && evt.handle == fill_handle);
+  a_refill_killed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_busy && $past(
+      killed_refill
+  ) |-> held[refill_req_handle]);
 
   // requests only for the job that holds the slot
   a_cmb_owner :
@@ -447,8 +453,7 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .spill_drained_slot(spill_drained_slot),
     .fill_start(fill_start),
     .fill_slot(fill_slot),
-    .fill_handle(fill_handle),
-    .refill_req_valid(refill.req_valid),
+    .fill_end_q(u_ctrl.fill_end_q),
     .refill_req_handle(refill.req_handle),
     .fill_proc(u_ctrl.loc_rd_proc),
     .fill_busy(fill_busy),

@@ -215,8 +215,10 @@ module hk_softbuf_ctrl
   logic        [JOB_SLOTS-1:0]                   kill_q;
   logic                                          release_valid_q;
   proc_t                                         release_proc_q;
-  logic                                          owed_valid;
-  logic                                          op_owed;
+  logic                                          fill_held_q;
+  logic                                          fill_take_due;
+  logic                                          op_fill_take;
+  handle_t                                       fill_take_handle;
 
   hk_softbuf_victim u_victim (
       .clk(clk),
@@ -261,8 +263,7 @@ module hk_softbuf_ctrl
     if (release_valid) release_proc_q <= release_proc;
   end
 
-  // a refill waits while the release of a failed one is owed, so that one register holds it
-  assign fill_idle  = !fill_busy && !fill_end_q && !owed_valid;
+  assign fill_idle  = !fill_busy && !fill_end_q;
   assign spill_idle = !spill_busy && !spill_end_q;
 
   hk_softbuf_bind u_bind (
@@ -363,13 +364,12 @@ module hk_softbuf_ctrl
       .corr_slot(corr_slot),
       .op_close(op_close),
       .op_bind(op_bind),
-      .fill_start(fill_start),
-      .fill_handle(fill_handle),
+      .fill_take(op_fill_take || op_bind_fill),
+      .fill_take_handle(fill_take_handle),
       .op_fill_end(op_fill_end),
+      .fill_held_q(fill_held_q),
       .fill_killed(fill_killed),
       .op_fill_evt(op_fill_evt),
-      .owed_valid(owed_valid),
-      .op_owed(op_owed),
       .op_err(op_err),
       .op_corr(op_corr),
       .bind_lost(bind_lost),
@@ -428,25 +428,31 @@ module hk_softbuf_ctrl
   // a job that fails, or is killed before its load pass ends, leaves no image
   assign close_drops = slot_failed_q | (slot_killed_q & ~slot_ended_q);
 
-  // release has no ready, and close, bind and the start and end of a refill own the event port in
-  // their cycle
+  // a refill made for a bound burst holds its job from the start, and a prefetch from the cycle in
+  // which its job binds or is killed, because only then may the job leave the posted state
+  assign fill_take_due = (fill_busy || fill_end_q) && !fill_held_q && (fill_bound || fill_killed);
+  assign fill_take_handle = op_bind_fill ? bind_handle_q : slot_handle_q[fill_slot_q];
+
+  // release has no ready, and the refill hold, close, bind and the start and end of a refill own
+  // the event port in their cycle
+  assign op_fill_take = rst_n && fill_take_due;
   assign op_release = rst_n && release_valid_q;
-  assign op_close = rst_n && close_any && !op_release;
-  assign op_bind = rst_n && bind_go && !op_release && !op_close;
+  assign op_close = rst_n && close_any && !op_release && !op_fill_take;
+  assign op_bind = rst_n && bind_go && !op_release && !op_close && !op_fill_take;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
   assign op_drop = rst_n && bind_drop_ready && !op_release && !op_close;
   assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
-      && !op_drop;
+      && !op_drop && !op_fill_take;
   assign op_fill_evt = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
   assign op_spill_end = rst_n && spill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop && !op_fill_end;
   assign op_spill = rst_n && bind_spill_go && !op_release && !op_close && !op_fill_end && !op_spill_end;
   assign op_post = rst_n && post_go && !op_release && !op_close && !op_bind && !op_bind_fill && !op_drop
       && !op_fill_end && !op_spill_end && !op_spill;
-  assign op_owed = rst_n && owed_valid && !op_close && !op_bind;
-  assign op_err = rst_n && |err_ready && !op_close && !op_bind && !fill_start && !op_fill_end && !op_owed;
-  assign op_corr = rst_n && |corr_ready && !op_close && !op_bind && !fill_start && !op_fill_end
-      && !op_owed && !op_err;
+  assign op_err = rst_n && |err_ready && !op_fill_take && !op_close && !op_bind && !op_bind_fill
+      && !op_fill_end;
+  assign op_corr = rst_n && |corr_ready && !op_fill_take && !op_close && !op_bind && !op_bind_fill
+      && !op_fill_end && !op_err;
 
   // engine orders
   assign spill_start = op_spill || (op_post && post_spill);
@@ -654,6 +660,7 @@ module hk_softbuf_ctrl
     if (!rst_n) begin
       spill_end_q <= 1'b0;
       fill_end_q  <= 1'b0;
+      fill_held_q <= 1'b0;
     end else begin
       if (spill_done) begin
         spill_end_q <= 1'b1;
@@ -664,6 +671,11 @@ module hk_softbuf_ctrl
         fill_end_q <= 1'b1;
       end else if (op_fill_end) begin
         fill_end_q <= 1'b0;
+      end
+      if (op_fill_take || op_bind_fill) begin
+        fill_held_q <= 1'b1;
+      end else if (op_fill_end) begin
+        fill_held_q <= 1'b0;
       end
     end
   end

@@ -29,13 +29,12 @@ module hk_softbuf_evt
     // operations this cycle
     input logic    op_close,
     input logic    op_bind,
-    input  logic    fill_start,
-    input  handle_t fill_handle,
+    input  logic    fill_take,
+    input  handle_t fill_take_handle,
     input  logic    op_fill_end,
+    input  logic    fill_held_q,
     input  logic    fill_killed,
     input  logic    op_fill_evt,
-    output logic    owed_valid,
-    input  logic    op_owed,
     input  logic    op_err,
     input logic    op_corr,
     input logic    bind_lost,
@@ -61,15 +60,11 @@ module hk_softbuf_evt
 
   typedef logic [SLOT_W-1:0] slot_t;
 
-  logic    [       SLOTS-1:0] close_ready;
-
-  // release owed after the error event of a failed prefetch
-  logic                       owed_valid_q;
-  handle_t                    owed_handle_q;
+  logic [       SLOTS-1:0] close_ready;
 
   // csr pulses still owed
-  logic    [CORR_COUNT_W-1:0] corr_owed_q;
-  logic    [CORR_COUNT_W-1:0] uncorr_owed_q;
+  logic [CORR_COUNT_W-1:0] corr_owed_q;
+  logic [CORR_COUNT_W-1:0] uncorr_owed_q;
 
   // a slot closes once its accesses have drained, after its corrected-word events
   always_comb begin
@@ -102,23 +97,20 @@ module hk_softbuf_evt
   always_comb begin
     evt_valid = 1'b1;
     evt = '0;
-    if (op_close) begin
+    if (fill_take) begin
+      evt.kind   = EVT_TAKE;
+      evt.handle = fill_take_handle;
+    end else if (op_close) begin
       evt.kind   = slot_killed_q[close_slot] ? EVT_RELEASED : EVT_PASS;
       evt.handle = slot_handle_q[close_slot];
     end else if (op_bind) begin
       evt.kind   = bind_lost ? EVT_ERROR : EVT_TAKE;
       evt.handle = bind_handle_q;
       evt.status = bind_ack_status;
-    end else if (fill_start) begin
-      evt.kind   = EVT_TAKE;
-      evt.handle = fill_handle;
-    end else if (op_fill_end) begin
-      evt.kind   = fill_killed ? EVT_RELEASED : op_fill_evt ? EVT_ERROR : EVT_PASS;
+    end else if (op_fill_end && (fill_held_q || op_fill_evt)) begin
+      evt.kind   = !fill_held_q ? EVT_ERROR : fill_killed ? EVT_RELEASED : EVT_PASS;
       evt.handle = fill_end_handle;
-      evt.status = op_fill_evt ? ST_AXI_ERR : ST_OK;
-    end else if (op_owed) begin
-      evt.kind   = EVT_RELEASED;
-      evt.handle = owed_handle_q;
+      evt.status = !fill_held_q ? ST_AXI_ERR : ST_OK;
     end else if (op_err) begin
       evt.kind   = EVT_ERROR;
       evt.handle = slot_handle_q[err_slot];
@@ -130,26 +122,6 @@ module hk_softbuf_evt
       evt_valid = 1'b0;
     end
   end
-
-  // the refill holds its job from start to end, and a failed prefetch lets go only after its
-  // error, because the job must not be released and reused before the error reaches it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed_valid_q <= 1'b0;
-    end else if (op_fill_evt) begin
-      owed_valid_q <= 1'b1;
-    end else if (op_owed) begin
-      owed_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_fill_evt) begin
-      owed_handle_q <= fill_end_handle;
-    end
-  end
-
-  assign owed_valid = owed_valid_q;
 
   // csr counts, one per cycle
   always_ff @(posedge clk) begin
