@@ -29,8 +29,13 @@ module hk_softbuf_evt
     // operations this cycle
     input logic    op_close,
     input logic    op_bind,
-    input logic    op_fill_evt,
-    input logic    op_err,
+    input  logic    fill_take,
+    input  handle_t fill_take_handle,
+    input  logic    op_fill_end,
+    input  logic    fill_held_q,
+    input  logic    fill_killed,
+    input  logic    op_fill_evt,
+    input  logic    op_err,
     input logic    op_corr,
     input logic    bind_lost,
     input handle_t bind_handle_q,
@@ -55,7 +60,7 @@ module hk_softbuf_evt
 
   typedef logic [SLOT_W-1:0] slot_t;
 
-  logic [SLOTS-1:0] close_ready;
+  logic [       SLOTS-1:0] close_ready;
 
   // csr pulses still owed
   logic [CORR_COUNT_W-1:0] corr_owed_q;
@@ -92,17 +97,20 @@ module hk_softbuf_evt
   always_comb begin
     evt_valid = 1'b1;
     evt = '0;
-    if (op_close) begin
+    if (fill_take) begin
+      evt.kind   = EVT_TAKE;
+      evt.handle = fill_take_handle;
+    end else if (op_close) begin
       evt.kind   = slot_killed_q[close_slot] ? EVT_RELEASED : EVT_PASS;
       evt.handle = slot_handle_q[close_slot];
     end else if (op_bind) begin
       evt.kind   = bind_lost ? EVT_ERROR : EVT_TAKE;
       evt.handle = bind_handle_q;
       evt.status = bind_ack_status;
-    end else if (op_fill_evt) begin
-      evt.kind   = EVT_ERROR;
+    end else if (op_fill_end && (fill_held_q || op_fill_evt)) begin
+      evt.kind   = !fill_held_q ? EVT_ERROR : fill_killed ? EVT_RELEASED : EVT_PASS;
       evt.handle = fill_end_handle;
-      evt.status = ST_AXI_ERR;
+      evt.status = !fill_held_q ? ST_AXI_ERR : ST_OK;
     end else if (op_err) begin
       evt.kind   = EVT_ERROR;
       evt.handle = slot_handle_q[err_slot];
