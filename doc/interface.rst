@@ -667,7 +667,9 @@ burst accepted on the symbol stream in cycle h is looked up in cycle h + 2. A
 lookup in the cycle of the expiry or earlier binds the job, which then does not
 expire. A later lookup finds no job and the burst is dropped. A header accepted
 in cycle P + T·1024 − 1 or earlier therefore always binds the job, and one
-accepted in cycle P + T·1024 + 63 or later never does.
+accepted in cycle P + T·1024 + 63 or later never does. An expired job is
+killed as an aborted job is, but keeps status NO_BURST, so a refill read made
+for it ends before its record is written (see Soft buffer).
 
 POST_TIMEOUT is read at every check, so a new value applies to jobs that are
 already posted. A job whose new limit has already passed expires within 64
@@ -710,7 +712,9 @@ Other rings are not affected.
 
 A killed job releases every resource within 200 cycles: its unissued DMA
 requests are dropped, its burst is drained, and the decoder abandons it. Its
-issued writes end by response or time limit before its completion is written.
+issued reads and writes end by response or time limit before its completion is
+written, so the record can come later than 200 cycles after the kill, by up to
+DMA_TIMEOUT cycles.
 
 Descriptors
 -----------
@@ -1290,10 +1294,10 @@ when its burst binds. The read belongs to that job and to no other. Its bursts
 count against the job's 8 live reads, and a failure of the read (SLVERR,
 DECERR or time limit) ends that job with AXI_ERR.
 
-When a job is killed during its refill, the bursts of the read not yet issued
-are dropped and the issued bursts run to their end, as for any read of a
+When a job is killed or expires during its refill, the bursts of the read not
+yet issued are dropped and the issued bursts run to their end, as for any read of a
 killed job. A failure of these bursts is not reported, and the job keeps the
-status it was killed with. The job's completion record is written only after
+status it was killed or expired with. The job's completion record is written only after
 the read has ended, that is, after every issued burst has had its last
 response or reached its time limit and no burst remains to be issued. Until
 then the job slot is not given to a new job, so no later job is charged with

@@ -224,6 +224,14 @@ module hk_job_table
           if (abort_kill_valid && abort_kill_handle == SLOT_W'(h)) begin
             kill_q[h] <= 1'b1;
           end
+
+          // a posted job that expires is killed too, so that a refill prefetched for it is
+          // dropped and holds the job until its read ends
+          for (int i = 0; i < SOURCES; i++) begin
+            if (end_effective[i] && end_handle[i] == SLOT_W'(h) && phase_q[h] == PHASE_POSTED) begin
+              kill_q[h] <= 1'b1;
+            end
+          end
           for (int u = 0; u < UNITS; u++) begin
             if (evt_valid[u] && evt_handle[u] == SLOT_W'(h) && evt_kind[u] == EVT_ERROR) begin
               kill_q[h] <= 1'b1;
