@@ -68,6 +68,8 @@ module hk_sb_tb;
   logic refill_accept;
   logic refill_done;
   logic refill_done_err;
+  logic refill_beat;
+  logic [DMA_OFS_W-1:0] refill_beat_ofs;
   typedef struct {
     evt_kind_e kind;
     handle_t   handle;
@@ -96,12 +98,16 @@ module hk_sb_tb;
     ctx_bus.rsp_ctx.spill_addr <= AXI_ADDR_W'(ctx_bus.req_handle) << 16;
   end
 
-  // refill reads are accepted and ended only when the case says so, and carry no data
-  assign refill_bus.req_ready  = refill_accept;
-  assign refill_bus.data_valid = 1'b0;
-  assign refill_bus.data_err   = 1'b0;
-  assign refill_bus.done_valid = refill_done;
-  assign refill_bus.done_err   = refill_done_err;
+  // refill reads are accepted and ended only when the case says so, with all-zero beats
+  assign refill_bus.req_ready   = refill_accept;
+  assign refill_bus.data_valid  = refill_beat;
+  assign refill_bus.data        = '0;
+  assign refill_bus.data_ofs    = refill_beat_ofs;
+  assign refill_bus.data_handle = refill_bus.req_handle;
+  assign refill_bus.data_tag    = '0;
+  assign refill_bus.data_err    = 1'b0;
+  assign refill_bus.done_valid  = refill_done;
+  assign refill_bus.done_err    = refill_done_err;
 
   // spill writes are taken at once and answered a few cycles after the last beat
   logic [3:0] spill_answer_q;
@@ -262,17 +268,39 @@ module hk_sb_tb;
           "refill request of job %0d", handle));
   endtask
 
+  // every piece of the read, each request answered by its own done
   task automatic answer_refill(bit err);
-    @(negedge clk);
-    refill_accept = 1'b1;
-    @(negedge clk);
-    refill_accept = 1'b0;
-    repeat (3) @(negedge clk);
-    refill_done = 1'b1;
-    refill_done_err = err;
-    @(negedge clk);
-    refill_done = 1'b0;
-    refill_done_err = 1'b0;
+    int idle;
+    idle = 0;
+    while (idle < 200) begin
+      @(negedge clk);
+      if (refill_bus.req_valid) begin
+        int beats;
+        int first;
+        idle = 0;
+        beats = int'(refill_bus.req_beats);
+        first = int'(refill_bus.req_ofs);
+        refill_accept = 1'b1;
+        @(negedge clk);
+        refill_accept = 1'b0;
+        if (!err) begin
+          for (int b = 0; b < beats; b++) begin
+            refill_beat = 1'b1;
+            refill_beat_ofs = DMA_OFS_W'(first + b);
+            @(negedge clk);
+          end
+          refill_beat = 1'b0;
+        end
+        repeat (3) @(negedge clk);
+        refill_done = 1'b1;
+        refill_done_err = err;
+        @(negedge clk);
+        refill_done = 1'b0;
+        refill_done_err = 1'b0;
+      end else begin
+        idle++;
+      end
+    end
   endtask
 
   // a retransmission killed while its refill waits for the bus keeps its job until the read has
@@ -348,6 +376,8 @@ module hk_sb_tb;
     refill_accept = 1'b0;
     refill_done = 1'b0;
     refill_done_err = 1'b0;
+    refill_beat = 1'b0;
+    refill_beat_ofs = '0;
     foreach (image[j, w, lane]) image[j][w][lane] = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
