@@ -19,6 +19,8 @@ class hk_spill_area;
   longint unsigned response_before_read;
   longint unsigned first_read_error_cycle;
   longint unsigned last_read_beat_cycle;
+  longint unsigned last_read_cycle;
+  int reads_ended;
 
   longint unsigned beats_written[$];
   longint unsigned beat_read_cycle[longint unsigned];
@@ -318,6 +320,7 @@ class hk_spill_watch;
       area.response_before_read = area.last_response_cycle;
     end
     area.reads++;
+    area.last_read_cycle = hk_tb_log::cycle;
     hk_tb_log::checks++;
     if (area.writes_open > 0) begin
       hk_tb_log::error($sformatf(
@@ -362,6 +365,7 @@ class hk_spill_watch;
     read_next[id] = addr + 16;
     read_beats[id]++;
     if (vif.rlast) begin
+      area.reads_ended++;
       read_area.delete(id);
       read_next.delete(id);
       read_beats.delete(id);
@@ -1427,5 +1431,200 @@ task hk_top_tests::refill_kill();
   env.submit(job, 2);
   round = {job};
   env.wait_jobs(round, 100000, "retransmission after the abort");
+  env.finish();
+endtask
+
+// Retransmissions of spilled processes are posted with no burst under a short
+// posting limit, and the read address channel is held from their refill read
+// until well past the expiry. The expired job keeps NO_BURST, its record waits
+// for the end of the read, the jobs that other rings post meanwhile decode as
+// the model gives, and the image stays in memory for the next retransmission.
+// Every second round answers the held read with SLVERR.
+task hk_top_tests::refill_expire();
+  localparam int ROUNDS = 4;
+  localparam int POST_LIMIT = 4;
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_codeword word;
+  hk_tb_job round[$];
+  hk_tb_job others[$];
+  hk_tb_job expired;
+  hk_tb_job job;
+  hk_job_cfg cfg;
+  hk_axi_region failing;
+  hk_spill_area area;
+  longint unsigned posted_at;
+  longint unsigned release_cycle;
+  int procs[$];
+  int spilled[$];
+  int image[$];
+  int zeros[$];
+  bit state[3];
+  bit presented;
+  bit fails;
+  string response;
+  int ready_pct;
+  int reads_held;
+  int waited;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  for (int r = 0; r < 4; r++) env.setup_ring(r, 8, 8);
+
+  // more images than slots, so that at least one per round is spilled
+  for (int n = 0; n < SB_SLOTS + ROUNDS; n++) begin
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 400000, "new data");
+  bench.settle();
+  bench.watch.spilled(procs, spilled);
+  hk_tb_log::check(spilled.size() >= ROUNDS, $sformatf(
+                   "%0d of %0d images were spilled, at least %0d must be",
+                   spilled.size(),
+                   procs.size(),
+                   ROUNDS
+                   ));
+  if (spilled.size() == 0) begin
+    env.finish();
+    return;
+  end
+  ready_pct = env.slave_cfg.ar_ready_pct;
+
+  for (int turn = 0; turn < ROUNDS && turn < spilled.size(); turn++) begin
+    area  = bench.watch.areas[spilled[turn]];
+    fails = turn % 2 == 1;
+    response = fails ? "SLVERR" : "OKAY";
+    others = {};
+
+    // new data that passes its CRC leaves a slot free for the refill
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    word = bench.codeword(cfg);
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      job = bench.transmission(word, cfg, env.esn0_for(cfg, 6.0 + real'(attempt)));
+      if (job.expected.crc_ok || attempt == 3) break;
+      env.monitor.remove(job.window);
+    end
+    hk_tb_log::check(job.expected.crc_ok, "the model does not pass the new data that frees a slot");
+    env.submit(job, 1);
+    round = {job};
+    env.wait_jobs(round, 100000, "new data that frees a slot");
+    bench.settle();
+
+    // the retransmission, which never gets its burst
+    foreach (words[n]) if (words[n].cfg.proc == area.proc) word = words[n];
+    env.apb.write(REG_POST_TIMEOUT, 32'(POST_LIMIT));
+    bench.save(area.proc, image, state);
+    expired = bench.retransmission(word, word.cfg.ncb() / 2, 1800, env.esn0_for(word.cfg, 2.0));
+    expired.auto_burst = 1'b0;
+    expired.expected = env.model.record(expired.cfg, 0, ST_NO_BURST);
+    bench.restore(area.proc, image, state);
+    env.submit(expired, 0);
+    waited = 0;
+    while (!expired.fetch_issued && waited < 20000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.slave_cfg.ar_ready_pct = 0;
+
+    presented = 1'b0;
+    for (waited = 0; !presented && !expired.done && waited < POST_LIMIT * 1024 + 4000; waited++) begin
+      env.wait_cycles(1);
+      presented = bench.watch.read_presented(area);
+    end
+    if (!presented) begin
+      hk_tb_log::error($sformatf(
+                       "round %0d: no refill read of process %0d was presented while its job was posted",
+                       turn,
+                       area.proc
+                       ));
+      env.slave_cfg.ar_ready_pct = ready_pct;
+      env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+      break;
+    end
+    reads_held = area.reads;
+    posted_at = expired.fetch_cycle + 15;
+    hk_tb_log::note($sformatf(
+                    "round %0d: refill of process %0d held %0d cycles after posting, %s to follow",
+                    turn,
+                    area.proc,
+                    hk_tb_log::cycle - posted_at,
+                    response
+                    ));
+
+    // Other rings post meanwhile. Their limit is set back before the read
+    // address channel is released, so they fetch and bind with the default.
+    for (int r = 1; r < 4; r++) begin
+      for (int n = 0; n < CAP_MAX; n++) begin
+        cfg = env.decode_cfg(512, engines(), 3, 0, 0.5);
+        job = bench.transmission(bench.codeword(cfg), cfg, env.esn0_for(cfg, 3.0));
+        env.submit(job, r);
+        others.push_back(job);
+      end
+    end
+
+    // hold past the last cycle in which the job may expire
+    while (hk_tb_log::cycle < posted_at + longint'(POST_LIMIT * 1024 + 64 + 200) +
+           longint'($urandom_range(400)))
+      env.wait_cycles(1);
+    hk_tb_log::check(!expired.done, $sformatf(
+                     "round %0d: the NO_BURST record was written while its refill read waited on the bus",
+                     turn));
+    hk_tb_log::check(bench.watch.read_presented(area), $sformatf(
+                     "round %0d: the held refill read of process %0d was withdrawn", turn, area.proc));
+    env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+    if (fails) begin
+      failing = new(area.base, area.size, REGION_READ_SLVERR);
+      env.slave.add_region(failing);
+    end
+    env.slave_cfg.ar_ready_pct = ready_pct;
+    release_cycle = hk_tb_log::cycle;
+
+    round = {expired};
+    env.wait_jobs(round, 20000, "expired retransmission");
+    hk_tb_log::note($sformatf(
+                    "round %0d: NO_BURST record %0d cycles after the release, %0d after the last refill beat",
+                    turn,
+                    longint'(expired.done_cycle) - longint'(release_cycle),
+                    longint'(expired.done_cycle) - longint'(area.last_read_beat_cycle)
+                    ));
+    hk_tb_log::check(area.reads == reads_held + 1, $sformatf(
+                     "round %0d: %0d refill bursts issued after the expiry, only the held one may be",
+                     turn,
+                     area.reads - reads_held
+                     ));
+    hk_tb_log::check(area.reads_ended == area.reads &&
+                     expired.done_cycle > area.last_read_beat_cycle, $sformatf(
+                     "round %0d: record in cycle %0d, %0d of %0d refill bursts ended, last beat in cycle %0d",
+                     turn,
+                     expired.done_cycle,
+                     area.reads_ended,
+                     area.reads,
+                     area.last_read_beat_cycle
+                     ));
+    if (fails) hk_tb_log::check(area.read_errors > 0, "the held refill read did not fail");
+    env.wait_jobs(others, 200000, "jobs of other rings");
+    bench.settle();
+    env.slave.regions.delete();
+
+    // the image was never bound, so the next retransmission refills it again
+    zeros = {};
+    repeat (word.cfg.ncb()) zeros.push_back(0);
+    job = bench.unlike_image(word, zeros, env.esn0_for(word.cfg, 1.0));
+    env.submit(job, 2);
+    round = {job};
+    env.wait_jobs(round, 100000, "retransmission after the expiry");
+    hk_tb_log::check(area.reads > reads_held + 1, $sformatf(
+                     "round %0d: the retransmission after the expiry did not refill process %0d",
+                     turn,
+                     area.proc
+                     ));
+    bench.settle();
+  end
+  env.slave_cfg.ar_ready_pct = ready_pct;
   env.finish();
 endtask

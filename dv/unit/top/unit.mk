@@ -20,7 +20,7 @@ TOP_DIRECTED := directed reset regs invalid job_errors cq_full abort_reuse silen
 TOP_DIRECTED += ecc $(addprefix recover_,read_slverr read_decerr write_timeout ecc_sb ecc_ext \
   tag_mismatch abort)
 TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
-TOP_DIRECTED += reset_spill_write reset_refill refill_kill
+TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire
 TOP_DIRECTED += enc_abort recover_expiry_burst
 TOP_RANDOM := random
 
