@@ -5,7 +5,7 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and worked from the requirements and the plan alone. Each finding
 below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5, and a
-review of the finished RTL and tests added R1 to R3. The last
+review of the finished RTL and tests added R1 to R4. The last
 column names the test or run that covers each finding, or says that it does not
 exist yet. Top-level tests that still fail are listed in the known issues of
 the README.
@@ -200,3 +200,16 @@ the README.
        SPILL_MAX bytes of spill memory per process.
      - rx (spill, spill_errors, spill_random) and the top-level spill tests,
        whose bus watcher fails any access outside the image
+   * - R4
+     - A retransmission expired with NO_BURST while its prefetched refill was
+       outstanding. Expiry raised no kill, so the record was written and the
+       handle reused under the live read, and the prefetched slot stayed tied
+       to the handle, where a later job on that handle could bind it and
+       combine into another process's image.
+     - data corruption
+     - A posted job that expires is killed as an aborted job is and keeps
+       status NO_BURST, so the prefetched slot is dropped and the refill holds
+       the job until its read ends.
+     - top_refill_expire (four expiries during held refill reads, two of them
+       answered with SLVERR, other rings decoding meanwhile, the image
+       refilled again later)
