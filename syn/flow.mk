@@ -4,13 +4,21 @@ NUM_MAP ?= 8
 KMAX ?= 8192
 LLR_W ?= 6
 
+# layout build
+PNR_NUM_MAP := 2
+PNR_KMAX := 2048
+PNR_LLR_W := 6
+
 # the top module itself, while the RTL list does not name it
 SYN_TOP_FILE := $(if $(findstring rtl/top/hk_tdec.sv,$(file < rtl/hk_tdec.f)),,rtl/top/hk_tdec.sv)
 
-SYN_UNIT_DIR = $(patsubst hk_%,%,$(UNIT))
-SYN_UNIT_WRAPPER = $(wildcard dv/unit/$(SYN_UNIT_DIR)/$(UNIT)_lint.sv)
-SYN_UNIT_LISTS ?= rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f $(wildcard rtl/$(SYN_UNIT_DIR)/$(SYN_UNIT_DIR).f) \
-  $(SYN_UNIT_EXTRA_$(UNIT))
+# A unit is synthesized through its flat wrapper where it has one. A sub-module taken as a
+# layout module of its own names its wrapper and file lists below.
+syn_unit_dir = $(patsubst hk_%,%,$(1))
+syn_unit_wrapper = $(or $(SYN_UNIT_WRAPPER_$(1)),$(wildcard dv/unit/$(call syn_unit_dir,$(1))/$(1)_lint.sv))
+syn_unit_top = $(if $(call syn_unit_wrapper,$(1)),$(basename $(notdir $(call syn_unit_wrapper,$(1)))),$(1))
+syn_unit_lists = rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f \
+  $(wildcard rtl/$(call syn_unit_dir,$(1))/$(call syn_unit_dir,$(1)).f) $(SYN_UNIT_EXTRA_$(1))
 
 # lists of units whose top has interface ports (hk_rx wraps hk_ratematch and hk_softbuf,
 # hk_dma is taken as its read and write halves) or that borrow another unit's modules
@@ -20,32 +28,51 @@ SYN_UNIT_EXTRA_hk_dma_wr := rtl/dma/dma.f
 SYN_UNIT_EXTRA_hk_enc := rtl/qpp/qpp.f
 
 # the flow runs in a make of its own, so flags and goals of this one stay out of it
-# $(call syn_flow,design,top,lists,sources,num_map,kmax,goals)
+# $(call syn_flow,design,top,lists,sources,num_map,kmax,llr_w,goals)
 syn_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \
   SYN_DESIGN=$(1) SYN_TOP=$(2) SYN_LISTS="$(3)" SYN_SOURCES="$(4)" \
-  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(LLR_W) $(7)
+  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) $(8)
 
 # flow stages, then the timing report of the last one
-# $(call syn_run,design,top,lists,sources,num_map,kmax,stage)
+# $(call syn_run,design,top,lists,sources,num_map,kmax,llr_w,stage)
 define syn_run
 	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(call syn_flow,$(1),$(2),$(3),$(4),$(5),$(6),$(if $(filter final,$(7)),finish,synth))
-	SYN_STAGE=$(7) $(call syn_flow,$(1),$(2),$(3),$(4),$(5),$(6),run \
-	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta_$(7))
+	$(call syn_flow,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(if $(filter final,$(8)),finish,synth))
+	SYN_STAGE=$(8) $(call syn_flow,$(1),$(2),$(3),$(4),$(5),$(6),$(7),run \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta_$(8))
 endef
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr pnr-report
 
 # full size
 synth:
-	$(call syn_run,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),$(NUM_MAP),$(KMAX),synth)
+	$(call syn_run,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),$(NUM_MAP),$(KMAX),$(LLR_W),synth)
 
 # one unit, through its flat wrapper where it has one (make synth-unit UNIT=hk_map)
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 1; }
-	$(call syn_run,$(UNIT),$(if $(SYN_UNIT_WRAPPER),$(UNIT)_lint,$(UNIT)),$(SYN_UNIT_LISTS),$(SYN_UNIT_WRAPPER),$(NUM_MAP),$(KMAX),synth)
+	$(call syn_run,$(UNIT),$(call syn_unit_top,$(UNIT)),$(call syn_unit_lists,$(UNIT)),$(call syn_unit_wrapper,$(UNIT)),$(NUM_MAP),$(KMAX),$(LLR_W),synth)
 
-# reduced size through routing
+# Layout runs module by module at the layout build, smallest first, one at a time. A unit
+# too large to lay out here whole is replaced by its largest sub-modules.
+PNR_MODULES ?= hk_qpp hk_crc_out hk_dma_rd hk_dma_wr hk_enc hk_map hk_demap hk_iter
+PNR_VARIANT := map$(PNR_NUM_MAP)_k$(PNR_KMAX)_llr$(PNR_LLR_W)
+PNR_REPORT = $(PYTHON) scripts/pnr_report.py --work $(SYN_BUILD) --variant $(PNR_VARIANT) $(PNR_MODULES)
+
+define pnr_module
+.PHONY: pnr-$(1)
+pnr-$(1):
+	$$(call syn_run,$(1),$$(call syn_unit_top,$(1)),$$(call syn_unit_lists,$(1)),$$(call syn_unit_wrapper,$(1)),$$(PNR_NUM_MAP),$$(PNR_KMAX),$$(PNR_LLR_W),final)
+endef
+$(foreach module,$(PNR_MODULES),$(eval $(call pnr_module,$(module))))
+
 pnr:
-	$(call syn_run,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),2,2048,final)
+	failed=0; for module in $(PNR_MODULES); do \
+	  $(MAKE) --no-print-directory pnr-$$module || failed=1; \
+	done; \
+	$(PNR_REPORT) || failed=1; exit $$failed
+
+# figures of the finished layouts, without running the flow
+pnr-report:
+	$(PNR_REPORT)

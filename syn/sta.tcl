@@ -12,18 +12,40 @@ if { $stage == "synth" } {
   }
 }
 
-# cell census
+# cell census, leaving out fillers, decaps and taps
 set cells 0
 set flops 0
 set macros 0
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
+  if { [$master getType] in {CORE_SPACER CORE_WELLTAP} } {
+    continue
+  }
   if { [$master isBlock] } {
     incr macros
   } elseif { [string match "*DFF*" [$master getName]] } {
     incr flops
   }
   incr cells
+}
+
+# routing census, counting only nets with two or more pins
+set routed 0
+set unrouted 0
+if { $stage != "synth" } {
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net getSigType] in {POWER GROUND} || [$net isSpecial] } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+    } else {
+      incr routed
+    }
+  }
 }
 
 # leave rst_n out of the synthesis figures because it fans out unbuffered until placement
@@ -36,6 +58,8 @@ set ends [concat [all_registers -data_pins] [all_outputs]]
 
 set setup [sta::worst_slack -max -corner WC]
 set hold [sta::worst_slack -min -corner BC]
+set fast_setup [sta::worst_slack -max -corner BC]
+set slow_hold [sta::worst_slack -min -corner WC]
 set registers [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
 set internal [get_property [lindex [find_timing_paths {*}$registers -corner WC -path_delay max] 0] slack]
 
@@ -53,9 +77,15 @@ set report [open $filename w]
 puts $report "cells $cells"
 puts $report "flops $flops"
 puts $report "macros $macros"
+if { $stage != "synth" } {
+  puts $report "routed nets $routed"
+  puts $report "unrouted nets $unrouted"
+}
 puts $report "worst setup slack at WC, all paths: [format %.1f $setup]"
 puts $report "worst setup slack at WC, register to register: [format %.1f $internal]"
 puts $report "worst hold slack at BC, all paths: [format %.1f $hold]"
+puts $report "worst setup slack at BC, all paths: [format %.1f $fast_setup]"
+puts $report "worst hold slack at WC, all paths: [format %.1f $slow_hold]"
 foreach unit [lsort [dict keys $unit_ends]] {
   set path [lindex [find_timing_paths -from [all_registers -clock_pins] \
     -to [dict get $unit_ends $unit] -corner WC -path_delay max] 0]
@@ -73,9 +103,13 @@ set fields [list -group_path_count 5 -fields {fanout cap slew} -digits 1]
 report_checks -corner WC -path_delay max {*}$registers {*}$fields >> $filename
 report_checks -corner WC -path_delay max -from $starts -to $ends {*}$fields >> $filename
 report_checks -corner BC -path_delay min -from $starts -to $ends {*}$fields >> $filename
+if { $stage != "synth" } {
+  report_checks -corner BC -path_delay max -from $starts -to $ends {*}$fields >> $filename
+  report_checks -corner WC -path_delay min -from $starts -to $ends {*}$fields >> $filename
+}
 
 puts [exec sed -n {/^Startpoint/q;p} $filename]
-if { $stage != "synth" && ($setup < 0 || $hold < 0) } {
+if { $stage != "synth" && ($setup < 0 || $hold < 0 || $fast_setup < 0 || $slow_hold < 0 || $unrouted > 0) } {
   exit 1
 }
 exit 0
