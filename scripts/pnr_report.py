@@ -24,7 +24,7 @@ SLACKS = {
     "worst setup slack at BC, all paths": ("BC", "setup"),
     "worst hold slack at WC, all paths": ("WC", "hold"),
 }
-UNIT_LINE = re.compile(r"unit \S+: (-?\d+\.\d|no register-to-register path)")
+UNIT_LINE = re.compile(r"unit \S+: (-?\d+\.\d from \S+ to \S+|no register-to-register path)")
 
 
 class ReportError(Exception):
@@ -56,14 +56,19 @@ def read_sta(path):
     return figures
 
 
-def read_drc(path):
-    with open(path) as metrics:
+def read_drc(metrics_path, report_path):
+    """Router violations from the route metrics, which the router's own report must agree with."""
+    with open(metrics_path) as metrics:
         try:
             value = json.load(metrics)[DRC_METRIC]
         except (ValueError, KeyError) as error:
-            raise ReportError(f"{path}: no {DRC_METRIC} ({error})")
+            raise ReportError(f"{metrics_path}: no {DRC_METRIC} ({error})")
     if not isinstance(value, int) or value < 0:
-        raise ReportError(f"{path}: {DRC_METRIC} is '{value}'")
+        raise ReportError(f"{metrics_path}: {DRC_METRIC} is '{value}'")
+    with open(report_path) as report:
+        listed = sum(1 for line in report if line.lstrip().startswith("violation type:"))
+    if listed != value:
+        raise ReportError(f"{report_path} lists {listed} violations, {metrics_path} counts {value}")
     return value
 
 
@@ -77,6 +82,7 @@ def module_figures(work, variant, module):
     odb = place("results", "6_final.odb")
     sta = place("reports", "sta_final.txt")
     route = place("logs", "5_2_route.json")
+    drc = place("reports", "5_route_drc.rpt")
 
     # a report older than the layout it describes comes from an earlier run
     if os.path.getmtime(sta) < os.path.getmtime(odb):
@@ -85,7 +91,7 @@ def module_figures(work, variant, module):
         raise ReportError(f"{odb} is older than {route}, so the last layout did not finish")
 
     figures = read_sta(sta)
-    figures["drc"] = read_drc(route)
+    figures["drc"] = read_drc(route, drc)
     return figures
 
 

@@ -18,8 +18,10 @@ export DESIGN_NICKNAME = $(SYN_DESIGN)
 export FLOW_VARIANT = map$(NUM_MAP)_k$(KMAX)_llr$(LLR_W)
 
 export VERILOG_FILES := $(addprefix $(SYN_ROOT)/,$(call syn_list_files,$(SYN_LISTS)) $(SYN_SOURCES))
+SYN_PARAMS ?=
+
 # a top without one of these parameters ignores it
-export VERILOG_TOP_PARAMS = NUM_MAP $(NUM_MAP) KMAX $(KMAX) LLR_W $(LLR_W)
+export VERILOG_TOP_PARAMS = NUM_MAP $(NUM_MAP) KMAX $(KMAX) LLR_W $(LLR_W) $(SYN_PARAMS)
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 
 # synthesis
