@@ -27,13 +27,15 @@ SYN_UNIT_EXTRA_hk_dma_rd := rtl/dma/dma.f
 SYN_UNIT_EXTRA_hk_dma_wr := rtl/dma/dma.f
 SYN_UNIT_EXTRA_hk_enc := rtl/qpp/qpp.f
 
-# Sub-modules of hk_rx. A sub-module taken as top is given the sizes that its parent derives
-# from KMAX; $(call syn_unit_params,module,kmax)
+# Sub-modules of hk_rx. A sub-module taken as top is given the sizes that hk_tdec and its
+# parent derive from NUM_MAP and KMAX; $(call syn_unit_params,module,num_map,kmax)
 SYN_UNIT_EXTRA_hk_ratematch_cmb := rtl/ratematch/ratematch.f
-SYN_UNIT_EXTRA_hk_ratematch_load := rtl/ratematch/ratematch.f
+SYN_UNIT_EXTRA_hk_ratematch_load := rtl/ratematch/ratematch.f rtl/iter/iter.f
 SYN_UNIT_EXTRA_hk_softbuf_ctrl := rtl/softbuf/softbuf.f
 SYN_UNIT_EXTRA_hk_softbuf_data := rtl/softbuf/softbuf.f
-SYN_UNIT_PARAMS_hk_softbuf_data = WORDS hk_pkg::ncb_max($(2))/8
+SYN_UNIT_PARAMS_hk_ratematch_load = BANK_W hk_iter_pkg::bank_w($(2)) \
+  WORD_W hk_iter_pkg::load_word_w(hk_iter_pkg::seg_max($(3),$(2)))
+SYN_UNIT_PARAMS_hk_softbuf_data = WORDS hk_pkg::ncb_max($(3))/8
 syn_unit_params = $(SYN_UNIT_PARAMS_$(1))
 
 # sub-modules of hk_regs_jobq, which take their sizes from the package
@@ -46,7 +48,7 @@ $(foreach module,$(SYN_JOBQ_PARTS),$(eval SYN_UNIT_EXTRA_$(module) := rtl/regs_j
 syn_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \
   SYN_DESIGN=$(1) SYN_TOP=$(2) SYN_LISTS="$(3)" SYN_SOURCES="$(4)" \
-  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) SYN_PARAMS="$(call syn_unit_params,$(1),$(6))" $(8)
+  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) SYN_PARAMS="$(call syn_unit_params,$(1),$(5),$(6))" $(8)
 
 # flow stages, then the timing report of the last one
 # $(call syn_run,design,top,lists,sources,num_map,kmax,llr_w,stage)
@@ -70,7 +72,9 @@ synth-unit:
 
 # Layout runs module by module at the layout build, smallest first, one at a time. A unit
 # too large to lay out here whole is replaced by its largest sub-modules.
-PNR_MODULES ?= hk_qpp hk_dma_rd hk_dma_wr hk_crc_out hk_enc hk_map hk_demap hk_iter
+PNR_MODULES ?= hk_ring_ctrl hk_qpp hk_ratematch_cmb hk_tag_cam hk_job_sweep hk_job_issue \
+  hk_desc_check hk_dma_rd hk_dma_wr hk_ratematch_load hk_crc_out hk_softbuf_ctrl hk_softbuf_data \
+  hk_enc hk_cpl_writer hk_job_table hk_map hk_demap hk_iter
 PNR_VARIANT := map$(PNR_NUM_MAP)_k$(PNR_KMAX)_llr$(PNR_LLR_W)
 PNR_REPORT = $(PYTHON) scripts/pnr_report.py --work $(SYN_BUILD) --variant $(PNR_VARIANT) $(PNR_MODULES)
 
