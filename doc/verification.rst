@@ -23,6 +23,13 @@ is missing or when a proof is left undecided.
    * - ``mutants``
      - The planted faults of ``dv/mutants/mutants.tsv``, each against its
        test, with the proofs of equivalence for the survivors.
+   * - ``pnr``
+     - Layout of the layout build module by module, outside CI, with every
+       net routed, no router DRC violation and no negative slack at either
+       corner.
+   * - ``gate``
+     - ``top_directed`` on the synthesized netlist of the layout build, and a
+       reset from X in Icarus, outside CI.
 
 Coverage
 --------
@@ -447,3 +454,164 @@ a context request in the next cycle, and only then, is assumed in the proof for
 mutant 20 and asserted in simulation by ``a_ctx_response`` and
 ``a_ctx_no_stray_response`` in hk_regs_jobq_chk. The two rules proved on
 hk_crc_out and hk_desc_check have no concurrent assertion in the checkers.
+
+Layout
+------
+
+``make pnr`` lays out the layout build (NUM_MAP = 2, KMAX = 2,048,
+LLR_W = 6) with the stock OpenROAD flow on ASAP7, from the one
+``syn/config.mk`` and ``syn/constraint.sdc``. The whole hk_tdec at this build
+is far past 40,000 cells, so it is laid out unit by unit. Each unit is taken
+through its flat lint wrapper, as in ``make synth-unit``. A layout of 60,000
+cells takes about 18 GB, so the two units past that size are laid out as their
+largest sub-modules:
+
+- hk_rx as hk_ratematch_cmb, hk_ratematch_load, hk_softbuf_ctrl and
+  hk_softbuf_data;
+- hk_regs_jobq as hk_job_table, hk_cpl_writer, hk_desc_check, hk_job_issue,
+  hk_job_sweep, hk_tag_cam and one hk_ring_ctrl.
+
+The cell counts at the layout build come from
+``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 10
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+   * - hk_qpp
+     - 4,511
+     - 377
+     - 2
+   * - hk_dma_rd
+     - 16,062
+     - 2,724
+     - 0
+   * - hk_dma_wr
+     - 19,940
+     - 3,259
+     - 12
+   * - hk_crc_out
+     - 24,681
+     - 3,478
+     - 0
+   * - hk_enc
+     - 27,977
+     - 5,052
+     - 5
+   * - hk_map
+     - 43,558
+     - 5,896
+     - 9
+   * - hk_demap
+     - 50,499
+     - 4,439
+     - 0
+   * - hk_iter
+     - 55,124
+     - 6,313
+     - 28
+   * - hk_rx
+     - 91,271
+     - 14,616
+     - 28
+   * - hk_regs_jobq
+     - 132,292
+     - 15,960
+     - 12
+
+The logic of hk_rx and hk_regs_jobq outside the named sub-modules, and the
+wiring between units, is not laid out. A sub-module taken as top gets the sizes that
+hk_tdec and its parent derive from NUM_MAP and KMAX as top parameters
+(``SYN_UNIT_PARAMS_<module>`` in ``syn/flow.mk``).
+
+The modules are listed in ``PNR_MODULES`` in ``syn/flow.mk``, smallest first,
+and run one after another, each in its own work folder
+(``build/syn/{results,reports,logs}/asap7/<module>/map2_k2048_llr6``).
+``make pnr-<module>`` runs one of them, and ``make pnr-report`` prints the
+figures of the layouts that have finished without running the flow.
+
+Every module runs through the finish stage of the flow. The SDC gives every
+port of the module the same clock and port delays as the top, so a path that
+crosses from one unit into the next is budgeted 30 % of the period on each
+side. ``syn/sta.tcl`` then loads ``6_final.odb`` with the extracted SPEF and
+writes ``sta_final.txt``, and ``scripts/pnr_report.py`` prints one line per
+module and corner from it. The report fails on any of the conditions below, on
+a missing report or figure, on a header line of ``sta_final.txt`` that it
+cannot parse, and on a report older than the layout it describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 22
+
+   * - Figure
+     - Source
+     - Fails when
+   * - Cells
+     - Instances of ``6_final.odb`` without fillers, decaps and taps
+     - never on its own
+   * - Routed and unrouted nets
+     - Signal nets with two or more pins, with or without wires
+     - any net is unrouted
+   * - Router DRC violations
+     - ``detailedroute__route__drc_errors`` of the detailed-route metrics
+     - any violation
+   * - Setup and hold slack
+     - OpenSTA on the routed design with SPEF, at WC and at BC, all paths
+       including ports
+     - either slack is negative at either corner
+
+The layouts that have finished gave these figures (``make pnr-report``). Slack
+is over all paths, ports included, and every finished layout has every net
+routed and no router DRC violation. The other modules of ``PNR_MODULES`` have
+not been laid out yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 12 12 12 12
+
+   * - Module
+     - Cells
+     - Routed nets
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Setup, BC (ps)
+     - Hold, WC (ps)
+   * - hk_qpp
+     - 4,655
+     - 4,786
+     - +623.5
+     - +6.5
+     - +771.9
+     - +16.9
+
+Gate-level checks
+-----------------
+
+``make gate`` synthesizes the whole hk_tdec at the layout build (flow stage
+synth only, ``1_2_yosys.v``) and runs two checks on the netlist. Neither runs
+in CI. Both use the standard-cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
+``empty.v``) and the macro models of ``rtl/macros``.
+
+``make gate-sim`` builds the top-level bench with Verilator, with the netlist in
+place of ``rtl/hk_tdec.f`` and the bench parameters set to those of synthesis,
+and runs ``top_directed`` against the model. The unit checkers and cover points
+are left out because the netlist is flat.
+
+``make gate-reset`` starts the netlist in Icarus Verilog from X, with every
+flop and macro word unknown and the inputs idle at zero. It holds ``rst_n`` low
+for 16 cycles with the clock running, releases it, and checks in each of the
+next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
+``m_axis_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``m_axi_arvalid``, ``m_axi_rready`` and ``irq`` are known. The harness is
+``dv/gate/hk_gate_reset_tb.sv``.
+
+The netlist of the layout build has 474,853 cells, and its synthesis took
+38 minutes on a shared machine. On it, ``make gate-reset``
+passed, with 56 s of Icarus compile and 41 s of simulation. The Verilator
+build and run of ``top_directed`` on the netlist (``make gate-sim``) have not
+finished yet.
