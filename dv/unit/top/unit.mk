@@ -2,7 +2,7 @@ TOP_TB_LIST := dv/tb/tb.f
 TOP_RTL_LIST := rtl/hk_tdec.f
 TOP_SIM := $(BUILD_DIR)/top/obj/sim
 TOP_SMALL_SIM := $(BUILD_DIR)/top_small/obj/sim
-TOP_SMALL_PARAMS := -GNUM_MAP=2 -GKMAX=2048 -GLLR_W=5
+TOP_SMALL_PARAMS := -GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6
 TOP_SEEDS ?= 1 2 3
 
 # the top module itself, while the RTL list does not name it
