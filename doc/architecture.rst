@@ -259,6 +259,10 @@ word per cycle for read latencies up to about 90 cycles. At LLR_W = 8 one read
 of the whole image is made and each beat is written one cycle after it arrives.
 
 No read is started after the job is killed or after a read reports an error.
+A job whose refill is outstanding is held by the soft buffer from the cycle in
+which it is seen bound or killed until the refill has ended, so its handle is
+never reused under a live read. The job table kills a posted job that expires,
+so an expiry during a prefetch refill takes the same path as an abort.
 The refill ends when every open read has returned its status and the last word
 is in the bank, and it reports an error if a read failed or if part of the
 image was never read. After a good end the slot becomes a prefetched slot of

@@ -64,9 +64,8 @@ instrumented top-level simulation is 7.1 MB against 4.2 MB, which lengthens its
 C++ build. ``COVERAGE=0`` builds without the counters, and the mutant runs use
 it.
 
-A run of every test of ``make test`` gave these figures. Every cover point of
-the test plan was hit, ``top_random`` is a known failure and adds no data, and
-no line or branch is excluded.
+A run of every test of ``make test`` in CI gave these figures. Every cover
+point of the test plan was hit, and no line or branch is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -76,8 +75,8 @@ no line or branch is excluded.
      - Lines
      - Branches
    * - common
-     - 32 of 32, 100.0 %
-     - 56 of 56, 100.0 %
+     - 30 of 30, 100.0 %
+     - 60 of 60, 100.0 %
    * - crc_out
      - 140 of 143, 97.9 %
      - 150 of 154, 97.4 %
@@ -85,14 +84,14 @@ no line or branch is excluded.
      - 206 of 208, 99.0 %
      - 161 of 169, 95.3 %
    * - dma
-     - 279 of 279, 100.0 %
-     - 172 of 172, 100.0 %
+     - 220 of 220, 100.0 %
+     - 146 of 146, 100.0 %
    * - enc
      - 232 of 243, 95.5 %
      - 207 of 220, 94.1 %
    * - iter
-     - 250 of 253, 98.8 %
-     - 215 of 230, 93.5 %
+     - 248 of 251, 98.8 %
+     - 213 of 228, 93.4 %
    * - map
      - 197 of 197, 100.0 %
      - 133 of 133, 100.0 %
@@ -103,18 +102,17 @@ no line or branch is excluded.
      - 273 of 277, 98.6 %
      - 203 of 210, 96.7 %
    * - regs_jobq
-     - 455 of 461, 98.7 %
-     - 336 of 338, 99.4 %
+     - 464 of 470, 98.7 %
+     - 334 of 336, 99.4 %
    * - softbuf
-     - 226 of 231, 97.8 %
-     - 124 of 138, 89.9 %
+     - 389 of 389, 100.0 %
+     - 233 of 240, 97.1 %
    * - all of ``rtl/``
-     - 2,387 of 2,422, 98.6 %
-     - 1,856 of 1,920, 96.7 %
+     - 2,496 of 2,526, 98.8 %
+     - 1,939 of 1,996, 97.1 %
 
-The 90 % figures apply to the whole of ``rtl/``. The soft buffer's branches
-are under 90 % on their own, and most of the branches it misses are in
-hk_softbuf_ctrl.
+The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
+on its own too.
 
 Test plan
 ---------

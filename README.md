@@ -40,12 +40,12 @@ faults in `doc/verification.rst`. Software uses `sw/include/hk_tdec_regs.h`.
 
 | Feature | State |
 | --- | --- |
-| Eight job rings, descriptor fetch and validation, tag lookup, completions, interrupts, abort | built, unit-tested, tested at the top level, one-completion proof |
+| Eight job rings, descriptor fetch and validation, tag lookup, completions, interrupts, abort, posting limit to within 64 cycles | built, unit-tested, tested at the top level, one-completion and record-time proofs |
 | AXI4 master, 16 reads and 8 writes live, 4 KB splits, time limits, errors charged to jobs | built, unit-tested, tested at the top level |
 | Demapper for QPSK, 8PSK and 4+12 16APSK with programmable labels and ring ratio | built, unit-tested, tested at the top level |
 | Rate recovery with programmable sub-block permutation, K0, filler and tails | built, unit-tested, tested at the top level |
 | Soft combining with saturation in four SECDED-protected slot banks, process table | built, unit-tested, tested at the top level |
-| Spill and refill of soft buffer images over DMA | built, unit-tested, tested at the top level |
+| Spill and refill of soft buffer images over DMA, two code words per beat (one at LLR_W = 8) | built, unit-tested, tested at the top level |
 | QPP address generators for all engines, bank conflict check | built, unit-tested, bounded proofs at 2 and 4 engines |
 | Max-log-MAP engine for 4, 8 or 16 states, windows of 32 to 64, NII seeds, termination | built, unit-tested, tested at the top level |
 | Half-iteration scheduler, extrinsic memories with SECDED, stop rules | built, decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16, tested at the top level |
@@ -58,7 +58,7 @@ Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
 | Build | NUM_MAP | KMAX | LLR_W | Top-level tests |
 | --- | --- | --- | --- | --- |
 | default | 8 | 8,192 | 6 | every top-level test |
-| small (the layout build) | 2 | 2,048 | 5 | directed, random |
+| small (the layout build) | 2 | 2,048 | 6 | directed, random |
 | map1 | 1 | 1,024 | 8 | directed, random, saturate |
 | map3 | 3 | 4,096 | 7 | directed, random, kmax, saturate |
 | map12 | 12 | 2,048 | 6 | directed, random, kmax |
@@ -85,51 +85,65 @@ side.
 | `accuracy-rtl` | 200 frames of target 2 through the RTL against the bit-exact model, outside CI |
 | `soak` | `top_rings` on `SOAK_SEEDS` with `SOAK_JOBS` jobs each (default 10 seeds of 2,000 jobs), outside CI |
 | `synth-unit UNIT=<module>` | synthesis and a post-synthesis timing report of one unit (`hk_rx` for the receive path, `hk_dma_rd` and `hk_dma_wr` for the DMA halves) |
-| `synth`, `pnr` | full-size synthesis, and layout at NUM_MAP = 2, KMAX = 2,048 |
+| `synth` | full-size synthesis and its timing report |
+| `pnr`, `pnr-<module>`, `pnr-report` | layout of the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6) module by module, one module, or the report of the finished layouts |
+| `gate` | `top_directed` on the synthesized netlist of the layout build, and a reset from X in Icarus |
 | `clean` | removes `build/` |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-eqy, Python 3 with NumPy, gcc and the OpenROAD flow for ASAP7.
+eqy, Python 3 with NumPy, gcc, Icarus Verilog and the OpenROAD flow for ASAP7.
+`synth`, `pnr` and `gate` need `FLOW_HOME` to point at the flow.
 
 A test that fails and is listed in `dv/known_failures.tsv` prints KNOWN FAIL
 and does not fail the run. Every such test is also listed below.
 
 ## Measured results
 
+Figures from `make test` are from seed 1 of the CI run of the tree that
+carries this README, unless a row says otherwise.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput (target 1): 8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back jobs, default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
-| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each | `model-target2` |
-| RTL against the bit-exact model on 200 of the target 2 frames (0.70 dB) | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl` |
-| Recovery (target 3), cycles from the event to the error record, worst of seeds 1 and 2 | ≤ 2,000, other rings continue | read SLVERR 45, read DECERR 45, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, tag mismatch 1,078, abort 433 | `test` (top_recover_*) |
-| Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 494 and 184 | `test` (top_refill_ecc, top_refill_err) |
+| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each (not rerun on this tree) | `model-target2` |
+| RTL against the bit-exact model on 200 of the target 2 frames (0.70 dB) | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both (not rerun on this tree) | `accuracy-rtl` |
+| Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | read SLVERR 43, read DECERR 43, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, abort 495 | `test` (top_recover_*) |
+| Recovery after a tag mismatch, cycles from posting plus the posting limit to the NO_BURST record | ≤ 2,000 | 76 (top_recover_tag_mismatch, records 26 to 72 cycles after the limit), 167 with 28 jobs of seven rings expiring together while the eighth decodes | `test` (top_recover_tag_mismatch, top_recover_expiry_burst) |
+| Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 412 and 121 | `test` (top_refill_ecc, top_refill_err) |
 | Abort done after a ring abort during outstanding output writes | ≤ 2,000 | 492, the ABORTED record after the job's last B response | `test` (top_abort_writes) |
+| ABORTED record of an encode job aborted while the modulator holds a label | ≤ 2,000 | 13 cycles after the abort write, the held label kept, the block closed by a tlast beat with tuser set | `test` (top_enc_abort) |
 | 8PSK combining at K = 6,144 | one symbol per cycle | 6,148 symbols in 6,148 cycles | `test` (rx) |
+| Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6, memory always ready) | | 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles | `test` (rx, spill_time) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (2,434 of 2,464), branches 97.0 % (1,912 of 1,972), all 51 cover points hit, no exclusions | `coverage` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (2,496 of 2,526), branches 97.1 % (1,939 of 1,996), all 51 cover points hit, no exclusions | `coverage` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
+| Proofs | every entry passes | 13 entries pass, among them the one-completion proofs and `jobq_live` (record within 18 cycles of a job's end, depth 28) | `formal` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
-The full-size figures come from `make synth` (NUM_MAP = 8, KMAX = 8,192,
-LLR_W = 6) on the tree before spill and refill and before the fix of the
-ring register write checks. It has not been rerun since.
+`make synth` (NUM_MAP = 8, KMAX = 8,192, LLR_W = 6) was run on commit
+15a40bb, the tree before the soft buffer timing fixes, the packed spill image,
+the shared channel banks of hk_iter and the posting timer. It has not been
+rerun on the current tree. The all-paths figure leaves out `rst_n`, which
+fans out unbuffered until placement.
 
 | Figure | Measured |
 | --- | --- |
-| Cells, flops, macros | 857,691, 120,051, 282 |
-| Area | 196,086 µm² |
-| Worst setup slack, register to register | +126.9 ps (hk_softbuf, bank address to `read_written_q`) |
-| Worst setup slack, all paths | −280.0 ps (`pwdata` to `pslverr` in hk_regs_jobq, since fixed in the RTL, see below) |
+| Cells, flops, macros | 890,909, 125,206, 282 |
+| Area | 200,381 µm² |
+| Worst setup slack, register to register | +219.2 ps (hk_softbuf, bank address to `read_written_q`, since moved to the RAM output cycle) |
+| Worst setup slack, ports included | +167.4 ps (`paddr` to `prdata`) |
+| Worst hold slack at the fast corner, before clock tree and hold repair | −2.0 ps (completion data into a DMA write buffer macro) |
 
-Worst register-to-register slack of each unit inside the full-size netlist:
-hk_softbuf +126.9 ps, hk_regs_jobq +221.6, hk_ratematch +254.1, hk_enc +270.1,
-hk_crc_out +308.8, hk_demap +314.1, hk_iter +554.9, hk_dma +651.7,
-hk_map +651.8, hk_qpp +770.2 (`make synth`).
+Worst register-to-register slack of each unit inside that netlist: hk_softbuf
++219.2 ps, hk_regs_jobq +259.1, hk_ratematch +262.5, hk_demap +350.4,
+hk_crc_out +392.6, hk_dma +397.7, hk_enc +414.7, hk_iter +550.2, hk_map
++637.1, hk_qpp +742.2.
 
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
-named):
+named). Rows marked as earlier were measured before this tree and their units
+have changed since.
 
 | Unit | Cells | Flops | Macros | Register-to-register slack |
 | --- | --- | --- | --- | --- |
@@ -137,13 +151,36 @@ named):
 | hk_demap | 50,499 | 4,439 | 0 | +587.5 ps |
 | hk_crc_out | 24,681 | 3,478 | 0 | +1,173.6 ps |
 | hk_enc | 18,624 | 3,059 | 19 | +749.3 ps |
-| hk_iter | 195,475 | 23,545 | 112 | +968.9 ps |
-| hk_iter, NUM_MAP = 16 | 1,598,011 | 333,433 | 64 | +818.4 ps |
+| hk_iter | @ITER@ |
+| hk_iter, NUM_MAP = 16 | 293,692 | 35,466 | 112 | +826.3 ps (ports included +210.9 ps) |
 | hk_qpp | 11,064 | 884 | 4 | +1,035.3 ps |
-| hk_rx (hk_ratematch and hk_softbuf, KMAX = 1,024, with spill and refill) | 111,305 | 19,494 | 52 | +429.9 ps (all paths −218.5 ps, see Known issues) |
+| hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024 | 83,013 | 13,500 | 10 | +453.8 ps (ports included −33.0 ps, see Known issues) |
+| hk_rx, KMAX = 8,192 | 149,865 | 24,396 | 54 | +364.9 ps (hk_softbuf +503.5 ps, ports included −148.6 ps, see Known issues) |
 | hk_dma_rd | 16,062 | 2,724 | 0 | +1,005.1 ps |
 | hk_dma_wr | 19,940 | 3,259 | 12 | +1,192.2 ps |
-| hk_regs_jobq, with the ring register fix | 131,499 | 15,960 | 12 | +462.3 ps (all paths +120.4 ps) |
+| hk_regs_jobq | @JOBQ@ |
+
+## Layout
+
+`make pnr` lays out the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6)
+module by module from `syn/config.mk` and `syn/constraint.sdc`, because the
+whole block is far past 40,000 cells (474,853 cells after synthesis at that
+build). hk_rx and hk_regs_jobq are past the 60,000 cells that this machine
+can lay out, so they are laid out as their largest sub-modules, named in
+`PNR_MODULES` of `syn/flow.mk`. `make pnr-report` reads the flow's reports
+and fails on an unrouted net, a router DRC violation, negative setup or hold
+slack at either corner, or a missing or unreadable report. The method and the
+unit sizes at the layout build are in the Layout section of
+`doc/verification.rst`.
+
+| Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold BC | Setup BC | Hold WC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| hk_qpp | 4,655 | 4,786, 0 | 0 | +623.5 ps | +6.5 ps | +771.9 ps | +16.9 ps |
+
+The other 18 modules of `PNR_MODULES` have not been laid out. `make gate`
+synthesized the layout build, and `make gate-reset` passed on its netlist
+(Icarus, from X, every control output known in the 32 cycles after reset).
+`make gate-sim`, `top_directed` on that netlist, has not finished.
 
 ## Known issues
 
@@ -152,16 +189,16 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) and the gate-level check of its netlist | not run |
-| Full-size synthesis after spill, refill and the ring register fix | not rerun; the figures above are from the tree before them |
-| hk_softbuf register-to-register slack at full size | +126.9 ps, under the 10 % of the period kept for routing: the bank address selects one bit of the 3,168-bit `written_q` vector through one wide multiplexer in the cycle of the RAM read; registering the address or splitting the select over two cycles is the fix, not made yet |
-| `kill` to `sb_evt` in the `hk_rx` unit synthesis | −218.5 ps from input port to output port through the soft buffer's event priority chain, under the 30 % port delay budgets of unit synthesis; inside hk_tdec both ends are internal, and the full-size run that would time it has not been rerun |
-| hk_iter at NUM_MAP = 16 | 333,433 flops and 64 macros after unit synthesis; some arrays fall to flops at that size, which costs area and was not examined |
-| Refill after a kill that has already cleared | if a job is killed and its kill bit clears before hk_dma accepts the refill request, the refill read runs in full under that handle, which may by then belong to a new job; the data always goes to the right slot, but the read counts against the new job's limits and a read error would be charged to it |
-| Target 3 after a tag mismatch | a burst with an unknown tag has no completion, so the figure is the NO_BURST record of the job whose burst never came; the specification lets that expiry come up to 2,048 cycles after POST_TIMEOUT·1024, so the bound is met by the measured 1,078 cycles but not guaranteed by the specification |
-| One completion per job | the proof shows at most one record per job and no early slot reuse; that every accepted job ends is shown only by simulation and the recovery tests |
-| Reset with spill traffic (`top_reset_spill`) | the test runs enough weak first transmissions that 45 spills and 12 refills happen in its run, but it does not check that a spill is in flight at the reset cycle itself |
-| Design review S5 at the top level | the kill of an encode job with the modulator holding tready low is tested in the encoder bench only |
-| Flop arrays in hk_demap_queue and hk_ratematch_xpose | written without a RAM wrapper, so they carry no reset-quiet assertion; a write in reset does no harm there |
+| Layout (`make pnr`) | only hk_qpp has been laid out; the other 18 modules are not run yet, and the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Gate-level `top_directed` (`make gate-sim`) | not finished: the Verilator build of the 474,853-cell netlist had not left its front end after 17 minutes |
+| Full-size synthesis of the current tree | not rerun; the figures above are from commit 15a40bb |
+| Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
+| Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
+| `kill` into hk_ratematch in the `hk_rx` unit synthesis | the input `kill` reaches `u_ratematch.u_cmb.u_walk.nxt_len_q` with −33.0 ps at KMAX = 1,024 and −148.6 ps at 8,192 under the 30 % port delay budget of unit synthesis; inside hk_tdec the path starts at a job table register, where the full-size run gave hk_ratematch +262.5 ps register to register |
+| Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
+| hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
+| One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
+| Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
+| Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
