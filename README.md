@@ -142,8 +142,10 @@ hk_crc_out +392.6, hk_dma +397.7, hk_enc +414.7, hk_iter +550.2, hk_map
 +637.1, hk_qpp +742.2.
 
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
-named). Rows marked as earlier were measured before this tree and their units
-have changed since.
+named). The hk_iter, hk_rx and hk_regs_jobq rows are from this tree, the
+NUM_MAP = 16 row of hk_iter from the tree before the posting timer and soft
+buffer changes, which do not touch it, and the others from earlier trees whose
+units have not changed since.
 
 | Unit | Cells | Flops | Macros | Register-to-register slack |
 | --- | --- | --- | --- | --- |
@@ -151,14 +153,14 @@ have changed since.
 | hk_demap | 50,499 | 4,439 | 0 | +587.5 ps |
 | hk_crc_out | 24,681 | 3,478 | 0 | +1,173.6 ps |
 | hk_enc | 18,624 | 3,059 | 19 | +749.3 ps |
-| hk_iter | @ITER@ |
+| hk_iter | 193,216 | 21,979 | 112 | +931.6 ps |
 | hk_iter, NUM_MAP = 16 | 293,692 | 35,466 | 112 | +826.3 ps (ports included +210.9 ps) |
 | hk_qpp | 11,064 | 884 | 4 | +1,035.3 ps |
 | hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024 | 83,013 | 13,500 | 10 | +453.8 ps (ports included −33.0 ps, see Known issues) |
 | hk_rx, KMAX = 8,192 | 149,865 | 24,396 | 54 | +364.9 ps (hk_softbuf +503.5 ps, ports included −148.6 ps, see Known issues) |
 | hk_dma_rd | 16,062 | 2,724 | 0 | +1,005.1 ps |
 | hk_dma_wr | 19,940 | 3,259 | 12 | +1,192.2 ps |
-| hk_regs_jobq | @JOBQ@ |
+| hk_regs_jobq | 130,614 | 15,553 | 12 | +511.6 ps (all paths, `rst_n` included, +89.6 ps) |
 
 ## Layout
 
