@@ -144,8 +144,8 @@ hk_crc_out +392.6, hk_dma +397.7, hk_enc +414.7, hk_iter +550.2, hk_map
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
 named). The hk_iter, hk_rx and hk_regs_jobq rows are from this tree, the
 NUM_MAP = 16 row of hk_iter from the tree before the posting timer and soft
-buffer changes, which do not touch it, and the others from earlier trees whose
-units have not changed since.
+buffer changes, which do not touch it, and the others from earlier trees (these
+units have not changed since commit 15a40bb).
 
 | Unit | Cells | Flops | Macros | Register-to-register slack |
 | --- | --- | --- | --- | --- |
