@@ -621,6 +621,13 @@ not been laid out yet.
      - +6.5
      - +771.9
      - +16.9
+   * - hk_dma_rd
+     - 17,371
+     - 17,709
+     - +389.2
+     - +40.9
+     - +615.1
+     - +29.1
 
 Gate-level checks
 -----------------

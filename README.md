@@ -178,8 +178,9 @@ unit sizes at the layout build are in the Layout section of
 | Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold BC | Setup BC | Hold WC |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | hk_qpp | 4,655 | 4,786, 0 | 0 | +623.5 ps | +6.5 ps | +771.9 ps | +16.9 ps |
+| hk_dma_rd | 17,371 | 17,709, 0 | 0 | +389.2 ps | +40.9 ps | +615.1 ps | +29.1 ps |
 
-The other 18 modules of `PNR_MODULES` have not been laid out. `make gate`
+The other 17 modules of `PNR_MODULES` have not been laid out. `make gate`
 synthesized the layout build, and `make gate-reset` passed on its netlist
 (Icarus, from X, every control output known in the 32 cycles after reset).
 `make gate-sim`, `top_directed` on that netlist, has not finished.
@@ -191,7 +192,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | only hk_qpp has been laid out; the other 18 modules are not run yet, and the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | only hk_qpp and hk_dma_rd have been laid out; the other 17 modules are not run yet, and the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Gate-level `top_directed` (`make gate-sim`) | not finished: the Verilator build of the 474,853-cell netlist had not left its front end after 17 minutes |
 | Full-size synthesis of the current tree | not rerun; the figures above are from commit 15a40bb |
 | Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
