@@ -43,8 +43,10 @@ Units
      - Main storage
    * - hk_regs_jobq
      - APB registers, rings, descriptor fetch and validation, job table, tag
-       lookup, stage holders, kill, completions, interrupts, abort
-     - job table, per-ring completion order
+       lookup, stage holders, posting limit, kill, completions, interrupts,
+       abort
+     - descriptor staging, job contexts, job table, per-ring completion
+       order
    * - hk_dma
      - AXI4 master for every client, splits, IDs, live limits, time limits,
        error charging
@@ -52,7 +54,7 @@ Units
    * - hk_demap
      - burst framing, tag lookup, reciprocal of the noise variance, max-log
        LLRs, saturation
-     - none
+     - 16-entry LLR queue in flops
    * - hk_ratematch
      - received index to circular position, combine requests, load pass with
        transpose, filler and tails
@@ -63,7 +65,7 @@ Units
    * - hk_qpp
      - per-engine interleaver addresses in bank and offset form, replayed
        write addresses, conflict check
-     - window address buffers
+     - window address buffer of three windows
    * - hk_map
      - radix-2 max-log-MAP engine, windowed forward and backward recursions,
        LLR and extrinsic
@@ -88,16 +90,348 @@ holder, and after a kill every holder reports the job released. A handle is
 reused only when every holder has released it, its writes have drained and its
 completion has been written.
 
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Modports
+     - Carries
+   * - hk_ctx_if
+     - unit, jobq
+     - context reads of one unit, answered from the job context memory
+   * - hk_evt_if
+     - unit, jobq
+     - job events of one unit (take, pass, done, error, released, corrected
+       words)
+   * - hk_kill_if
+     - unit, jobq
+     - the kill bit of every job slot, to every unit and hk_dma
+   * - hk_csr_if
+     - jobq, dma, softbuf, iter
+     - DMA_TIMEOUT and ECC_INJECT settings out, status and counts back
+   * - hk_stat_if
+     - jobq, stats
+     - one update per completion record, and the statistics register reads
+   * - hk_tag_if
+     - demap, jobq
+     - burst header lookup and the bound handle
+   * - hk_post_if
+     - jobq, softbuf
+     - posted decode jobs, and process images released by a CRC pass
+   * - hk_job_if
+     - src, dst
+     - encode jobs from hk_regs_jobq to hk_enc
+   * - hk_dma_rd_if
+     - client, dma
+     - descriptor, refill and payload reads
+   * - hk_dma_wr_if
+     - client, dma
+     - completion, output and spill writes
+   * - hk_llr_if
+     - src, dst
+     - the LLRs of one symbol per beat, hk_demap to hk_ratematch
+   * - hk_bind_if
+     - demap, softbuf
+     - the slot request of a burst whose header has bound its job
+   * - hk_cmb_if
+     - src, dst
+     - combine requests, one word and lane mask each
+   * - hk_sbrd_if
+     - src, dst
+     - word reads of the load pass, answered in order
+   * - hk_load_if
+     - src, dst
+     - natural-order words of 8 LLRs into a channel set of hk_iter
+   * - hk_engine_if
+     - iter, map
+     - half-iteration settings, step inputs and outputs of one engine
+   * - hk_addr_if
+     - iter, qpp
+     - interleaver settings and the per-step bank and offset of every engine
+   * - hk_hd_if
+     - iter, crc
+     - hard-decision reads of the check and output lanes
+
+Modules
+~~~~~~~
+
+Each unit is one directory of ``rtl`` with its own file list. The parent
+column names the module that instantiates each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Module
+     - Parent
+     - Function
+   * - hk_tdec
+     - none
+     - top level with flat ports, one instance of every unit and NUM_MAP
+       instances of hk_map
+   * - hk_regs_jobq
+     - hk_tdec
+     - job queue unit
+   * - hk_apb_regs
+     - hk_regs_jobq
+     - APB4 access, address decode, global registers and counters
+   * - hk_ring_ctrl
+     - hk_regs_jobq
+     - registers, fetch condition and interrupt of one ring (one per ring)
+   * - hk_desc_fetch
+     - hk_regs_jobq
+     - round-robin descriptor reads into eight staging buffers
+   * - hk_desc_check
+     - hk_regs_jobq
+     - validation in three stages, derived sizes, context write
+   * - hk_tag_cam
+     - hk_regs_jobq
+     - tags of posted decode jobs, header lookup and duplicate check
+   * - hk_job_table
+     - hk_regs_jobq
+     - slot allocation, phase, stage holders, kill, end and result of every
+       job slot, posting caps, process check
+   * - hk_popcount
+     - hk_job_table
+     - adder tree of the per-ring counts
+   * - hk_job_end
+     - hk_regs_jobq
+     - queue of job ends, the first end of a handle only
+   * - hk_job_sweep
+     - hk_regs_jobq
+     - abort walk and posting-limit scan
+   * - hk_job_issue
+     - hk_regs_jobq
+     - encode jobs to hk_enc and posting notices to hk_softbuf, in fetch order
+   * - hk_ctx_port
+     - hk_regs_jobq
+     - job context memory and the read ports of the units
+   * - hk_cpl_writer
+     - hk_regs_jobq
+     - per-ring lists of ended jobs and completion record writes
+   * - hk_dma
+     - hk_tdec
+     - DMA unit, time limit with its floor, fixed AXI attributes
+   * - hk_dma_rd
+     - hk_dma
+     - read half, client requests, reserved descriptor read, beat routing
+   * - hk_dma_wr
+     - hk_dma
+     - write half, completion priority, W channel order, output queue
+   * - hk_dma_wr_intake
+     - hk_dma_wr
+     - write buffer of one client and its complete bursts in fill order
+   * - hk_dma_ctx
+     - hk_dma_rd, hk_dma_wr
+     - request contexts, bursts created and ended, per-job request counts
+   * - hk_dma_slots
+     - hk_dma_rd, hk_dma_wr
+     - transaction slots, live and per-job limits, arbitration, address
+       channel, response match, time-outs
+   * - hk_dma_ids
+     - hk_dma_slots
+     - free list of AXI IDs
+   * - hk_dma_timer
+     - hk_dma_slots
+     - time limit of one transaction slot
+   * - hk_demap
+     - hk_tdec
+     - demapper unit, burst framing, header, tag lookup, slot request, events
+   * - hk_demap_recip
+     - hk_demap
+     - reciprocal of the noise variance, one quotient bit per cycle
+   * - hk_demap_points
+     - hk_demap
+     - constellation points of the job on one shared multiplier
+   * - hk_demap_llr
+     - hk_demap
+     - LLR pipeline of 14 stages (metrics, minima, scaling, saturation)
+   * - hk_demap_queue
+     - hk_demap_llr
+     - LLR output queue in flops
+   * - hk_ratematch
+     - hk_tdec
+     - rate recovery unit, one job record per soft buffer slot, events
+   * - hk_ratematch_cmb
+     - hk_ratematch
+     - combine engine with input skid, walker and request queue
+   * - hk_ratematch_cols
+     - hk_ratematch_cmb
+     - column table and the start position K0, by restoring division by R
+   * - hk_ratematch_walk
+     - hk_ratematch_cmb
+     - received positions to word requests, up to four positions per cycle
+   * - hk_ratematch_load
+     - hk_ratematch
+     - load pass, soft buffer reads by column, natural-order words and tail
+       positions to hk_iter
+   * - hk_ratematch_xpose
+     - hk_ratematch_load
+     - two transpose buffers of 32 columns by 8 rows
+   * - hk_softbuf
+     - hk_tdec
+     - soft buffer unit
+   * - hk_softbuf_ctrl
+     - hk_softbuf
+     - slot records, table operations, refill hold, engine orders
+   * - hk_softbuf_bind
+     - hk_softbuf_ctrl
+     - slot requests of bound bursts
+   * - hk_softbuf_post
+     - hk_softbuf_ctrl
+     - prefetch decisions for posted jobs
+   * - hk_softbuf_victim
+     - hk_softbuf_ctrl
+     - slot classes, recency, free slot, prefetch to take over, spill victim
+   * - hk_softbuf_evt
+     - hk_softbuf_ctrl
+     - slot close, job events and ECC counts
+   * - hk_proc_table
+     - hk_softbuf_ctrl
+     - process states, slots and spill locations
+   * - hk_softbuf_data
+     - hk_softbuf
+     - combine and load pipelines, SECDED, bank port selection, injection
+   * - hk_softbuf_bank
+     - hk_softbuf_data
+     - one slot bank with its written flags
+   * - hk_softbuf_spill
+     - hk_softbuf
+     - spill engine
+   * - hk_softbuf_refill
+     - hk_softbuf
+     - refill engine and its beat buffer
+   * - hk_qpp
+     - hk_tdec
+     - interleaver unit, per-engine generators, write address replay, bank
+       conflict check
+   * - hk_qpp_setup
+     - hk_qpp
+     - residues and per-engine start values, one bit per step
+   * - hk_qpp_add
+     - hk_qpp, hk_qpp_lane
+     - mixed-radix add with both wrap candidates formed at once
+   * - hk_qpp_wrbuf
+     - hk_qpp
+     - window address buffer, which gives back the read addresses of a
+       window in reverse
+   * - hk_qpp_lane
+     - hk_enc_payload
+     - one interleaver address generator for the encoder
+   * - hk_map
+     - hk_tdec
+     - MAP engine, forward and backward units, window buffers
+   * - hk_map_ctrl
+     - hk_map
+     - half-iteration control, window schedule, tail steps
+   * - hk_map_trellis
+     - hk_map_ctrl
+     - trellis labels from the polynomials
+   * - hk_map_bmu
+     - hk_map
+     - branch metrics (one forward, one backward)
+   * - hk_map_acs
+     - hk_map
+     - radix-2 add-compare-select on modulo metrics (one forward, one
+       backward)
+   * - hk_map_llr
+     - hk_map
+     - LLR, extrinsic and hard decision in nine stages
+   * - hk_map_seed
+     - hk_map
+     - start vectors, NII seed store, segment boundary metrics
+   * - hk_iter
+     - hk_tdec
+     - scheduler unit, read and write pipelines, engine ports
+   * - hk_iter_jobs
+     - hk_iter
+     - job intake, channel set states, context reads
+   * - hk_iter_chan
+     - hk_iter
+     - channel RAMs of both sets
+   * - hk_iter_sched
+     - hk_iter
+     - job pick, half-iteration schedule, engine settings
+   * - hk_iter_xbar
+     - hk_iter
+     - bank crossbar (one for reads, one for writes)
+   * - hk_iter_gather
+     - hk_iter
+     - bank data into engine order
+   * - hk_iter_ext
+     - hk_iter
+     - extrinsic memories A and B with SECDED and error injection
+   * - hk_iter_hd
+     - hk_iter
+     - hard-decision buffers, stability compare, byte reads
+   * - hk_iter_stop
+     - hk_iter
+     - stop rules, buffer allocation, hand-over to the check and output lanes
+   * - hk_iter_evt
+     - hk_iter
+     - job events and ECC counts
+   * - hk_crc_out
+     - hk_tdec
+     - CRC and output unit, context port shared by the lanes
+   * - hk_crc_lane
+     - hk_crc_out
+     - check lane, CRC of the buffer of a finished half-iteration
+   * - hk_out_lane
+     - hk_crc_out
+     - output lane, final buffer read-out with its CRC, job events
+   * - hk_crc_engine
+     - hk_crc_lane, hk_out_lane
+     - 16-, 24- or 32-bit CRC, eight bits per cycle
+   * - hk_out_pack
+     - hk_crc_out
+     - output beats and the write request to hk_dma
+   * - hk_stats
+     - hk_crc_out
+     - per-ring statistics counters and their register reads
+   * - hk_enc
+     - hk_tdec
+     - encoder unit, job intake, coded bit buffer, events
+   * - hk_enc_payload
+     - hk_enc
+     - payload memory, bits in natural and interleaved order
+   * - hk_enc_rsc
+     - hk_enc
+     - two constituent encoders and their tail bits
+   * - hk_enc_write
+     - hk_enc
+     - coded bits into the coded bit buffer
+   * - hk_enc_cols
+     - hk_enc
+     - column table and the start position K0
+   * - hk_enc_walk
+     - hk_enc
+     - coded bit buffer read in transmission order
+   * - hk_enc_label
+     - hk_enc
+     - bit packer, label queue, output register, closing beat
+
+The shared modules are in ``rtl/common``: the RAM wrappers hk_ram_sp and
+hk_ram_1r1w with the macro instances hk_ram_sp_macro and hk_ram_1r1w_macro,
+hk_fifo (in flops, or in hk_ram_1r1w above 4,096 bits), hk_skid, and the
+SECDED coder hk_secded_enc and hk_secded_dec. ``rtl/macros`` holds the
+simulation models of the platform macros, built on hk_macro_sp_model and
+hk_macro_rf_model.
+
 Memories
 --------
 
 Sizes are for the default build (NUM_MAP = 8, KMAX = 8192, LLR_W = 6), where
 L_MAX = 1,024 and the longest circular buffer is 25,344 positions. Arrays above
 4,096 bits are built from the platform's RAM macros by the wrappers hk_ram_sp
-and hk_ram_1r1w. Every unit gates its RAM enables with ``rst_n``, because the
-addresses come from control state that is unknown until reset has been seen.
-The wrappers take ``rst_n`` as well, and their checkers assert that no RAM is
-read or written in reset.
+and hk_ram_1r1w, and smaller ones are kept in flops. For each shape the wrapper
+picks the macro whose tiling takes the least area, placement halo included.
+Every unit gates its RAM enables with ``rst_n``, because the addresses come
+from control state that is unknown until reset has been seen. The wrappers take
+``rst_n`` as well, and their checkers assert that no RAM is read or written in
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -105,21 +439,39 @@ read or written in reset.
    * - Memory
      - Organization
      - Bits
+     - Macros
    * - soft buffer
      - 4 slots × 3,168 words × (48 + 7)
      - 696,960
+     - 52 fakeram_256x64
    * - refill beat buffer
      - 64 beats × (2 · 55 + 11)
      - 7,744
+     - 2 fakeregfile_64x64
    * - channel sets
      - 8 engines × (256 + 512) words × 48
      - 294,912
+     - 48 fakeregfile_128x64
    * - extrinsic A and B
      - 2 × 8 engines × 1,024 words × (7 + 5)
      - 196,608
+     - 64 fakeram_512x8
    * - hard-decision buffers
-     - 2 × 8 × 1,024, in flops
+     - 2 × 8 × 1,024
      - 16,384
+     - none, in flops
+   * - α window buffers
+     - 8 engines × 128 × 160
+     - 163,840
+     - 24 fakeregfile_128x64
+   * - NII seed stores
+     - 8 engines × 64 × 160
+     - 81,920
+     - 48 fakeram7_64x28
+   * - window address buffer
+     - 192 × 104
+     - 19,968
+     - 4 fakeregfile_128x64
 
 Every engine has two channel RAMs with one read and one write port, one for
 systematic and one for parity LLRs. A word holds 8 consecutive positions of one
@@ -129,7 +481,50 @@ decoding of the other. At KMAX = 8192 every channel RAM is above 4,096 bits up
 to NUM_MAP = 16, so the channel memory is built from macros at every engine
 count. The hard-decision buffers stay in flops, because the engines write single
 bits at interleaved offsets and the RAM wrappers write whole words only. They
-hold HD_BUFS × KMAX bits at any engine count.
+hold HD_BUFS × NUM_MAP × L_MAX bits, which is HD_BUFS × KMAX when NUM_MAP is a
+power of two.
+
+Job queue
+---------
+
+hk_desc_fetch picks a ring round-robin among those that hk_ring_ctrl lets
+fetch, takes the lowest free job slot and reads the descriptor into one of
+eight staging buffers. Buffers go to hk_desc_check in fetch order once their
+read has ended. hk_desc_check validates one descriptor at a time in three
+stages, writes the job context into hk_ctx_port and reports the outcome. When
+a decode job is posted, its tag enters hk_tag_cam and hk_job_issue sends a
+posting notice to hk_softbuf. An encode job is queued for hk_enc. Any other
+outcome ends the job.
+
+The job table keeps for every slot its phase (fetch, posted or queued), the
+units that hold the job, the end, kill and record flags and the result. A unit
+takes a job with a take event and lets it go with a pass, done or released
+event. Ends come from validation, the six units and hk_job_sweep, and the first
+end of a handle wins. hk_tag_cam registers the header tag and compares it with
+every posted tag in the next cycle. A hit binds the job to hk_demap.
+
+hk_job_sweep keeps an age for every slot in rounds of 64 cycles. A scan visits
+one slot per cycle and never pauses, so it sees each slot once per round. The
+age is cleared at posting and stepped at each visit, and a posted job expires
+at the visit at which its age has reached POST_TIMEOUT · 16 rounds. The first
+visit comes 1 to 64 cycles after posting, so a job expires between 1 and 64
+cycles after its limit, as the specification requires. A lookup hit on the
+scanned slot in the same cycle binds the job instead, and jobs of an aborting
+ring do not expire. The same module walks the jobs of an aborting ring and ends
+one per cycle with ABORTED. An expiry takes the end port first and the walk
+waits a cycle.
+
+The job table sets a job's kill bit on the abort walk, on an error event of a
+unit, and on the end of a job that is still posted. An expired job is therefore
+killed as an aborted one is, and keeps NO_BURST. The kill bit stays set until
+the slot is released. A slot is released once its record is written, no unit
+holds it, none of its writes is pending and it waits in no hand-over queue.
+
+hk_cpl_writer lists the ended jobs of each ring through the slots, in the order
+in which they ended. The head of a ring is written once no unit holds its job,
+its writes have drained and the ring's completion queue has room. Records of
+different rings are written one at a time, each as one 16-byte write on the
+completion client of hk_dma.
 
 Soft buffer
 -----------
@@ -143,6 +538,28 @@ word. Every bank enable is held low while rst_n is low.
 
 A slot serves one client at a time. Combine and load reach only a bound slot,
 a spill reads only a slot in SPILL, and a refill writes only a slot in FILL.
+
+hk_softbuf_ctrl keeps the slot records and, in hk_proc_table, the process
+table. hk_softbuf_bind serves the slot requests of bound bursts and
+hk_softbuf_post the prefetches of posted jobs. hk_softbuf_victim sorts the
+slots into their states, keeps their recency and names the free slot, the
+prefetch to take over and the spill victim. hk_softbuf_evt closes drained slots
+and sends the job events and ECC counts. The control makes at most one change
+to the process table per cycle. An image release by a CRC pass has no ready and
+comes first, then the refill hold, a close, a bind, and the engine ends, spill
+and post. Kills and image releases are taken one cycle late, so that no input
+port reaches the event port through this chain. hk_softbuf_spill and
+hk_softbuf_refill move images on slots that no other client uses.
+
+hk_softbuf_data holds the four hk_softbuf_bank instances and two pipelines of
+four stages that never stall. A combine reads the word, registers it, corrects
+it and adds the new LLRs with symmetric saturation, and writes it back. A word
+with a double-bit error is not written back. A load read returns the corrected
+word to hk_ratematch and writes it back when a single-bit error was corrected.
+A bank port takes a write first, then a combine read, then a load read. A word
+is combined again only after its last write has left the pipeline, and combine
+and load never have the same slot in flight. Spill reads and refill writes use
+the port of their own slot, which neither pipeline uses then.
 
 .. list-table:: Slot states
    :header-rows: 1
@@ -259,10 +676,12 @@ word per cycle for read latencies up to about 90 cycles. At LLR_W = 8 one read
 of the whole image is made and each beat is written one cycle after it arrives.
 
 No read is started after the job is killed or after a read reports an error.
-A job whose refill is outstanding is held by the soft buffer from the cycle in
-which it is seen bound or killed until the refill has ended, so its handle is
-never reused under a live read. The job table kills a posted job that expires,
-so an expiry during a prefetch refill takes the same path as an abort.
+The soft buffer holds the job of an outstanding refill until the refill has
+ended, so its handle is never reused under a live read. A refill made for a
+bound burst holds its job from the start. A prefetch refill holds it from the
+cycle in which the soft buffer sees the job bound or killed, because only then
+can the job leave the posted state. The job table kills a posted job that
+expires, so an expiry during a prefetch refill takes the same path as an abort.
 The refill ends when every open read has returned its status and the last word
 is in the bank, and it reports an error if a read failed or if part of the
 image was never read. After a good end the slot becomes a prefetched slot of
@@ -301,6 +720,37 @@ the process has no image afterwards.
    * - job killed during its refill
      - as killed
      - EMPTY when its burst had bound, else SPILLED
+
+Decoder datapath
+----------------
+
+hk_ratematch loads a job into the free channel set of hk_iter, eight LLRs per
+cycle, while the job in the other set decodes. hk_iter_sched runs the
+half-iterations of the oldest loaded set. In every step hk_qpp gives each
+engine a bank and an offset. hk_iter registers them, routes them through
+hk_iter_xbar to the banks, reads the channel RAMs and the extrinsic memory of
+the half-iteration, decodes SECDED and puts the data back in engine order in
+hk_iter_gather. Step data reaches the engines five cycles after the read
+advance.
+
+Each hk_map runs its segment in windows of W steps. The forward unit takes one
+step per cycle in four stages (step inputs, Ls + La clipped, branch metrics,
+ACS) and writes the step inputs and α into window buffers that hold two
+windows. The backward unit reads window w from tick (w + 1)·W + 2, runs through
+it in reverse in four stages and feeds hk_map_llr, which gives the LLR, the
+extrinsic value and the hard decision nine stages later. β at every window
+start goes into the NII seed store of hk_map_seed and seeds the next iteration,
+and the engines exchange their boundary metrics at segment ends.
+
+Outputs come in the reverse order of each window. hk_qpp_wrbuf keeps the read
+addresses of three windows and gives them back in that order, so every output
+is written where its step was read. Engine 0 paces the writes. The write
+pipeline captures the outputs, routes them through a second hk_iter_xbar,
+encodes SECDED and writes the extrinsic memory, and the hard decision goes into
+the buffer of the half-iteration in hk_iter_hd, which compares it with the
+previous buffer. After each half-iteration hk_iter_stop applies the stop rules,
+offers the buffer to the check lane of hk_crc_out when its CRC is needed, and
+hands the final buffer to the output lane.
 
 Budgets
 -------
