@@ -6,9 +6,9 @@ part in it and worked from the requirements and the plan alone. Each finding
 below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5, and a
 review of the finished RTL and tests added R1 to R4. The last
-column names the test or run that covers each finding, or says that it does not
-exist yet. Top-level tests that still fail are listed in the known issues of
-the README.
+column names the tests that cover each finding. Every one of them runs in
+``make test``, and a test that still fails is listed in the known issues of the
+README.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +186,9 @@ the README.
        posting limit, so the NO_BURST record after a tag mismatch could come
        later than the 2,000 cycles of the recovery target.
      - missed target
-     - Posting stamps in units of 16 cycles and a sweep of one job slot per
-       cycle, so a job expires between 1 and 64 cycles after its limit.
+     - Each job slot counts the 64-cycle rounds of a scan that visits one
+       slot per cycle and never pauses, so a job expires between 1 and 64
+       cycles after its limit.
      - jobq_expiry, top_recover_tag_mismatch (measured from posting plus
        the limit) and top_recover_expiry_burst (seven rings expire together
        while the eighth decodes)
