@@ -12,6 +12,13 @@ is missing or when a proof is left undecided.
 
    * - Target
      - Checks
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on every lint configuration of the
+       ``unit.mk`` files, each a unit or primitive at the sizes it is used
+       at, and hk_tdec at the six top-level builds.
+   * - ``elab``
+     - Yosys elaboration of the same configurations, failing on a latch, a
+       combinational loop, or an undriven or multiply driven net.
    * - ``test``
      - Unit and top-level tests, directed and random on fixed seeds, against
        the bit-exact model, with every bound checker asserting.
@@ -19,7 +26,8 @@ is missing or when a proof is left undecided.
      - Line and branch coverage of ``rtl/`` over the runs of ``test``, and
        every cover point of the test plan below.
    * - ``formal``
-     - Every SymbiYosys task of the interleaver and one-completion proofs.
+     - Every SymbiYosys task of the interleaver, one-completion and record
+       time proofs.
    * - ``mutants``
      - The planted faults of ``dv/mutants/mutants.tsv``, each against its
        test, with the proofs of equivalence for the survivors.
@@ -30,6 +38,321 @@ is missing or when a proof is left undecided.
    * - ``gate``
      - ``top_directed`` on the synthesized netlist of the layout build, and a
        reset from X in Icarus, outside CI.
+
+Tests
+-----
+
+A test is one make target, ``run-<test>``, and ``make test`` runs every test
+of ``TESTS``. A test passes when its target exits with zero and its log holds
+no ``%Error`` or ``%Fatal`` line. Every simulation is built with assertions on
+and starts from random flop and memory contents (``--x-initial unique`` and
+``+verilator+rand+reset+2``). Expected values come from the bit-exact model in
+``dv/model``, which is written from the specification, or from a reference in
+the bench itself (a bit-serial CRC, the interleaver polynomial, a register
+model of the statistics counters), and never from the design.
+
+.. list-table:: Primitives and models
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Test
+     - Bench
+     - Runs
+   * - ``common_secded``
+     - hk_secded_tb
+     - the SECDED coder at data widths 6, 7, 8, 9, 40, 48, 56 and 64, with
+       single-bit and double-bit errors
+   * - ``common_ram``
+     - hk_ram_tb
+     - both RAM wrappers at seven single-port and six two-port shapes, in
+       flops and tiled from macros, against a reference array
+   * - ``common_stream``
+     - hk_stream_tb
+     - hk_fifo in flops at depths 1, 2, 5 and 16 and in RAM at 64 and 150,
+       and two skid buffers, under random valid and ready
+   * - ``common_regs_header``
+     - C program
+     - every value of ``sw/include/hk_tdec_regs.h`` against the register
+       tables of the specification, which ``scripts/spec_regs.py`` reads
+   * - ``model_core``
+     - hk_model_tb
+     - self-tests of the bit-exact model: the trellis table of the reference
+       tutorial, CRC, interleaver, validation, rate matching, combining
+       saturation, demapper, reciprocal, descriptor and record packing,
+       channel, saturated metric spread, noiseless decodes at K = 2,048 and
+       8,192, and the job model
+   * - ``model_pkg``
+     - hk_model_tb
+     - the derived sizes of hk_pkg against the model
+   * - ``model_float``
+     - ``float_test.py``
+     - self-tests of the NumPy float model
+   * - ``model_xcheck``
+     - ``xcheck.py``
+     - the bit-exact model against the float model, which must decode at
+       least 90 % of the frames and agree on 99 % of the hard decisions
+
+The unit benches drive a unit, or a group of units, through its interfaces
+with the neighbours modelled in the bench. The build parameters and run
+arguments of each test are in its ``unit.mk``.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Test
+     - Bench
+     - Runs
+   * - ``jobq_regs``
+     - hk_regs_jobq_tb
+     - reset values, writable bits, read-only registers and the ring
+       registers of hk_regs_jobq
+   * - ``jobq_invalid``
+     - hk_regs_jobq_tb
+     - every validation code and failed descriptor reads
+   * - ``jobq_dup_proc``
+     - hk_regs_jobq_tb
+     - duplicate tags and busy process IDs
+   * - ``jobq_cap``
+     - hk_regs_jobq_tb
+     - the posting cap and the reserved count
+   * - ``jobq_expiry``
+     - hk_regs_jobq_tb
+     - lookups at both edges of the expiry window, lowered limits, lookups in
+       the cycle of the expiry, and every ring full of expiring jobs until
+       both ends of the window have been seen
+   * - ``jobq_abort``
+     - hk_regs_jobq_tb
+     - aborts of jobs in every phase and holder, and an ended job that keeps
+       its status
+   * - ``jobq_cq_full``
+     - hk_regs_jobq_tb
+     - one ring with a full completion queue while another completes
+   * - ``jobq_cpl_err``
+     - hk_regs_jobq_tb
+     - a failed completion write
+   * - ``jobq_irq_phase``
+     - hk_regs_jobq_tb
+     - interrupt lines and the phase bit
+   * - ``jobq_set_clear``
+     - hk_regs_jobq_tb
+     - a record, good or failed, in the cycle of a clearing write
+   * - ``jobq_review_fill``
+     - hk_regs_jobq_tb
+     - eight rings of four posted jobs in 32 slots while ring 0 keeps
+       fetching
+   * - ``jobq_counters``
+     - hk_regs_jobq_tb
+     - the injection arm, bus status and the statistics registers
+   * - ``jobq_reset``
+     - hk_regs_jobq_tb
+     - reset in mid-traffic
+   * - ``jobq_random``
+     - hk_regs_jobq_tb
+     - random traffic on seeds 1 to 5
+   * - ``dma_random``
+     - hk_dma_tb
+     - random latency, reordering, interleaving and backpressure with 4 KB
+       splits
+   * - ``dma_errors``
+     - hk_dma_tb
+     - SLVERR and DECERR, also in requests that run into an error region
+   * - ``dma_timeout``
+     - hk_dma_tb
+     - silent and late regions, and the time limit at its edge
+   * - ``dma_exhaust``
+     - hk_dma_tb
+     - late responses that hold every ID
+   * - ``dma_limits``
+     - hk_dma_tb
+     - live limits, per-job limits, and the slots kept for descriptors and
+       completions
+   * - ``dma_kill``
+     - hk_dma_tb
+     - a killed job loses its unissued requests and the rest finish
+   * - ``dma_reset``
+     - hk_dma_tb
+     - reset in mid-traffic and requests in the first cycle after it
+   * - ``dma_hung``
+     - hk_dma_tb
+     - one job's region never answers while the other clients go on
+   * - ``demap_llr5``, ``demap_llr6``, ``demap_llr8``
+     - hk_demap_tb
+     - every modulation, extreme samples and settings, saturation, dropped
+       bursts, length errors, kills in the burst and in every setup cycle,
+       backpressure, reset and random traffic, at LLR_W = 5, 6 and 8
+   * - ``rx``, ``rx_w5``, ``rx_w8``
+     - hk_rx_tb
+     - hk_ratematch and hk_softbuf together: 8PSK at K = 6,144 at one symbol
+       per cycle, retransmissions, short and wrapping transmissions,
+       saturation, every modulation, binds in reverse posting order, kills,
+       ECC, image release, reset, random and concurrent jobs, spill, refill
+       and their failures, and the time of a maximum-size spill and refill
+       (``rx`` at the default build, ``rx_w5`` at LLR_W = 5 and KMAX = 1,024,
+       ``rx_w8`` at LLR_W = 8 and KMAX = 2,048, where the K = 6,144 case is
+       left out)
+   * - ``rx_softbuf``
+     - hk_sb_tb
+     - hk_softbuf alone, with combines that meet their own writes and the
+       refill of a killed job
+   * - ``qpp_m8``, ``qpp_m1_k1024``, ``qpp_m2_k2048``, ``qpp_m16``
+     - hk_qpp_tb
+     - addresses against the interleaver polynomial with random read and
+       write spacing, conflicting coefficients, reset in a half-iteration, and
+       the encoder lane
+   * - ``map_llr5``, ``map_llr6``, ``map_llr8``
+     - hk_map_tb
+     - the trellis example and decodes of the reference tutorial, random
+       jobs, saturated inputs on 16 states, and flushes and resets in
+       mid-half-iteration
+   * - ``dec_m8``, ``dec_m1_llr5``, ``dec_m2``, ``dec_m4_llr8``, ``dec_m12``,
+       ``dec_m16``
+     - hk_dec_tb
+     - hk_iter, hk_qpp, NUM_MAP hk_map and hk_crc_out bit-exact against the
+       model: basic and random jobs, each stop rule, back-to-back jobs with
+       the output lane held off, kills, extrinsic ECC, an interleaver
+       conflict, the largest block and the decode rate
+   * - ``dec_m2_outkill``
+     - hk_dec_tb
+     - kills of jobs that hk_crc_out holds while it reads and writes the block
+   * - ``crc_out``
+     - hk_crc_out_tb
+     - both lanes against a bit-serial CRC, the statistics against a register
+       model, reset in traffic, and counter saturation
+   * - ``enc_kmax1024``, ``enc_kmax8192``
+     - hk_enc_tb
+     - code shapes at the edges of the definition, the label rate, random
+       jobs, payload read faults, kills with the stream held off, late beats
+       of killed reads, and reset in mid-block
+
+.. list-table:: Top-level tests at the default build
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Runs
+   * - ``top_directed``
+     - one QPSK job at K = 1,024 with its interrupt, record and block
+   * - ``top_random``
+     - random valid jobs with gaps and backpressure on seeds 1 to 3
+   * - ``top_reset``
+     - reset twice in mid-traffic, an APB access and a burst header in the
+       first cycle after reset, then a clean job
+   * - ``top_regs``
+     - reset values, the registers of every ring, offsets outside the map and
+       unaligned ones, read-only registers, DROPPED and the ECC injection arm
+   * - ``top_invalid``
+     - every validation code on two rings, DUP_TAG, and stray or malformed
+       bursts
+   * - ``top_job_errors``
+     - PROC_BUSY, burst length errors, a failed descriptor read and NO_BURST
+   * - ``top_cq_full``
+     - a full completion queue on one ring while another completes
+   * - ``top_abort_reuse``
+     - an abort in the middle of a long burst with a new job behind it
+   * - ``top_silent``
+     - an output region that never answers while another ring completes
+   * - ``top_reverse``
+     - more posted jobs than soft buffer slots, bursts in reverse order
+   * - ``top_short_b2b``
+     - short jobs back to back while output writes are held off
+   * - ``top_throughput``
+     - target 1 (8PSK, K = 6,144, rate 1/3, six iterations, back-to-back
+       jobs)
+   * - ``top_encode``
+     - encode jobs on the label stream, looped back through AWGN as decode
+       bursts
+   * - ``top_enc_abort``
+     - aborts while the modulator holds a label in mid-block and on the tlast
+       beat
+   * - ``top_ecc``
+     - single-bit and double-bit errors in the soft buffer and both
+       extrinsic memories
+   * - ``top_recover_read_slverr``, ``top_recover_read_decerr``,
+       ``top_recover_write_timeout``, ``top_recover_ecc_sb``,
+       ``top_recover_ecc_ext``, ``top_recover_tag_mismatch``,
+       ``top_recover_abort``
+     - target 3, one event each, with the error record within 2,000 cycles
+       while ring 1 keeps completing
+   * - ``top_recover_expiry_burst``
+     - 28 jobs of seven rings expiring together while ring 0 decodes
+   * - ``top_retx``
+     - retransmissions at other redundancy versions combined into one
+       process each
+   * - ``top_spill``
+     - twice as many images as slots over four rings, every process
+       retransmitted, on seeds 1 and 2
+   * - ``top_spill_race``
+     - a retransmission posted as its process starts spilling, with late
+       write responses
+   * - ``top_refill_ecc``
+     - spilled images corrupted in memory by one and two bits
+   * - ``top_spill_err``
+     - spills into SLVERR memory and into memory that never answers
+   * - ``top_refill_err``
+     - a refill read that answers SLVERR
+   * - ``top_spill_abort``
+     - an abort of the ring whose job caused another ring's spill
+   * - ``top_refill_kill``
+     - an abort while the refill read waits for the bus
+   * - ``top_refill_expire``
+     - expiries during held refill reads, half of them answered with SLVERR
+   * - ``top_reset_spill_write``, ``top_reset_refill``
+     - reset while spill write bursts, or refill read beats, are in flight
+   * - ``top_short``
+     - segments of 8 steps, segments shorter than a window and partial
+       windows
+   * - ``top_crc_first``
+     - a CRC pass after the first half-iteration, then a retransmission that
+       starts from zeros
+   * - ``top_puncture``
+     - transmissions that send no parity of one constituent
+   * - ``top_saturate``
+     - every channel LLR saturated on 16 states, then a retransmission into
+       the saturated image
+   * - ``top_abort_writes``
+     - an abort during held output writes while ring 1 runs
+   * - ``top_rings``
+     - eight rings at once with backpressure and gaps on every port, 200 jobs
+       on each of seeds 1 to 3
+   * - ``top_reset_rings``, ``top_reset_spill``
+     - reset while several rings decode and a block is sent, the second with
+       spill and refill traffic, then clean jobs on every ring
+
+The same bench runs at five more builds. Each runs ``directed`` and
+``random``, and the corner cases that need its parameters.
+
+.. list-table:: Top-level tests at other builds
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Build
+     - Parameters
+     - Tests
+   * - small
+     - NUM_MAP = 2, KMAX = 2,048, LLR_W = 6
+     - ``top_small_directed``, ``top_small_random``
+   * - map1
+     - NUM_MAP = 1, KMAX = 1,024, LLR_W = 8
+     - ``top_map1_directed``, ``top_map1_random``, ``top_map1_saturate``
+   * - map3
+     - NUM_MAP = 3, KMAX = 4,096, LLR_W = 7
+     - ``top_map3_directed``, ``top_map3_random``, ``top_map3_kmax``,
+       ``top_map3_saturate``
+   * - map12
+     - NUM_MAP = 12, KMAX = 2,048, LLR_W = 6
+     - ``top_map12_directed``, ``top_map12_random``, ``top_map12_kmax``
+   * - map16
+     - NUM_MAP = 16, KMAX = 8,192, LLR_W = 5
+     - ``top_map16_directed``, ``top_map16_random``, ``top_map16_short``,
+       ``top_map16_crc_first``, ``top_map16_saturate``
+
+The ``kmax`` case decodes K = KMAX at the largest power-of-two engine count,
+and on every engine where NUM_MAP is not a power of two. Three runs are kept
+outside CI. ``make model-target2`` measures target 2 with the float and
+bit-exact models, ``make accuracy-rtl`` runs 200 of its frames through the RTL
+against the bit-exact model, and ``make soak`` runs ``top_rings`` on
+``SOAK_SEEDS`` with ``SOAK_JOBS`` jobs each.
 
 Coverage
 --------
@@ -120,7 +443,12 @@ Test plan
 The cover points are ``cover property`` statements in the checkers of
 ``dv/coverage``, one folder per unit. Each checker binds to its module, and a
 build takes the checkers of every unit that its file lists name, so unit
-benches and the top-level bench count the same points.
+benches and the top-level bench count the same points. ``make coverage`` reads
+the list below from this document. The bound checkers of ``dv/sva`` hold six
+more cover points (``c_kill_while_writing`` in hk_crc_out_chk,
+``c_closing``, ``c_closing_after_stall`` and ``c_overlap`` in hk_enc_chk,
+``c_conflict`` and ``c_two_windows_ahead`` in hk_qpp_chk), which are counted
+in the coverage data but are not part of the list.
 
 .. list-table::
    :header-rows: 1
@@ -251,13 +579,13 @@ benches and the top-level bench count the same points.
      - A spill ends with every write response OK.
    * - ``c_spill_failed``
      - hk_softbuf
-     - A spill ends with a failed write, so its process is lost.
+     - A spill ends with a failed or timed-out write, so its process is lost.
    * - ``c_refill_done``
      - hk_softbuf
-     - A refill writes its last word into the slot.
+     - A refill ends with every word in the slot and no read failed.
    * - ``c_refill_failed``
      - hk_softbuf
-     - A refill read fails.
+     - A refill ends with an error.
    * - ``c_ecc_single_ext_a``
      - hk_iter_ext
      - An extrinsic memory A word is corrected.
@@ -436,12 +764,34 @@ record within 2,000 cycles in which its completion queue has space
 (``a_abort_record_in_time``). The recovery tests and the completion time limits
 of the top-level bench check the rest.
 
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, three in each unit, 15 in
+control logic and 15 in datapath. Each row gives its ID, unit, file, line, kind,
+old text, new text and the test that must catch it. ``scripts/mutants_draw.sh``
+drew the lines with shuf and took each fault from a fixed list of operators.
+Rows are only added, and a row leaves the table only when it no longer builds
+or its line is gone. Rows 13 and 14 left when their lines moved into
+hk_dma_slots, and rows 31 and 32 were drawn in their place.
+
+``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to its
+own copy of the tree and runs the row's test there without coverage counters,
+with a time limit of 1,800 s. A failing test kills the mutant. A survivor
+counts only when it is proved equivalent (below) or waived in
+``dv/mutants/waivers.tsv``, which holds rows 3 and 10 with their reasons. A
+survivor without either, a row that does not build, a time-out and a line that
+no longer holds the old text fail the target. A survivor listed in
+``dv/known_failures.tsv`` as ``mutant-<ID>`` is reported as a known survivor
+instead.
+
 Mutant equivalence
-------------------
+~~~~~~~~~~~~~~~~~~
 
 A surviving mutant listed in ``dv/mutants/equivalent.tsv`` counts only when
 its proof passes again in the mutant run. A combinational equivalence is
-proved by eqy. A mutant that differs only in states that cannot be reached has
+proved by eqy, which ``scripts/mutant_eqy.sh`` runs on the module named in the
+table (mutant 24, hk_enc_walk). A mutant that differs only in states that cannot be reached has
 a SymbiYosys harness, ``formal/mutants/mutant<ID>.sby``, which
 ``scripts/mutant_sby.sh`` runs against a copy of the row's file with the
 mutation applied and the module renamed. The original and the mutated design
