@@ -94,7 +94,9 @@ model of the statistics counters), and never from the design.
 
 The unit benches drive a unit, or a group of units, through its interfaces
 with the neighbours modelled in the bench. The build parameters and run
-arguments of each test are in its ``unit.mk``.
+arguments of each test are in its ``unit.mk``. Every hk_dma test runs on seeds
+1 to 3, ``jobq_random`` on seeds 1 to 5, and every other unit test on one
+fixed seed.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -149,7 +151,7 @@ arguments of each test are in its ``unit.mk``.
      - reset in mid-traffic
    * - ``jobq_random``
      - hk_regs_jobq_tb
-     - random traffic on seeds 1 to 5
+     - random traffic
    * - ``dma_random``
      - hk_dma_tb
      - random latency, reordering, interleaving and backpressure with 4 KB
