@@ -297,6 +297,7 @@ package hk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_TIMEOUT = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_POST_TIMEOUT = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_SB_CORR = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_SB_UNCORR = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_EXT_CORR = 12'h028;
@@ -331,5 +332,7 @@ package hk_pkg;
   localparam logic [APB_ADDR_W-1:0] STAT_CLEAR = 12'h18;
 
   localparam logic [31:0] BLOCK_ID = 32'h484B_5444;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
 
 endpackage

@@ -115,8 +115,8 @@ module hk_apb_regs
   always_comb begin
     case (paddr[7:0])
       REG_ID[7:0], REG_CONFIG[7:0], REG_STATUS[7:0], REG_DROPPED[7:0], REG_DMA_TIMEOUT[7:0],
-      REG_POST_TIMEOUT[7:0], REG_ECC_INJECT[7:0], REG_ECC_SB_CORR[7:0], REG_ECC_SB_UNCORR[7:0],
-      REG_ECC_EXT_CORR[7:0], REG_ECC_EXT_UNCORR[7:0], REG_IRQ_PENDING[7:0]:
+      REG_POST_TIMEOUT[7:0], REG_ECC_INJECT[7:0], REG_VERSION[7:0], REG_ECC_SB_CORR[7:0],
+      REG_ECC_SB_UNCORR[7:0], REG_ECC_EXT_CORR[7:0], REG_ECC_EXT_UNCORR[7:0], REG_IRQ_PENDING[7:0]:
       global_valid = 1'b1;
       default: global_valid = 1'b0;
     endcase
@@ -228,6 +228,10 @@ module hk_apb_regs
         global_rd_data[1:0] = ecc_mem_q;
         global_rd_data[2]   = ecc_double_q;
         global_rd_data[8]   = ecc_arm_q;
+      end
+      REG_VERSION[7:0]: begin
+        global_rd_data[15:8] = VERSION_MAJOR;
+        global_rd_data[7:0]  = VERSION_MINOR;
       end
       REG_ECC_SB_CORR[7:0]: global_rd_data = counter_q[CNT_SB_CORR];
       REG_ECC_SB_UNCORR[7:0]: global_rd_data = counter_q[CNT_SB_UNCORR];

@@ -103,6 +103,10 @@ typedef struct {
   logic [31:0] writable;
 } reg_entry_t;
 
+// release 1.0
+localparam logic [11:0] VERSION_ADDR = 12'h01C;
+localparam logic [31:0] VERSION_RESET = 32'h0000_0100;
+
 task automatic test_regs();
   reg_entry_t table_g[$];
   logic [31:0] value;
@@ -120,6 +124,7 @@ task automatic test_regs();
   table_g.push_back('{REG_DMA_TIMEOUT, 32'd800, 32'hFFFF});
   table_g.push_back('{REG_POST_TIMEOUT, 32'd1024, 32'hFFFF});
   table_g.push_back('{REG_ECC_INJECT, 32'h0, 32'h107});
+  table_g.push_back('{VERSION_ADDR, VERSION_RESET, 32'h0});
   table_g.push_back('{REG_ECC_SB_CORR, 32'h0, 32'h0});
   table_g.push_back('{REG_ECC_SB_UNCORR, 32'h0, 32'h0});
   table_g.push_back('{REG_ECC_EXT_CORR, 32'h0, 32'h0});
@@ -160,6 +165,12 @@ task automatic test_regs();
   apb_write(REG_STATUS, 32'h0);
   apb_write(REG_IRQ_PENDING, 32'hFF);
   expect_reg(REG_STATUS, 32'h4, "STATUS after write");
+  apb_write(VERSION_ADDR, 32'hFFFF_FFFF);
+  expect_reg(VERSION_ADDR, VERSION_RESET, "VERSION after write");
+  apb_write(VERSION_ADDR, 32'h0);
+  expect_reg(VERSION_ADDR, VERSION_RESET, "VERSION after write of zero");
+  expect_error(1'b1, VERSION_ADDR, 32'h0, 4'h3, "partial write");
+  expect_reg(VERSION_ADDR, VERSION_RESET, "VERSION after a partial write");
 
   // ring registers
   for (int r = 0; r < NUM_RINGS; r++) begin
@@ -216,9 +227,9 @@ task automatic test_regs();
   end
 
   // error responses change nothing
-  expect_error(1'b0, 12'h01C, '0, 4'hF, "read of a hole");
-  expect_error(1'b1, 12'h01C, '1, 4'hF, "write of a hole");
+  expect_error(1'b1, 12'h034, '1, 4'hF, "write past the globals");
   expect_error(1'b0, 12'h034, '0, 4'hF, "read past the globals");
+  expect_error(1'b0, 12'h038, '0, 4'hF, "read past the globals");
   expect_error(1'b0, 12'h0FC, '0, 4'hF, "read past the globals");
   expect_error(1'b0, 12'h001, '0, 4'hF, "unaligned read");
   expect_error(1'b0, ring_reg(0, 12'h38), '0, 4'hF, "read past the ring block");
