@@ -217,7 +217,7 @@ Ports
    * - m_axis_tuser
      - out
      - 1
-     - block closed by an abort
+     - closing beat of a killed encode job
    * - m_axis_tlast
      - out
      - 1
@@ -253,6 +253,7 @@ after zero or more wait states. A read or write of an offset that is not in the
 register map, a write with ``pstrb`` other than 4'hF, and a write that the
 register refuses (given with the register) complete with ``pslverr`` high and
 change nothing. Reads of reserved bits return zero and writes to them are
+ignored. A write of a read-only register or bit completes without error and is
 ignored.
 
 Access types: RO read only, RW read and write, W1C write one to clear, WC any
@@ -314,6 +315,12 @@ Global registers
      - RW
      - 0
      - error injection, see ECC
+   * - 0x01C
+     - VERSION
+     - 15:8 MAJOR, 7:0 MINOR
+     - RO
+     - 0x00000100
+     - block version, 1.0 for this release
    * - 0x020
      - ECC_SB_CORR
      - 31:0
@@ -428,7 +435,7 @@ Ring r (0 to 7) has its registers at 0x100 + 0x40·r.
      - RING_CTRL
      - 0 ENABLE (RW), 1 ABORT (W1S), 10:8 CAP (RW)
      - see bits
-     - CAP = 4
+     - 0x400
      - fetch enable, abort, posting cap
    * - 0x2C
      - RING_STATUS
@@ -471,7 +478,8 @@ Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
 
 Ring r has its statistics at 0x400 + 0x20·r. Every counter is 32 bits, read
-only and saturating, and counts completion records written for the ring.
+only and saturating, and counts completion records written for the ring. A
+record whose write fails is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -587,18 +595,20 @@ records, and completion writes go first when several writes are ready. One job
 has at most 8 reads and 4 writes live at a time.
 
 Each transaction has a time limit of DMA_TIMEOUT cycles from its address
-handshake to its last response (the RLAST beat or the B response). A
-transaction that exceeds it fails, stops counting against the live limits at
-once, and keeps its ID reserved until its late response arrives, which is then
-accepted and discarded. A response of SLVERR or DECERR fails the transaction.
-A failed transaction fails the job that owns it (see Status codes), and the rest
-of that job's requests are still carried out or drained. When every read or
-every write ID is reserved, STATUS shows it and requests of that direction wait.
-
-A failed transaction also ends the rest of the transfer it belongs to: the
-remaining transactions of that transfer are not issued, and its remaining write
-data is taken and discarded. The job's other transfers still run. A response
+handshake to its last response (the RLAST beat or the B response). A response
 that arrives exactly DMA_TIMEOUT cycles after the address handshake is in time.
+The limit is compared with the count of every outstanding transaction in every
+cycle, so a new DMA_TIMEOUT value also applies to transactions already
+outstanding. A transaction that exceeds the limit fails, stops counting against
+the live limits at once, and keeps its ID reserved until its late response
+arrives, which is then accepted and discarded. A response of SLVERR or DECERR
+also fails the transaction. When every read or every write ID is reserved,
+STATUS shows it and requests of that direction wait.
+
+A failed transaction ends the rest of the transfer it belongs to, so the
+remaining transactions of that transfer are not issued, and its remaining write
+data is taken and discarded. It also fails the job that owns it (see Status
+codes), and the job is then killed (see Abort).
 
 When a job is killed, its transfers that are not yet issued are dropped at
 once, except its completion write. Completion writes and spill writes are not
@@ -619,16 +629,17 @@ Ring r holds RING_SIZE descriptors of 128 bytes at RING_BASE. Entry i is at
 RING_BASE + 128·i. Software writes descriptors at RING_TAIL and then advances
 RING_TAIL. The ring is empty when RING_HEAD = RING_TAIL, and software must keep
 one entry unused, so at most RING_SIZE − 1 descriptors are pending. A ring with
-RING_SIZE below 2 never fetches.
+RING_SIZE below 2 or CQ_SIZE below 2 never fetches. CQ_FULL reads 0 while
+CQ_SIZE is 0.
 
 The block fetches from rings with RING_CTRL.ENABLE set, RING_HEAD ≠ RING_TAIL,
 no RING_STATUS.CPL_ERR, and a completion queue that is not full, round-robin
 among those rings, one 128-byte read per descriptor. RING_HEAD advances by one,
-modulo RING_SIZE, when the read is issued. The read may still be outstanding
+modulo RING_SIZE, when the descriptor is taken for fetch, which is no later
+than the handshake of its read address. The read may still be outstanding
 then, so software reuses an entry only after the completion record that names
-it has been written. Every descriptor that RING_HEAD
-passes ends in exactly one completion record, whose RING_SLOT field is the
-descriptor's index i.
+it has been written. Every descriptor that RING_HEAD passes ends in exactly one
+completion record, whose RING_SLOT field is the descriptor's index i.
 
 Posting cap
 ~~~~~~~~~~~
@@ -648,8 +659,9 @@ Validation and posting
 A fetched descriptor is checked as given under Descriptors. The first failing
 check in table order ends the job at once with status INVALID and the check's
 code in DETAIL. Then a decode job whose tag equals the tag of a posted decode
-job of any ring ends with DUP_TAG, and a decode job whose process ID is held by
-any other unfinished decode job ends with PROC_BUSY. A descriptor read that
+job of any ring ends with DUP_TAG. A decode job ends with PROC_BUSY when its
+process ID belongs to another decode job that has been posted and whose
+completion write has not yet had its response. A descriptor read that
 fails ends the job with FETCH_ERR. Otherwise a decode job is posted and an encode
 job is queued for the encoder, in fetch order.
 
@@ -703,18 +715,22 @@ Writing 1 to RING_CTRL.ABORT clears RING_CTRL.ENABLE, stops the ring's fetch and
 kills every job of the ring whose status has not been recorded, including
 descriptors being fetched. Each killed job ends with status ABORTED. A job whose
 status was recorded before the abort (it had ended, successfully or not, and
-waits to write its completion) keeps that status. When the last completion
-record of the ring's jobs has been written (or has failed), RING_STATUS.ABORT_DONE
-is set. The abort completes within 2,000 cycles while the completion queue has
-space. The ring stays disabled until software sets RING_CTRL.ENABLE again, and
-RING_HEAD stays where it was, so descriptors not yet fetched are fetched then.
-Other rings are not affected.
+waits to write its completion) keeps that status. RING_STATUS.ABORT_DONE is set
+when the last completion record of the ring's jobs has been written (or has
+failed), or at once when no record of the ring is still to be written. The abort
+completes within 2,000 cycles while the completion queue has space. The ring
+stays disabled until software sets RING_CTRL.ENABLE again, and fetch resumes
+only after ABORT_DONE is set, even when ENABLE is set again before then.
+RING_HEAD is not moved back, so the descriptors that it has not passed are
+fetched then. Other rings are not affected.
 
-A killed job releases every resource within 200 cycles: its unissued DMA
-requests are dropped, its burst is drained, and the decoder abandons it. Its
-issued reads and writes end by response or time limit before its completion is
-written, so the record can come later than 200 cycles after the kill, by up to
-DMA_TIMEOUT cycles.
+A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
+in the same way when its status is recorded, and keeps that status. A killed job
+releases every resource within 200 cycles: its unissued DMA requests are
+dropped, its burst is drained, and the decoder abandons it. Its issued reads and
+writes end by response or time limit before its completion is written, so the
+record can come later than 200 cycles after the kill, by up to DMA_TIMEOUT
+cycles.
 
 Descriptors
 -----------
@@ -1197,7 +1213,7 @@ Constellations
 Points are numbered p = 0 … M−1. Point p has the unit vector (c_p, s_p) from the
 table below in units of 2^−14 and the radius ρ_p. Its coordinates, in input
 units, are X_p = rnd14(ρ_p·c_p) and Y_p = rnd14(ρ_p·s_p), where rnd14(v) =
-sign(v)·⌊(|v| + 2^13) / 2^14⌋. The radius is AMP for QPSK, 8PSK and the 16APSK
+sign(v)·⌊(\|v\| + 2^13) / 2^14⌋. The radius is AMP for QPSK, 8PSK and the 16APSK
 outer ring (p ≥ 4), and ⌊(AMP·RR + 128)/256⌋ for the 16APSK inner ring (p < 4).
 The label sent for point p is LABELS[p].
 
@@ -1274,14 +1290,15 @@ invalidates it. A job that ends with an error after its burst has bound and
 before its load pass has ended (BURST_LEN, ABORTED, AXI_ERR of a refill) also
 invalidates the image, because it may hold part of a burst. A job that never
 binds leaves the image untouched. The job that ends with BUF_LOST clears the
-lost mark, and the process then has no image.
+lost mark, and the process then has no image. A job with NEW_DATA set whose
+burst binds also clears the lost mark.
 
-An image is kept on chip or spilled to the process's SPILL_ADDR (from its
-latest job) as the block needs room. A spilled image of Ncb positions occupies
-Ncb bytes from SPILL_ADDR, or 2·Ncb bytes at LLR_W = 8. A spill writes every
-byte of that range with all strobes set, and neither a spill nor a refill
-touches memory outside it. Software provides SPILL_MAX bytes at SPILL_ADDR for
-every process that may be spilled.
+An image is kept on chip or spilled to the SPILL_ADDR of the latest job of the
+process whose burst has bound, as the block needs room. A spilled image of Ncb
+positions occupies Ncb bytes from SPILL_ADDR, or 2·Ncb bytes at LLR_W = 8. A
+spill writes every byte of that range with all strobes set, and neither a spill
+nor a refill touches memory outside it. Software provides SPILL_MAX bytes at
+SPILL_ADDR for every process that may be spilled.
 
 The layout of the image belongs to the block, except that bits 1:0 of every
 16-byte beat lie in one SECDED-protected word. A fault in memory that inverts
@@ -1364,16 +1381,15 @@ constituent code, and the branch metric::
 Segments, windows and recursions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The K steps are split into P segments of L steps, and segment j covers steps
+jL … jL + L − 1 with local steps x = 0 … L−1. Each segment is split into
+n_w = ⌈L/W⌉ windows, window w covering local steps wW to min((w+1)W, L) − 1.
+
 In step x of a half-iteration, segment j (engine j) reads the position
 q = jL + x of decoder 1, or q = π(jL + x) of decoder 2, from bank ⌊q/L⌋.
 Decoder 2 ends the job with ILV_ERR in the first step in which two segments
 name one bank. For coefficients that satisfy the rule under Validation this
 never happens.
-
-
-The K steps are split into P segments of L steps, and segment j covers steps
-jL … jL + L − 1 with local steps x = 0 … L−1. Each segment is split into
-n_w = ⌈L/W⌉ windows, window w covering local steps wW to min((w+1)W, L) − 1.
 
 Metrics are vectors over the 2^ν states. A state is either reachable with an
 integer value or unreachable. Forward recursion over local steps::
@@ -1478,12 +1494,13 @@ read. A read that finds a double-bit error counts one uncorrectable word in
 ECC_SB_UNCORR or ECC_EXT_UNCORR and ends the job with ECC_ERR. A double-bit
 error in the soft buffer also invalidates the process image.
 
-ECC_INJECT corrupts one stored word for test. Writing ARM = 1 with MEM = 0
-(soft buffer), 1 (extrinsic A) or 2 (extrinsic B) and DOUBLE = 0 or 1 makes the
-next word written to that memory after the write be stored with data bit 0
-inverted, or data bits 0 and 1 inverted when DOUBLE is 1. ARM returns to 0 when
-the word has been written. A corrupted word stays corrupted until it is written
-again.
+ECC_INJECT corrupts one stored word for test. Writing ARM = 1 with MEM = 0 (soft
+buffer), 1 (extrinsic A) or 2 (extrinsic B) and DOUBLE = 0 or 1 makes the next
+word written to that memory after the write be stored with data bit 0 inverted,
+or data bits 0 and 1 inverted when DOUBLE is 1. ARM returns to 0 when the word
+has been written. With MEM = 3 no word is corrupted, and ARM stays 1 until
+ECC_INJECT is written again. A corrupted word stays corrupted until it is
+written again.
 
 Ordering and collisions
 -----------------------
