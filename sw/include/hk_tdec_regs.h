@@ -261,7 +261,7 @@
 #define HK_DESC_MOD_8PSK   1u
 #define HK_DESC_MOD_16APSK 2u
 
-/* label of point p in bits 4p+3:4p of LABELS_LO (points 0 to 7) or LABELS_HI (8 to 15) */
+/* label of point 8w + p in bits 4p+3:4p of LABELS_LO (w = 0) or LABELS_HI (w = 1) */
 #define HK_DESC_LABELS_LO_WORD  10u
 #define HK_DESC_LABELS_LO_SHIFT 0u
 #define HK_DESC_LABELS_LO_MASK  0xFFFFFFFFu
