@@ -717,8 +717,7 @@ descriptors being fetched. Each killed job ends with status ABORTED. A job whose
 status was recorded before the abort (it had ended, successfully or not, and
 waits to write its completion) keeps that status. RING_STATUS.ABORT_DONE is set
 when the last completion record of the ring's jobs has been written (or has
-failed), or at once when no record of the ring is still to be written. The abort
-completes within 2,000 cycles while the completion queue has space. The ring
+failed), or at once when no record of the ring is still to be written. The ring
 stays disabled until software sets RING_CTRL.ENABLE again, and fetch resumes
 only after ABORT_DONE is set, even when ENABLE is set again before then.
 RING_HEAD is not moved back, so the descriptors that it has not passed are
@@ -730,7 +729,10 @@ releases every resource within 200 cycles: its unissued DMA requests are
 dropped, its burst is drained, and the decoder abandons it. Its issued reads and
 writes end by response or time limit before its completion is written, so the
 record can come later than 200 cycles after the kill, by up to DMA_TIMEOUT
-cycles.
+cycles. With DMA_TIMEOUT at its reset value or lower and space in the completion
+queue, the record of a job that is aborted, fails an AXI transaction, meets a
+double-bit error or expires is written within 2,000 cycles of that event, and an
+abort sets ABORT_DONE within the same time.
 
 Descriptors
 -----------
