@@ -47,13 +47,19 @@ package hk_tb_pkg;
   import hk_pkg::REG_ECC_EXT_CORR;
   import hk_pkg::REG_ECC_EXT_UNCORR;
   import hk_pkg::REG_IRQ_PENDING;
-  import hk_pkg::BLOCK_ID;
-  import hk_pkg::DMA_TIMEOUT_DEFAULT;
-  import hk_pkg::POST_TIMEOUT_DEFAULT;
   import hk_pkg::ncb_max;
   import hk_pkg::floor_log2;
   import hk_model_pkg::*;
   import hk_axi_pkg::*;
+
+  // Reset values are typed from the register tables, never imported from the
+  // design, so that a wrong constant in the design is caught.
+  localparam logic [31:0] ID_RESET = 32'h484B_5444;
+  localparam logic [31:0] VERSION_RESET = 32'h0000_0100;
+  localparam int DMA_TIMEOUT_DEFAULT = 800;
+  localparam int POST_TIMEOUT_DEFAULT = 1024;
+
+  localparam int REG_VERSION = 'h01C;
 
   typedef class hk_tb_window;
   typedef class hk_tb_axi_monitor;

@@ -13,7 +13,7 @@ task hk_top_tests::first_cycle_after_reset();
     env.apb.access(1'b0, REG_ID, '0, 4'h0, value, err, 1'b1);
     env.source.send(stray, 1'b1);
   join
-  hk_tb_log::check(!err && value == BLOCK_ID, $sformatf(
+  hk_tb_log::check(!err && value == ID_RESET, $sformatf(
                    "APB read of ID in the first cycle after reset: %08h error %0d", value, err));
   hk_tb_log::check(stray.done && !stray.cut, "the burst after reset was not taken whole");
   env.start_run();
