@@ -2,7 +2,7 @@ function bit hk_top_tests::mapped(int addr);
   int offset;
   if (addr % 4 != 0) return 1'b0;
   if (addr < 'h100) begin
-    return addr <= 'h030 && addr != 'h01C;
+    return addr <= 'h030;
   end
   if (addr < 'h300) begin
     offset = addr % RING_REGS_STRIDE;

@@ -92,6 +92,7 @@ package hk_top_tests_pkg;
         "random": random();
         "reset": reset_traffic();
         "regs": regs();
+        "global_regs": global_regs();
         "invalid": invalid();
         "job_errors": job_errors();
         "cq_full": cq_full();
@@ -148,6 +149,7 @@ package hk_top_tests_pkg;
     extern task random();
     extern task reset_traffic();
     extern task regs();
+    extern task global_regs();
     extern task invalid();
     extern task job_errors();
     extern task cq_full();
@@ -180,6 +182,7 @@ package hk_top_tests_pkg;
     extern task reset_rings();
     extern task reset_spill_transfer(bit refill);
     extern task first_cycle_after_reset();
+    extern task first_cycle_read(int addr, bit [31:0] expected, string name);
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
     extern function bit mapped(int addr);
@@ -227,6 +230,7 @@ package hk_top_tests_pkg;
 
   `include "hk_test_basic.svh"
   `include "hk_test_regs.svh"
+  `include "hk_test_global.svh"
   `include "hk_test_checks.svh"
   `include "hk_test_reset.svh"
   `include "hk_test_queues.svh"

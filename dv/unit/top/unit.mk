@@ -22,6 +22,7 @@ TOP_DIRECTED += ecc $(addprefix recover_,read_slverr read_decerr write_timeout e
 TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
 TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire
 TOP_DIRECTED += enc_abort recover_expiry_burst
+TOP_DIRECTED += global_regs
 TOP_RANDOM := random
 
 TOP_SMALL := directed random
@@ -106,10 +107,10 @@ TOP_PARAMS_map1 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=8
 TOP_PARAMS_map3 := -GNUM_MAP=3 -GKMAX=4096 -GLLR_W=7
 TOP_PARAMS_map12 := -GNUM_MAP=12 -GKMAX=2048 -GLLR_W=6
 TOP_PARAMS_map16 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=5
-TOP_TESTS_map1 := directed random saturate
+TOP_TESTS_map1 := directed random saturate global_regs
 TOP_TESTS_map3 := directed random kmax saturate
 TOP_TESTS_map12 := directed random kmax
-TOP_TESTS_map16 := directed random short crc_first saturate
+TOP_TESTS_map16 := directed random short crc_first saturate global_regs
 
 # The variants compile their C++ without optimisation, because their runs are
 # short. At -Os their compile alone took more CPU time than compile and runs at -O0.
