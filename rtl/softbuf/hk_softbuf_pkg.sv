@@ -14,6 +14,12 @@ package hk_softbuf_pkg;
     return 2 * code_w <= AXI_DATA_W ? 2 : 1;
   endfunction
 
+  // spill beats of an image, the last one half empty when the words are odd
+  function automatic logic [IMAGE_WORDS_W-1:0] image_beats(logic [IMAGE_WORDS_W-1:0] words,
+                                                           int pack);
+    return pack == 2 ? (words >> 1) + IMAGE_WORDS_W'(words[0]) : words;
+  endfunction
+
   // where the image of a combining process is
   typedef enum logic [2:0] {
     PROC_EMPTY    = 3'd0,

@@ -105,7 +105,7 @@ module hk_softbuf_refill
       handle_q <= start_handle;
       addr_q   <= start_addr;
       odd_q    <= start_words[0];
-      beats_q  <= PACK == 2 ? (start_words >> 1) + BEATS_W'(start_words[0]) : start_words;
+      beats_q  <= image_beats(start_words, PACK);
       next_q   <= '0;
     end else if (present) begin
       next_q <= next_q + chunk;

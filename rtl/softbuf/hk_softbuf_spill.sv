@@ -104,7 +104,7 @@ module hk_softbuf_spill
       proc_q  <= start_proc;
       addr_q  <= start_addr;
       words_q <= start_words;
-      beats_q <= PACK == 2 ? (start_words >> 1) + IMAGE_WORDS_W'(start_words[0]) : start_words;
+      beats_q <= image_beats(start_words, PACK);
       next_q  <= '0;
     end else if (rd_valid) begin
       next_q <= next_q + 1'b1;
