@@ -2,6 +2,7 @@ module hk_softbuf_chk
   import hk_pkg::*;
   import hk_softbuf_pkg::*;
 #(
+    parameter  int ADDR_W = 12,
     localparam int SLOTS  = SB_SLOTS,
     localparam int SLOT_W = SB_SLOT_W
 ) (
@@ -76,7 +77,19 @@ module hk_softbuf_chk
     input logic    [SLOT_W-1:0] sp_slot,
     input logic                 fill_valid,
     input logic    [SLOT_W-1:0] fill_wr_slot,
-    input logic    [ SLOTS-1:0] ram_en
+    input logic    [ SLOTS-1:0] ram_en,
+
+    // bank read data and its consumers
+    input logic [ SLOTS-1:0]             ram_we,
+    input logic [ SLOTS-1:0][ADDR_W-1:0] ram_addr,
+    input logic                          c1_valid_q,
+    input logic [SLOT_W-1:0]             c1_slot_q,
+    input logic [ADDR_W-1:0]             c1_addr_q,
+    input logic                          l1_valid_q,
+    input logic [SLOT_W-1:0]             l1_slot_q,
+    input logic [ADDR_W-1:0]             l1_addr_q,
+    input logic                          sp_read_q,
+    input logic [ADDR_W-1:0]             sp_addr
 );
 
   // accesses per slot port this cycle
@@ -358,6 +371,40 @@ module hk_softbuf_chk
   a_spill_one :
   assert property (@(posedge clk) disable iff (!rst_n) spill_start |-> !spill_busy);
 
+  // A bank selects its written flag by the address of its last read, so its read data hold only
+  // in the cycle after that read. Every consumer samples them in that cycle.
+  logic [ SLOTS-1:0]             bank_read_q;
+  logic [ SLOTS-1:0][ADDR_W-1:0] bank_read_addr_q;
+  logic [SLOT_W-1:0]             sp_slot_q;
+  logic [ADDR_W-1:0]             sp_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_read_q <= '0;
+    end else begin
+      bank_read_q <= ram_en & ~ram_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_read_addr_q <= ram_addr;
+    sp_slot_q <= sp_slot;
+    sp_addr_q <= sp_addr;
+  end
+
+  a_cmb_rdata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c1_valid_q |-> bank_read_q[c1_slot_q] && bank_read_addr_q[c1_slot_q] == c1_addr_q);
+
+  a_ld_rdata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_valid_q |-> bank_read_q[l1_slot_q] && bank_read_addr_q[l1_slot_q] == l1_addr_q);
+
+  a_spill_rdata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_read_q |-> bank_read_q[sp_slot_q] && bank_read_addr_q[sp_slot_q] == sp_addr_q
+      && sp_slot == sp_slot_q);
+
   // an evicted image is the least recently used one
   function automatic logic oldest_image(input logic [SLOT_W-1:0] victim);
     for (int s = 0; s < SLOTS; s++) begin
@@ -395,7 +442,9 @@ module hk_softbuf_chk
 
 endmodule
 
-bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
+bind hk_softbuf hk_softbuf_chk #(
+    .ADDR_W(ADDR_W)
+) u_hk_softbuf_chk (
     .clk(clk),
     .rst_n(rst_n),
     .bind_req_valid(binding.req_valid),
@@ -461,5 +510,15 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .sp_slot(spill_rd_slot),
     .fill_valid(fill_wr_valid),
     .fill_wr_slot(fill_wr_slot),
-    .ram_en(u_data.ram_en)
+    .ram_en(u_data.ram_en),
+    .ram_we(u_data.ram_we),
+    .ram_addr(u_data.ram_addr),
+    .c1_valid_q(u_data.c1_valid_q),
+    .c1_slot_q(u_data.c1_slot_q),
+    .c1_addr_q(u_data.c1_addr_q),
+    .l1_valid_q(u_data.l1_valid_q),
+    .l1_slot_q(u_data.l1_slot_q),
+    .l1_addr_q(u_data.l1_addr_q),
+    .sp_read_q(u_spill.read_q),
+    .sp_addr(spill_rd_addr)
 );
