@@ -74,12 +74,26 @@ package hk_top_tests_pkg;
   localparam int COUNT_EXT_CORR = 2;
   localparam int COUNT_EXT_UNCORR = 3;
 
+  // DMA_TIMEOUT reads at least this
+  localparam int DMA_TIMEOUT_LEAST = 16;
+
+  // injection re-arm cases
+  localparam int INJECT_K = 256;
+  localparam int INJECT_REARMS = 8;
+  localparam int INJECT_MARGIN = 200;
+  localparam int INJECT_SPREAD = 6;
+  localparam int INJECT_WRITE_LEAD = 4;
+  localparam int INJECT_FAR = 128;
+  localparam int INJECT_SERIES = 3;
+
   typedef class hk_ring_feeder;
   typedef class hk_write_watch;
   typedef class hk_spill_bench;
   typedef class hk_spill_area;
   typedef class hk_codeword;
   typedef class hk_post_watch;
+  typedef class hk_idle_watch;
+  typedef class hk_inject_sample;
 
   class hk_top_tests;
 
@@ -134,6 +148,8 @@ package hk_top_tests_pkg;
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
         "reset_refill": reset_spill_transfer(1'b1);
+        "idle": idle_status();
+        "inject": inject_rearm();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -226,6 +242,25 @@ package hk_top_tests_pkg;
     extern function hk_tb_job label_job(int k);
     extern task enc_kill(int k, bit on_last, ref longint worst);
 
+    // STATUS.IDLE against what the bus shows
+    extern task idle_status();
+    extern task idle_late_read(hk_idle_watch watch, int delay);
+    extern task idle_held_spill(hk_idle_watch watch);
+
+    // ECC_INJECT re-arming
+    extern function bit [31:0] inject_value(bit double_bit);
+    extern task arm_idle(bit double_bit);
+    extern task read_inject(output hk_inject_sample sample);
+    extern function hk_tb_job inject_job(int k);
+    extern task start_burst(hk_tb_job job);
+    extern task release_record(hk_tb_job job);
+    extern task inject_rearm_single();
+    extern task inject_calibrate(output int last_armed, output int first_clear);
+    extern task inject_at(int delay, output hk_cpl_rec rec, output bit [31:0] after);
+    extern task inject_sweep();
+    extern task inject_double_series();
+    extern task inject_rearm();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -241,5 +276,7 @@ package hk_top_tests_pkg;
   `include "hk_test_corners.svh"
   `include "hk_test_spill.svh"
   `include "hk_test_rings.svh"
+  `include "hk_test_idle.svh"
+  `include "hk_test_inject.svh"
 
 endpackage

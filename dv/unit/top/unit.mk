@@ -22,6 +22,7 @@ TOP_DIRECTED += ecc $(addprefix recover_,read_slverr read_decerr write_timeout e
 TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
 TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire
 TOP_DIRECTED += enc_abort recover_expiry_burst
+TOP_DIRECTED += idle inject
 TOP_RANDOM := random
 
 TOP_SMALL := directed random
