@@ -17,6 +17,7 @@ module hk_ratematch_chk
     input logic     [          2:0] llr_count,
     input logic                     cmb_valid,
     input handle_t                  cmb_handle,
+    input logic     [   SLOT_W-1:0] cmb_request_slot,
     input logic                     rd_valid,
     input logic                     rsp_valid,
     input logic                     ctx_req_valid,
@@ -67,10 +68,21 @@ module hk_ratematch_chk
   localparam logic [2:0] REC_DONE = 3'd5;
   localparam logic [2:0] LD_DRAIN = 3'd4;
 
-  int   queued_records;
-  int   loading_records;
-  int   queued_requests;
-  logic ctx_waiting_q;
+  int                   queued_records;
+  int                   loading_records;
+  int                   queued_requests;
+  logic                 ctx_waiting_q;
+
+  // kills as the rate matcher takes them, a cycle late
+  logic [JOB_SLOTS-1:0] kill_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen <= '0;
+    end else begin
+      kill_seen <= kill;
+    end
+  end
 
   always_comb begin
     queued_records  = 0;
@@ -107,12 +119,22 @@ module hk_ratematch_chk
       llr_handle
   )]);
 
-  // requests never carry a killed job
+  // no beat comes for a handle whose kill was lifted in the previous cycle, so a reused handle
+  // never meets a late kill
+  a_llr_kill_current :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_valid |-> !kill_seen[llr_handle] || kill[llr_handle]);
+
+  // requests never carry a job whose kill has been taken, and combine only into the
+  // buffer of the record that owns the slot
   a_cmb_live :
-  assert property (@(posedge clk) disable iff (!rst_n) cmb_valid |-> !kill[cmb_handle]);
+  assert property (@(posedge clk) disable iff (!rst_n) cmb_valid |-> !kill_seen[cmb_handle]);
+
+  a_cmb_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmb_valid |-> rec_state_q[cmb_request_slot] == REC_COMB && rec_handle_q[cmb_request_slot] == cmb_handle);
 
   a_rd_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> load_busy && !kill[load_handle_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> load_busy && !kill_seen[load_handle_q]);
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding_q != '0);
@@ -125,7 +147,7 @@ module hk_ratematch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_req_valid && !ctx_req_ready |=> ctx_req_valid && $stable(
       ctx_req_handle
-  ) || kill[$past(
+  ) || kill_seen[$past(
       ctx_req_handle
   )]);
 
@@ -140,12 +162,12 @@ module hk_ratematch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && !start_ready |=> (start_valid && $stable(
       start_handle
-  )) || kill[$past(
+  )) || kill_seen[$past(
       start_handle
   )]);
 
   a_start_live :
-  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !kill[start_handle]);
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !kill_seen[start_handle]);
 
   a_word_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,13 +177,14 @@ module hk_ratematch_chk
       word_stream
   ) && $stable(
       word_last
-  )) || kill[load_handle_q]);
+  )) || kill_seen[load_handle_q]);
 
   a_word_live :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> load_busy && !kill[load_handle_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> load_busy && !kill_seen[load_handle_q]);
 
   a_abort_killed :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> load_state_q == LD_DRAIN && kill[load_handle_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |-> load_state_q == LD_DRAIN && kill_seen[load_handle_q]);
 
   // job events
   a_evt_ready :
@@ -173,7 +196,7 @@ module hk_ratematch_chk
 
   a_evt_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && kill[evt.handle] |-> evt.kind == EVT_RELEASED);
+      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED);
 
   a_take_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -246,6 +269,7 @@ bind hk_ratematch hk_ratematch_chk #(
     .llr_count(llr.count),
     .cmb_valid(cmb.valid),
     .cmb_handle(cmb.handle),
+    .cmb_request_slot(cmb.slot),
     .rd_valid(sbrd.req_valid),
     .rsp_valid(sbrd.rsp_valid),
     .ctx_req_valid(ctx.req_valid),

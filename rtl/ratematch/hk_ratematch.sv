@@ -33,39 +33,51 @@ module hk_ratematch
   typedef logic [SLOT_W-1:0] slot_t;
 
   // one record per soft buffer slot, since a held job always has its own slot
-  rec_state_e [SLOTS-1:0] rec_state_q;
-  handle_t    [SLOTS-1:0] rec_handle_q;
-  job_cfg_t               rec_cfg_q        [SLOTS];
-  logic       [SLOTS-1:0] rec_killed_q;
-  slot_t      [SLOTS-1:0] rec_rank_q;
-  logic       [SLOTS-1:0] rec_free;
+  rec_state_e [    SLOTS-1:0] rec_state_q;
+  handle_t    [    SLOTS-1:0] rec_handle_q;
+  job_cfg_t                   rec_cfg_q        [SLOTS];
+  logic       [    SLOTS-1:0] rec_killed_q;
+  slot_t      [    SLOTS-1:0] rec_rank_q;
+  logic       [    SLOTS-1:0] rec_free;
 
   // combine engine
-  logic                   cfg_write;
-  job_cfg_t               cfg_data;
-  logic                   cmb_busy;
-  slot_t                  cmb_slot;
-  handle_t                cmb_job_handle;
-  logic                   take;
-  logic                   combined;
-  slot_t                  combined_slot;
-  logic       [SLOTS-1:0] queued;
+  logic                       cfg_write;
+  job_cfg_t                   cfg_data;
+  logic                       cmb_busy;
+  slot_t                      cmb_slot;
+  handle_t                    cmb_job_handle;
+  logic                       take;
+  logic                       combined;
+  slot_t                      combined_slot;
+  logic       [    SLOTS-1:0] queued;
 
   // load engine
-  logic                   load_busy;
-  logic                   load_done;
-  logic                   load_done_killed;
-  slot_t                  load_slot_q;
-  logic                   pick;
-  slot_t                  pick_slot;
-  logic       [SLOTS-1:0] leaving;
-  logic       [      2:0] queue_size;
-  logic       [      2:0] leave_count;
+  logic                       load_busy;
+  logic                       load_done;
+  logic                       load_done_killed;
+  slot_t                      load_slot_q;
+  logic                       pick;
+  slot_t                      pick_slot;
+  logic       [    SLOTS-1:0] leaving;
+  logic       [          2:0] queue_size;
+  logic       [          2:0] leave_count;
 
   // events
-  logic       [SLOTS-1:0] done_ready;
-  logic                   done_any;
-  slot_t                  done_slot;
+  logic       [    SLOTS-1:0] done_ready;
+  logic                       done_any;
+  slot_t                      done_slot;
+
+  // records take kills a cycle late, as both engines do, and a handle goes to a new job only
+  // after its completion record is written, so a late kill never meets the next job
+  logic       [JOB_SLOTS-1:0] kill_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= kill.kill;
+    end
+  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_free
     assign rec_free[s] = rec_state_q[s] == REC_IDLE;
@@ -158,7 +170,7 @@ module hk_ratematch
     for (int s = 0; s < SLOTS; s++) begin
       if (rec_state_q[s] == REC_QUEUE) begin
         queue_size = queue_size + 1'b1;
-        if (rst_n && rec_rank_q[s] == '0 && !kill.kill[rec_handle_q[s]] && !load_busy) begin
+        if (rst_n && rec_rank_q[s] == '0 && !kill_q[rec_handle_q[s]] && !load_busy) begin
           pick = 1'b1;
           pick_slot = slot_t'(s);
         end
@@ -167,7 +179,7 @@ module hk_ratematch
     leave_count = '0;
     for (int s = 0; s < SLOTS; s++) begin
       leaving[s] = rec_state_q[s] == REC_QUEUE
-          && (kill.kill[rec_handle_q[s]] || (pick && pick_slot == slot_t'(s)));
+          && (kill_q[rec_handle_q[s]] || (pick && pick_slot == slot_t'(s)));
       if (leaving[s]) leave_count = leave_count + 1'b1;
     end
   end
@@ -188,7 +200,7 @@ module hk_ratematch
       for (int s = 0; s < SLOTS; s++) begin
         logic job_killed;
         logic engine_here;
-        job_killed  = kill.kill[rec_handle_q[s]];
+        job_killed  = kill_q[rec_handle_q[s]];
         engine_here = cmb_busy && cmb_slot == slot_t'(s);
         case (rec_state_q[s])
           REC_IDLE: begin
@@ -268,7 +280,7 @@ module hk_ratematch
       evt.evt.handle = cmb_job_handle;
     end else begin
       evt.evt.handle = rec_handle_q[done_slot];
-      if (rec_killed_q[done_slot] || kill.kill[rec_handle_q[done_slot]]) begin
+      if (rec_killed_q[done_slot] || kill_q[rec_handle_q[done_slot]]) begin
         evt.evt.kind = EVT_RELEASED;
       end else begin
         evt.evt.kind = EVT_PASS;

@@ -80,6 +80,7 @@ module hk_ratematch_cmb
   } entry_t;
 
   cmb_state_e                                                        state_q;
+  logic       [            JOB_SLOTS-1:0]                            kill_q;
   handle_t                                                           handle_q;
   logic       [               SLOT_W-1:0]                            slot_q;
   logic                                                              took_q;
@@ -134,8 +135,18 @@ module hk_ratematch_cmb
   logic                                                              queue_killed;
   logic                                                              unused_fields;
 
-  assign killed = kill[handle_q];
-  assign drop_beat = llr_valid && kill[llr_handle];
+  // kills are taken a cycle late, in the cycle the soft buffer takes them, so that no input
+  // port reaches the walker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= kill;
+    end
+  end
+
+  assign killed = kill_q[handle_q];
+  assign drop_beat = llr_valid && kill_q[llr_handle];
   assign beat_match = llr_handle == handle_q && llr_slot == slot_q;
 
   // job sequence
@@ -149,7 +160,7 @@ module hk_ratematch_cmb
         CMB_IDLE: begin
           took_q <= 1'b0;
           got_last_q <= 1'b0;
-          if (llr_valid && !kill[llr_handle] && rec_free[llr_slot]) state_q <= CMB_CTX_REQ;
+          if (llr_valid && !kill_q[llr_handle] && rec_free[llr_slot]) state_q <= CMB_CTX_REQ;
         end
         CMB_CTX_REQ: begin
           if (ctx_req_ready) state_q <= CMB_CTX_WAIT;
@@ -313,7 +324,7 @@ module hk_ratematch_cmb
       .count(queue_count)
   );
 
-  assign queue_killed = kill[queue_out.handle];
+  assign queue_killed = kill_q[queue_out.handle];
   assign queue_out_ready = cmb_ready || queue_killed;
 
   // requests queued per slot

@@ -67,69 +67,80 @@ module hk_ratematch_load
     BUF_FULL
   } buf_state_e;
 
-  load_state_e                         state_q;
-  handle_t                             handle_q;
-  logic        [SLOT_W-1:0]            slot_q;
-  logic                                killed;
+  load_state_e                            state_q;
+  handle_t                                handle_q;
+  logic        [   SLOT_W-1:0]            slot_q;
+  logic                                   killed;
 
   // job constants
-  logic        [  RW_W-1:0]            row_words;
-  logic        [  WORD_W:0]            bank_words;
-  logic        [       2:0]            tail_len;
-  logic        [       4:0]            tail_bits;
+  logic        [     RW_W-1:0]            row_words;
+  logic        [     WORD_W:0]            bank_words;
+  logic        [          2:0]            tail_len;
+  logic        [          4:0]            tail_bits;
 
   // reads by stream, block of eight rows and read column
-  logic        [       1:0]            rd_stream_q;
-  logic        [  RW_W-1:0]            rd_block_q;
-  logic        [       4:0]            rd_col_q;
-  logic        [ADDR_W-1:0]            rd_addr_q;
-  logic        [ADDR_W-1:0]            rd_stream_base_q;
-  logic                                rd_buf_q;
-  logic                                rd_done_q;
-  logic        [       2:0]            outstanding_q;
-  logic                                can_read;
-  logic                                rd_fire;
+  logic        [          1:0]            rd_stream_q;
+  logic        [     RW_W-1:0]            rd_block_q;
+  logic        [          4:0]            rd_col_q;
+  logic        [   ADDR_W-1:0]            rd_addr_q;
+  logic        [   ADDR_W-1:0]            rd_stream_base_q;
+  logic                                   rd_buf_q;
+  logic                                   rd_done_q;
+  logic        [          2:0]            outstanding_q;
+  logic                                   can_read;
+  logic                                   rd_fire;
 
   // responses fill the transpose buffers
-  logic        [       4:0]            rsp_col_q;
-  logic                                rsp_buf_q;
-  buf_state_e                          buf_state_q      [2];
-  logic        [       1:0]            buf_stream_q     [2];
-  logic        [  RW_W-1:0]            buf_block_q      [2];
+  logic        [          4:0]            rsp_col_q;
+  logic                                   rsp_buf_q;
+  buf_state_e                             buf_state_q      [2];
+  logic        [          1:0]            buf_stream_q     [2];
+  logic        [     RW_W-1:0]            buf_block_q      [2];
 
   // emission of natural-order words
-  logic                                em_buf_q;
-  logic        [       4:0]            em_word_q;
-  logic        [       2:0]            em_tail_q;
-  logic        [BANK_W-1:0]            bank_q;
-  logic        [  WORD_W:0]            word_q;
-  logic                                em_active;
-  logic        [       1:0]            em_stream;
-  logic        [  RW_W-1:0]            em_block;
-  logic        [   N_W-1:0]            em_n;
-  logic        [       4:0]            em_m;
-  logic                                em_data;
-  logic                                em_tail_word;
-  logic                                em_tail_valid;
-  logic                                em_item;
-  logic                                em_fire;
-  logic                                em_block_done;
-  logic                                em_last;
-  logic        [       7:0][LLR_W-1:0] em_llr;
-  logic        [       7:0][LLR_W-1:0] block_llr;
-  logic                                out_free;
+  logic                                   em_buf_q;
+  logic        [          4:0]            em_word_q;
+  logic        [          2:0]            em_tail_q;
+  logic        [   BANK_W-1:0]            bank_q;
+  logic        [     WORD_W:0]            word_q;
+  logic                                   em_active;
+  logic        [          1:0]            em_stream;
+  logic        [     RW_W-1:0]            em_block;
+  logic        [      N_W-1:0]            em_n;
+  logic        [          4:0]            em_m;
+  logic                                   em_data;
+  logic                                   em_tail_word;
+  logic                                   em_tail_valid;
+  logic                                   em_item;
+  logic                                   em_fire;
+  logic                                   em_block_done;
+  logic                                   em_last;
+  logic        [          7:0][LLR_W-1:0] em_llr;
+  logic        [          7:0][LLR_W-1:0] block_llr;
+  logic                                   out_free;
 
   // output register
-  logic                                out_valid_q;
-  logic                                out_tail_q;
-  logic        [       1:0]            out_stream_q;
-  logic        [BANK_W-1:0]            out_bank_q;
-  logic        [WORD_W-1:0]            out_addr_q;
-  logic        [       7:0][LLR_W-1:0] out_llr_q;
-  logic                                out_last_q;
-  logic                                out_fire;
+  logic                                   out_valid_q;
+  logic                                   out_tail_q;
+  logic        [          1:0]            out_stream_q;
+  logic        [   BANK_W-1:0]            out_bank_q;
+  logic        [   WORD_W-1:0]            out_addr_q;
+  logic        [          7:0][LLR_W-1:0] out_llr_q;
+  logic                                   out_last_q;
+  logic                                   out_fire;
 
-  assign killed = kill[handle_q];
+  // kills are taken a cycle late, as in the combine engine
+  logic        [JOB_SLOTS-1:0]            kill_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= kill;
+    end
+  end
+
+  assign killed = kill_q[handle_q];
   assign row_words = RW_W'(cfg.rows >> 3);
   assign bank_words = (WORD_W + 1)'(cfg.seg_len >> 3);
   assign tail_len = tail_steps_of(cfg.nu, cfg.term);

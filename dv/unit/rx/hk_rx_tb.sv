@@ -93,6 +93,7 @@ module hk_rx_tb;
   bit image_valid[NUM_PROC];
   bit image_known[NUM_PROC];
   logic [JOB_SLOTS-1:0] kill_vec;
+  logic [JOB_SLOTS-1:0] kill_seen;
   int errors;
   int checks;
   int job_count;
@@ -102,6 +103,7 @@ module hk_rx_tb;
   int gap_pct;
   int start_pct;
   int word_pct;
+  bit hold_last;
   int ctx_delay_max;
   bit llr_busy;
 
@@ -171,6 +173,9 @@ module hk_rx_tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // kills as the rate matcher sees them, a cycle late
+  always @(posedge clk) kill_seen <= rst_n ? kill_vec : '0;
 
   function automatic void fail(string text);
     errors++;
@@ -349,19 +354,17 @@ module hk_rx_tb;
   // kill as the job queue does, and make every holder release in time
   task automatic kill_job(rx_job j);
     int p;
+    bit loaded;
     if (j.killed || j.finished) return;
     j.killed = 1;
     j.kill_time = cycle + 1;
     p = j.cfg.proc;
+    loaded = j.loaded;
 
     // a job that bound and ends before its load pass has ended leaves no image, one that never
     // bound leaves the image as it was
-    if (j.loaded) begin
-      image[p] = new(LLR_W);
-      image[p].image = j.next_image;
-      image_valid[p] = 1;
-      image_known[p] = 1;
-      use_resident(p);
+    if (loaded) begin
+      keep_image(j);
     end else if (j.bound) begin
       image_valid[p] = 0;
       image_known[p] = 1;
@@ -373,7 +376,25 @@ module hk_rx_tb;
     kill_vec[j.handle] = 1'b1;
     j.rm_held_at_kill  = j.rm_holds;
     j.sb_held_at_kill  = j.sb_holds;
+
+    // the rate matcher takes the kill a cycle late, so its last word can still pass that edge
+    fork
+      begin
+        @(negedge clk);
+        if (j.loaded && !loaded) keep_image(j);
+      end
+    join_none
   endtask
+
+  function automatic void keep_image(rx_job j);
+    int p;
+    p = j.cfg.proc;
+    image[p] = new(LLR_W);
+    image[p].image = j.next_image;
+    image_valid[p] = 1;
+    image_known[p] = 1;
+    use_resident(p);
+  endfunction
 
   // job queue side
   task automatic post(rx_job j);
@@ -837,7 +858,8 @@ module hk_rx_tb;
   // decoder side
   always @(negedge clk) begin
     load_bus.start_ready <= rst_n && loading == null && chance(start_pct);
-    load_bus.word_ready  <= rst_n && chance(word_pct);
+    load_bus.word_ready  <= rst_n && chance(word_pct)
+        && !(hold_last && load_bus.word_valid && load_bus.word_last);
   end
 
   always @(posedge clk) begin
@@ -867,7 +889,7 @@ module hk_rx_tb;
       fail("load word outside a pass");
       return;
     end
-    if (kill_vec[j.handle]) fail($sformatf("job %0d: load word after kill", j.id));
+    if (kill_seen[j.handle]) fail($sformatf("job %0d: load word after kill", j.id));
     s = int'(load_bus.word_stream);
     j.words_loaded++;
     if (load_bus.word_tail) begin
@@ -946,7 +968,9 @@ module hk_rx_tb;
   function automatic void event_seen(bit from_softbuf, job_evt_t e);
     rx_job j;
     string unit;
+    bit killed;
     unit = from_softbuf ? "softbuf" : "ratematch";
+    killed = from_softbuf ? kill_vec[e.handle] : kill_seen[e.handle];
     j = by_handle[e.handle];
     if (j == null) begin
       fail($sformatf("%s: event %s for free handle %0d", unit, e.kind.name(), e.handle));
@@ -956,14 +980,14 @@ module hk_rx_tb;
       EVT_TAKE: begin
         check(!(from_softbuf ? j.sb_holds : j.rm_holds), $sformatf(
               "%s: second take of job %0d", unit, j.id));
-        check(!kill_vec[e.handle], $sformatf("%s: take of killed job %0d", unit, j.id));
+        check(!killed, $sformatf("%s: take of killed job %0d", unit, j.id));
         if (from_softbuf) j.sb_holds = 1;
         else j.rm_holds = 1;
       end
       EVT_PASS: begin
         check(from_softbuf ? j.sb_holds : j.rm_holds, $sformatf(
               "%s: pass of job %0d not held", unit, j.id));
-        check(!kill_vec[e.handle], $sformatf("%s: pass of killed job %0d", unit, j.id));
+        check(!killed, $sformatf("%s: pass of killed job %0d", unit, j.id));
         if (from_softbuf) begin
           j.sb_holds  = 0;
           j.sb_passed = 1;
@@ -1034,13 +1058,9 @@ module hk_rx_tb;
               kill_vec[h] <= 1'b0;
             end
           end else if (!j.killed && j.rm_passed && j.sb_passed) begin
-            j.finished = 1;
+            j.finished   = 1;
             by_handle[h] = null;
-            image[j.cfg.proc] = new(LLR_W);
-            image[j.cfg.proc].image = j.next_image;
-            image_valid[j.cfg.proc] = 1;
-            image_known[j.cfg.proc] = 1;
-            use_resident(j.cfg.proc);
+            keep_image(j);
           end
         end
       end
@@ -1289,6 +1309,7 @@ module hk_rx_tb;
     rx_job jobs[$];
     hk_job_cfg c;
     rx_job j;
+    int word;
     test_name = "kill";
 
     // mid-combine, then a retransmission that finds no image
@@ -1312,6 +1333,30 @@ module hk_rx_tb;
     check(j.killed && j.finished && !j.loaded && j.rm_released && j.sb_released, "mid-load kill");
     jobs = {};
     run_one(make_job(retx_cfg(c, 2 * 1000, 333, 0), 0));
+
+    // the kill is raised while the last word waits and the decoder takes the word in the next
+    // cycle, which the rate matcher still sees live, so the word passes and the image stays
+    c = make_cfg(512, 4, 0, 3, 1, 0, 2 * 516, 0, 48, 1);
+    j = make_job(c, 0);
+    jobs.push_back(j);
+    word = word_pct;
+    knobs(gap_pct, start_pct, 100);
+    hold_last = 1;
+    post(j);
+    burst_q.push_back(j);
+    for (int t = 0; t < 100000 && !(loading == j && load_bus.word_valid && load_bus.word_last); t++)
+      @(negedge clk);
+    @(posedge clk);
+    hold_last = 0;
+    fork
+      kill_job(j);
+    join_none
+    wait_done(jobs, 10000);
+    check(j.killed && j.loaded && j.rm_released && j.sb_released,
+          "kill with the last word waiting");
+    jobs = {};
+    knobs(gap_pct, start_pct, word);
+    run_one(make_job(retx_cfg(c, 2 * 400, 100, 0), 0));
 
     // while queued for the decoder, with the next job combining
     knobs(gap_pct, 0, 100);
