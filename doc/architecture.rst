@@ -88,6 +88,14 @@ holder, and after a kill every holder reports the job released. A handle is
 reused only when every holder has released it, its writes have drained and its
 completion has been written.
 
+hk_ratematch and hk_softbuf register the kill vector before they use it, so
+that no input port reaches their walkers, queues or event ports. Both act on a
+kill one cycle after the job table raises it, in the same cycle, so a combine
+request is never sent for a job that the soft buffer already treats as killed.
+A kill is lifted only when its handle is released, and the handle comes back
+to these units only with a new descriptor and burst, long after the lifted
+kill has reached their registers.
+
 Memories
 --------
 
