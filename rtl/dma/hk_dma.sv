@@ -61,6 +61,10 @@ module hk_dma
   localparam logic [3:0] AXI_QOS = 4'd0;
 
   logic    [    TIMER_W-1:0] limit_q;
+  logic                      rd_quiet;
+  logic                      wr_quiet;
+  logic                      requested;
+  logic                      idle_q;
 
   logic                      rd_req_valid   [DMA_RD_CLIENTS];
   logic                      rd_req_ready   [DMA_RD_CLIENTS];
@@ -156,6 +160,7 @@ module hk_dma
       .limit(limit_q),
       .kill(kill.kill),
       .ids_exhausted(csr.rd_ids_exhausted),
+      .quiet(rd_quiet),
       .req_valid(rd_req_valid),
       .req_ready(rd_req_ready),
       .req_addr(rd_req_addr),
@@ -192,6 +197,7 @@ module hk_dma
       .limit(limit_q),
       .kill(kill.kill),
       .ids_exhausted(csr.wr_ids_exhausted),
+      .quiet(wr_quiet),
       .job_pending(csr.job_wr_pending),
       .req_valid(wr_req_valid),
       .req_ready(wr_req_ready),
@@ -226,6 +232,27 @@ module hk_dma
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready)
   );
+
+  // nothing requested, queued, split or awaiting a response
+  always_comb begin
+    requested = 1'b0;
+    for (int c = 0; c < DMA_RD_CLIENTS; c++) begin
+      requested = requested || rd_req_valid[c];
+    end
+    for (int c = 0; c < DMA_WR_CLIENTS; c++) begin
+      requested = requested || wr_req_valid[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= rd_quiet && wr_quiet && !requested;
+    end
+  end
+
+  assign csr.dma_idle  = idle_q;
 
   // fixed attributes
   assign m_axi_awsize  = AXI_SIZE_16B;

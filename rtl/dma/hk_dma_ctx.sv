@@ -30,6 +30,7 @@ module hk_dma_ctx
     input  logic                    end_err     [   ENDS],
     output logic    [      CTX-1:0] failed,
     output logic    [JOB_SLOTS-1:0] job_pending,
+    output logic                    empty,
     output logic                    done_valid  [CLIENTS],
     output handle_t                 done_handle [CLIENTS],
     output logic    [   INFO_W-1:0] done_info   [CLIENTS],
@@ -59,6 +60,7 @@ module hk_dma_ctx
 
   assign failed = err_q;
   assign job_pending = pending_q;
+  assign empty = busy_q == '0;
 
   // a context is finished once no burst can be created and none is outstanding
   always_comb begin

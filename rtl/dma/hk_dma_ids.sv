@@ -9,7 +9,8 @@ module hk_dma_ids #(
     input  logic            take,
     input  logic            release_valid,
     input  logic [ID_W-1:0] release_id,
-    output logic            exhausted
+    output logic            exhausted,
+    output logic            all_free
 );
 
   localparam int COUNT_W = $clog2(IDS + 1);
@@ -25,6 +26,7 @@ module hk_dma_ids #(
   assign put = release_valid && reserved_q[release_id];
   assign avail = count_q != '0;
   assign exhausted = count_q == '0;
+  assign all_free = count_q == COUNT_W'(IDS);
   assign id = free_list_q[head_q];
 
   // free list, full of every ID out of reset

@@ -9,6 +9,7 @@ module hk_dma_rd
     input  logic    [    TIMER_W-1:0] limit,
     input  logic    [  JOB_SLOTS-1:0] kill,
     output logic                      ids_exhausted,
+    output logic                      quiet,
     // clients
     input  logic                      req_valid    [DMA_RD_CLIENTS],
     output logic                      req_ready    [DMA_RD_CLIENTS],
@@ -85,6 +86,8 @@ module hk_dma_rd
   logic                      alloc_job          [CLIENTS];
   logic    [        CTX-1:0] ctx_failed;
   logic    [  JOB_SLOTS-1:0] unused_job_pending;
+  logic                      ctx_empty;
+  logic                      ids_free;
 
   // issue
   logic    [      LEN_W-1:0] cand_len           [CLIENTS];
@@ -190,6 +193,7 @@ module hk_dma_rd
       .end_err(end_err),
       .failed(ctx_failed),
       .job_pending(unused_job_pending),
+      .empty(ctx_empty),
       .done_valid(done_valid),
       .done_handle(done_handle),
       .done_info(done_tag),
@@ -209,6 +213,7 @@ module hk_dma_rd
       .rst_n(rst_n),
       .limit(limit),
       .ids_exhausted(ids_exhausted),
+      .ids_free(ids_free),
       .cand_valid(cand_valid),
       .cand_addr(addr_q),
       .cand_len(cand_len),
@@ -244,6 +249,9 @@ module hk_dma_rd
 
   assign end_err[END_TIMEOUT] = 1'b1;
   assign m_axi_rready = rst_n;
+
+  // a timed-out read keeps its ID until its late last beat, so the IDs show it
+  assign quiet = ctx_empty && ids_free;
 
   always_ff @(posedge clk) begin
     beat_data_q <= m_axi_rdata;

@@ -17,6 +17,7 @@ module hk_dma_slots
     input  logic               rst_n,
     input  logic [TIMER_W-1:0] limit,
     output logic               ids_exhausted,
+    output logic               ids_free,
 
     // bursts offered by the clients
     input  logic                      cand_valid  [CLIENTS],
@@ -231,7 +232,8 @@ module hk_dma_slots
       .take(issue),
       .release_valid(beat_valid_q && beat_last_q && beat_ours_q),
       .release_id(beat_id_q),
-      .exhausted(ids_exhausted)
+      .exhausted(ids_exhausted),
+      .all_free(ids_free)
   );
 
   // address channel

@@ -10,6 +10,7 @@ module hk_dma_wr
     input  logic    [    TIMER_W-1:0] limit,
     input  logic    [  JOB_SLOTS-1:0] kill,
     output logic                      ids_exhausted,
+    output logic                      quiet,
     output logic    [  JOB_SLOTS-1:0] job_pending,
     // clients
     input  logic                      req_valid    [DMA_WR_CLIENTS],
@@ -91,6 +92,8 @@ module hk_dma_wr
   logic                        end_err            [       ENDS];
   logic    [          CTX-1:0] ctx_failed;
   logic    [       INFO_W-1:0] done_info          [    CLIENTS];
+  logic                        ctx_empty;
+  logic                        ids_free;
 
   // complete bursts offered by the intakes
   logic                        cand_valid         [    CLIENTS];
@@ -239,6 +242,7 @@ module hk_dma_wr
       .end_err(end_err),
       .failed(ctx_failed),
       .job_pending(job_pending),
+      .empty(ctx_empty),
       .done_valid(done_valid),
       .done_handle(done_handle),
       .done_info(done_info),
@@ -259,6 +263,7 @@ module hk_dma_wr
       .rst_n(rst_n),
       .limit(limit),
       .ids_exhausted(ids_exhausted),
+      .ids_free(ids_free),
       .cand_valid(cand_valid),
       .cand_addr(cand_addr),
       .cand_len(cand_len),
@@ -294,6 +299,9 @@ module hk_dma_wr
 
   assign end_err[END_TIMEOUT] = 1'b1;
   assign m_axi_bready = rst_n;
+
+  // a timed-out write keeps its ID until its late response, so the IDs show it
+  assign quiet = ctx_empty && ids_free;
 
   always_ff @(posedge clk) begin
     if (issue) begin

@@ -372,10 +372,11 @@ module hk_iter #(
       .wr_ofs(bank_wr_ofs),
       .wr_data(bank_wr_le),
       .wr_busy(ext_wr_busy),
+      .inject_write(csr.ecc_inject_write),
       .inject_arm(csr.ecc_inject_arm),
       .inject_mem(csr.ecc_inject_mem),
       .inject_double(csr.ecc_inject_double),
-      .injected(csr.ext_ecc_injected)
+      .inject_armed(csr.ext_ecc_armed)
   );
 
   assign ecc_double_any = |ext_double;

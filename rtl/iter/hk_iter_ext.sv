@@ -24,10 +24,11 @@ module hk_iter_ext #(
     output logic                          wr_busy,
 
     // error injection
+    input  logic             inject_write,
     input  logic             inject_arm,
     input  hk_pkg::ecc_mem_e inject_mem,
     input  logic             inject_double,
-    output logic             injected
+    output logic             inject_armed
 );
 
   import hk_pkg::*;
@@ -40,7 +41,13 @@ module hk_iter_ext #(
   logic [NUM_MAP-1:0][CODE_W-1:0] code_injected;
   logic [NUM_MAP-1:0]             inject_bank;
   logic                           inject_match;
-  logic                           inject_used_q;
+  logic                           injected_q;
+  logic                           armed_q;
+  logic                           armed_b_q;
+  logic                           armed_double_q;
+  logic                           armed_next;
+  logic                           mem_b_next;
+  logic                           double_next;
 
   for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_enc
     hk_secded_enc #(
@@ -51,9 +58,15 @@ module hk_iter_ext #(
     );
   end
 
+  // armed_q covers the words written in this cycle, and a word is chosen a cycle before its
+  // write, so the choice looks at the next state, which a request overrides
+  assign armed_next = inject_write ? inject_arm
+      && (inject_mem == ECC_MEM_EXT_A || inject_mem == ECC_MEM_EXT_B) : armed_q && !injected_q;
+  assign mem_b_next = inject_write ? inject_mem == ECC_MEM_EXT_B : armed_b_q;
+  assign double_next = inject_write ? inject_double : armed_double_q;
+
   // the lowest bank written in the cycle takes the injected error
-  assign inject_match = inject_arm && !inject_used_q && !flush
-      && inject_mem == (wr_mem_b ? ECC_MEM_EXT_B : ECC_MEM_EXT_A);
+  assign inject_match = armed_next && !flush && mem_b_next == wr_mem_b;
 
   always_comb begin
     inject_bank = '0;
@@ -70,25 +83,27 @@ module hk_iter_ext #(
     for (int bank = 0; bank < NUM_MAP; bank++) begin
       if (inject_bank[bank]) begin
         code_injected[bank][0] = !code[bank][0];
-        code_injected[bank][1] = code[bank][1] ^ inject_double;
+        code_injected[bank][1] = code[bank][1] ^ double_next;
       end
     end
   end
 
-  // arm is cleared by the register block one cycle after the pulse
+  // injected_q marks the cycle in which the corrupted word is written
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      injected <= 1'b0;
-      inject_used_q <= 1'b0;
+      injected_q <= 1'b0;
+      armed_q <= 1'b0;
+      armed_b_q <= 1'b0;
+      armed_double_q <= 1'b0;
     end else begin
-      injected <= |inject_bank;
-      if (|inject_bank) begin
-        inject_used_q <= 1'b1;
-      end else if (!inject_arm) begin
-        inject_used_q <= 1'b0;
-      end
+      injected_q <= |inject_bank;
+      armed_q <= armed_next;
+      armed_b_q <= mem_b_next;
+      armed_double_q <= double_next;
     end
   end
+
+  assign inject_armed = armed_q;
 
   logic [NUM_MAP-1:0]             wr_valid_q;
   logic                           wr_mem_b_q;

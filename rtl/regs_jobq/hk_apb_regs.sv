@@ -39,8 +39,9 @@ module hk_apb_regs
     output ecc_mem_e                  ecc_inject_mem,
     output logic                      ecc_inject_double,
     output logic                      ecc_inject_arm,
-    input  logic                      sb_ecc_injected,
-    input  logic                      ext_ecc_injected,
+    output logic                      ecc_inject_write,
+    input  logic                      sb_ecc_armed,
+    input  logic                      ext_ecc_armed,
     input  logic                      sb_ecc_corr,
     input  logic                      sb_ecc_uncorr,
     input  logic                      ext_ecc_corr,
@@ -83,6 +84,7 @@ module hk_apb_regs
   logic  [         1:0] ecc_mem_q;
   logic                 ecc_double_q;
   logic                 ecc_arm_q;
+  logic                 ecc_write_q;
   logic  [        31:0] counter_q      [COUNTERS];
   logic  [COUNTERS-1:0] counter_event;
   logic  [COUNTERS-1:0] counter_clear;
@@ -154,6 +156,7 @@ module hk_apb_regs
       ecc_mem_q <= '0;
       ecc_double_q <= 1'b0;
       ecc_arm_q <= 1'b0;
+      ecc_write_q <= 1'b0;
     end else begin
       if (write && global_sel && paddr[7:0] == REG_DMA_TIMEOUT[7:0]) begin
         dma_timeout_q <= pwdata[15:0] < TIMEOUT_MIN ? TIMEOUT_MIN : pwdata[15:0];
@@ -165,10 +168,10 @@ module hk_apb_regs
         ecc_mem_q <= pwdata[1:0];
         ecc_double_q <= pwdata[2];
         ecc_arm_q <= pwdata[8];
-      end else if ((sb_ecc_injected && ecc_mem_q == ECC_MEM_SOFTBUF)
-          || (ext_ecc_injected && ecc_mem_q != ECC_MEM_SOFTBUF)) begin
-        ecc_arm_q <= 1'b0;
       end
+
+      // the memory units hold ARM and take each write as a request a cycle later
+      ecc_write_q <= write && global_sel && paddr[7:0] == REG_ECC_INJECT[7:0];
     end
   end
 
@@ -177,6 +180,7 @@ module hk_apb_regs
   assign ecc_inject_mem = ecc_mem_e'(ecc_mem_q);
   assign ecc_inject_double = ecc_double_q;
   assign ecc_inject_arm = ecc_arm_q;
+  assign ecc_inject_write = ecc_write_q;
 
   // saturating counters, a write clears and drops a count of the same cycle
   assign counter_event[CNT_DROPPED] = dropped;
@@ -227,7 +231,7 @@ module hk_apb_regs
       REG_ECC_INJECT[7:0]: begin
         global_rd_data[1:0] = ecc_mem_q;
         global_rd_data[2]   = ecc_double_q;
-        global_rd_data[8]   = ecc_arm_q;
+        global_rd_data[8]   = sb_ecc_armed || ext_ecc_armed;
       end
       REG_ECC_SB_CORR[7:0]: global_rd_data = counter_q[CNT_SB_CORR];
       REG_ECC_SB_UNCORR[7:0]: global_rd_data = counter_q[CNT_SB_UNCORR];

@@ -57,6 +57,7 @@ module hk_regs_jobq
   logic        [         NUM_RINGS-1:0] ring_cpl_ok;
   logic        [         NUM_RINGS-1:0] ring_cpl_err;
   logic        [                  15:0] post_timeout;
+  logic                                 slots_idle;
   logic                                 idle;
 
   // job slots
@@ -197,8 +198,9 @@ module hk_regs_jobq
       .ecc_inject_mem(csr.ecc_inject_mem),
       .ecc_inject_double(csr.ecc_inject_double),
       .ecc_inject_arm(csr.ecc_inject_arm),
-      .sb_ecc_injected(csr.sb_ecc_injected),
-      .ext_ecc_injected(csr.ext_ecc_injected),
+      .ecc_inject_write(csr.ecc_inject_write),
+      .sb_ecc_armed(csr.sb_ecc_armed),
+      .ext_ecc_armed(csr.ext_ecc_armed),
       .sb_ecc_corr(csr.sb_ecc_corr),
       .sb_ecc_uncorr(csr.sb_ecc_uncorr),
       .ext_ecc_corr(csr.ext_ecc_corr),
@@ -454,7 +456,7 @@ module hk_regs_jobq
       .ring_pending(ring_pending),
       .ring_jobs(ring_jobs),
       .ring_reserved(ring_reserved),
-      .idle(idle),
+      .idle(slots_idle),
       .result_handle(result_handle),
       .result_status(result_status),
       .result_detail(result_detail),
@@ -463,6 +465,9 @@ module hk_regs_jobq
       .result_half_iters(result_half_iters),
       .result_ecc(result_ecc)
   );
+
+  // the bus counts as activity until its last response, even after every slot is free
+  assign idle = slots_idle && csr.dma_idle;
 
   assign kill.kill = killed;
 

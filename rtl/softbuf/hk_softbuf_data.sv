@@ -41,10 +41,11 @@ module hk_softbuf_data #(
     output logic              ld_uncorr,
     output logic [SLOT_W-1:0] ld_ecc_slot,
 
-    // error injection, armed for this memory
+    // error injection, a request with ARM for this memory
+    input  logic inject_write,
     input  logic inject_arm,
     input  logic inject_double,
-    output logic injected,
+    output logic inject_armed,
 
     // spill reads and refill writes, each on a slot no other client uses
     input  logic              sp_valid,
@@ -127,11 +128,16 @@ module hk_softbuf_data #(
   code_t                          l3_code;
 
   // injection
-  logic                           inject_done_q;
+  logic                           armed_q;
+  logic                           armed_double_q;
+  logic                           armed_next;
+  logic                           double_next;
+  logic                           inject_taken;
   logic                           c3_writes;
   logic                           c3_inject;
   logic                           l3_inject;
   code_t                          inject_mask;
+  code_t                          fill_mask;
 
   // hazards and port use
   logic  [ SLOTS-1:0]             port_write;
@@ -291,21 +297,28 @@ module hk_softbuf_data #(
       .code(c3_code)
   );
 
-  // injection goes to the first word formed for writing while armed, combine first
-  assign inject_mask = inject_double ? CODE_W'(2'b11) : CODE_W'(1'b1);
-  assign c3_writes   = c3_valid_q && !c3_double_q;
-  assign c3_inject   = inject_arm && !inject_done_q && c3_writes;
-  assign l3_inject   = inject_arm && !inject_done_q && !c3_writes && l3_valid_q && l3_single_q;
+  // armed_q covers the words written in this cycle. Combine and scrub words are chosen a cycle
+  // before their write, so they look at the next state, which a request overrides.
+  assign inject_taken = (c4_valid_q && c4_inject_q) || (l4_valid_q && l4_inject_q) || fill_inject;
+  assign armed_next = inject_write ? inject_arm : armed_q && !inject_taken;
+  assign double_next = inject_write ? inject_double : armed_double_q;
+  assign inject_mask = double_next ? CODE_W'(2'b11) : CODE_W'(1'b1);
+  assign fill_mask = armed_double_q ? CODE_W'(2'b11) : CODE_W'(1'b1);
+  assign c3_writes = c3_valid_q && !c3_double_q;
+  assign c3_inject = armed_next && c3_writes;
+  assign l3_inject = armed_next && !c3_writes && l3_valid_q && l3_single_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inject_done_q <= 1'b0;
-    end else if (!inject_arm) begin
-      inject_done_q <= 1'b0;
-    end else if (c3_inject || l3_inject || fill_inject) begin
-      inject_done_q <= 1'b1;
+      armed_q <= 1'b0;
+      armed_double_q <= 1'b0;
+    end else begin
+      armed_q <= armed_next;
+      armed_double_q <= double_next;
     end
   end
+
+  assign inject_armed = armed_q;
 
   // combine stage 4, write back
   always_ff @(posedge clk) begin
@@ -382,11 +395,9 @@ module hk_softbuf_data #(
   assign ld_uncorr = l3_valid_q && l3_double_q;
   assign ld_ecc_slot = l3_slot_q;
 
-  assign injected = rst_n && ((c4_valid_q && c4_inject_q) || (l4_valid_q && l4_inject_q) || fill_inject);
-
-  // a refill word is the next word written when neither pipeline writes one
-  assign fill_inject = inject_arm && !inject_done_q && !c3_writes
-      && !(l3_valid_q && l3_single_q) && rst_n && fill_valid;
+  // a refill word takes the error only when neither pipeline writes one in its cycle
+  assign fill_inject = armed_q && !(c4_valid_q && c4_inject_q) && !(l4_valid_q && l4_inject_q)
+      && rst_n && fill_valid;
 
   // spill and refill own their slot, so they only take idle ports
   always_comb begin
@@ -405,7 +416,7 @@ module hk_softbuf_data #(
         ram_en[s] = 1'b1;
         ram_we[s] = 1'b1;
         ram_addr[s] = fill_addr;
-        ram_wdata[s] = fill_inject ? fill_code ^ inject_mask : fill_code;
+        ram_wdata[s] = fill_inject ? fill_code ^ fill_mask : fill_code;
       end
     end
   end

@@ -117,7 +117,8 @@ module hk_iter_lint
     input  ecc_mem_e                 ecc_inject_mem,
     input  logic                     ecc_inject_double,
     input  logic                     ecc_inject_arm,
-    output logic                     ext_ecc_injected,
+    input  logic                     ecc_inject_write,
+    output logic                     ext_ecc_armed,
     output logic                     ext_ecc_corr,
     output logic                     ext_ecc_uncorr
 );
@@ -240,7 +241,8 @@ module hk_iter_lint
   assign csr.ecc_inject_mem = ecc_inject_mem;
   assign csr.ecc_inject_double = ecc_inject_double;
   assign csr.ecc_inject_arm = ecc_inject_arm;
-  assign ext_ecc_injected = csr.ext_ecc_injected;
+  assign csr.ecc_inject_write = ecc_inject_write;
+  assign ext_ecc_armed = csr.ext_ecc_armed;
   assign ext_ecc_corr = csr.ext_ecc_corr;
   assign ext_ecc_uncorr = csr.ext_ecc_uncorr;
 
@@ -248,14 +250,16 @@ module hk_iter_lint
   logic unused_csr;
 
   assign csr.dma_timeout = '0;
-  assign csr.sb_ecc_injected = 1'b0;
+  assign csr.sb_ecc_armed = 1'b0;
   assign csr.sb_ecc_corr = 1'b0;
   assign csr.sb_ecc_uncorr = 1'b0;
   assign csr.rd_ids_exhausted = 1'b0;
   assign csr.wr_ids_exhausted = 1'b0;
   assign csr.job_wr_pending = '0;
-  assign unused_csr = ^{csr.dma_timeout, csr.sb_ecc_injected, csr.sb_ecc_corr, csr.sb_ecc_uncorr,
-                        csr.rd_ids_exhausted, csr.wr_ids_exhausted, csr.job_wr_pending};
+  assign csr.dma_idle = 1'b1;
+  assign unused_csr = ^{csr.dma_timeout, csr.sb_ecc_armed, csr.sb_ecc_corr,
+                        csr.sb_ecc_uncorr, csr.rd_ids_exhausted, csr.wr_ids_exhausted,
+                        csr.job_wr_pending, csr.dma_idle};
 
   hk_iter #(
       .NUM_MAP(NUM_MAP),

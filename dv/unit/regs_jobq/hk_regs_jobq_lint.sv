@@ -91,8 +91,10 @@ module hk_regs_jobq_lint
     output ecc_mem_e                  ecc_inject_mem,
     output logic                      ecc_inject_double,
     output logic                      ecc_inject_arm,
-    input  logic                      sb_ecc_injected,
-    input  logic                      ext_ecc_injected,
+    output logic                      ecc_inject_write,
+    input  logic                      sb_ecc_armed,
+    input  logic                      ext_ecc_armed,
+    input  logic                      dma_idle,
     input  logic                      sb_ecc_corr,
     input  logic                      sb_ecc_uncorr,
     input  logic                      ext_ecc_corr,
@@ -232,8 +234,10 @@ module hk_regs_jobq_lint
   assign ecc_inject_mem = csr_if.ecc_inject_mem;
   assign ecc_inject_double = csr_if.ecc_inject_double;
   assign ecc_inject_arm = csr_if.ecc_inject_arm;
-  assign csr_if.sb_ecc_injected = sb_ecc_injected;
-  assign csr_if.ext_ecc_injected = ext_ecc_injected;
+  assign ecc_inject_write = csr_if.ecc_inject_write;
+  assign csr_if.sb_ecc_armed = sb_ecc_armed;
+  assign csr_if.ext_ecc_armed = ext_ecc_armed;
+  assign csr_if.dma_idle = dma_idle;
   assign csr_if.sb_ecc_corr = sb_ecc_corr;
   assign csr_if.sb_ecc_uncorr = sb_ecc_uncorr;
   assign csr_if.ext_ecc_corr = ext_ecc_corr;

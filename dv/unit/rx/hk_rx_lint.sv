@@ -69,7 +69,8 @@ module hk_rx_lint
     input  ecc_mem_e ecc_inject_mem,
     input  logic     ecc_inject_double,
     input  logic     ecc_inject_arm,
-    output logic     sb_ecc_injected,
+    input  logic     ecc_inject_write,
+    output logic     sb_ecc_armed,
     output logic     sb_ecc_corr,
     output logic     sb_ecc_uncorr,
 
@@ -250,7 +251,8 @@ module hk_rx_lint
   assign csr_bus.ecc_inject_mem = ecc_inject_mem;
   assign csr_bus.ecc_inject_double = ecc_inject_double;
   assign csr_bus.ecc_inject_arm = ecc_inject_arm;
-  assign sb_ecc_injected = csr_bus.sb_ecc_injected;
+  assign csr_bus.ecc_inject_write = ecc_inject_write;
+  assign sb_ecc_armed = csr_bus.sb_ecc_armed;
   assign sb_ecc_corr = csr_bus.sb_ecc_corr;
   assign sb_ecc_uncorr = csr_bus.sb_ecc_uncorr;
 
@@ -258,15 +260,17 @@ module hk_rx_lint
   logic unused_fields;
 
   assign csr_bus.dma_timeout = '0;
-  assign csr_bus.ext_ecc_injected = 1'b0;
+  assign csr_bus.ext_ecc_armed = 1'b0;
   assign csr_bus.ext_ecc_corr = 1'b0;
   assign csr_bus.ext_ecc_uncorr = 1'b0;
   assign csr_bus.rd_ids_exhausted = 1'b0;
   assign csr_bus.wr_ids_exhausted = 1'b0;
   assign csr_bus.job_wr_pending = '0;
-  assign unused_fields = ^{csr_bus.dma_timeout, csr_bus.ext_ecc_injected, csr_bus.ext_ecc_corr,
-                           csr_bus.ext_ecc_uncorr, csr_bus.rd_ids_exhausted, csr_bus.wr_ids_exhausted,
-                           csr_bus.job_wr_pending, rm_evt_bus.ready, sb_evt_bus.ready};
+  assign csr_bus.dma_idle = 1'b1;
+  assign unused_fields = ^{csr_bus.dma_timeout, csr_bus.ext_ecc_armed,
+                           csr_bus.ext_ecc_corr, csr_bus.ext_ecc_uncorr, csr_bus.rd_ids_exhausted,
+                           csr_bus.wr_ids_exhausted, csr_bus.job_wr_pending, csr_bus.dma_idle,
+                           rm_evt_bus.ready, sb_evt_bus.ready};
 
   hk_ratematch #(
       .LLR_W (LLR_W),
