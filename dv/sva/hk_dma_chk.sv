@@ -67,7 +67,8 @@ module hk_dma_chk
     input logic                         wr_data_valid[DMA_WR_CLIENTS],
     input logic                         wr_data_ready[DMA_WR_CLIENTS],
     input logic                         wr_data_last [DMA_WR_CLIENTS],
-    input logic                         wr_done_valid[DMA_WR_CLIENTS]
+    input logic                         wr_done_valid[DMA_WR_CLIENTS],
+    input logic                         dma_idle
 );
 
   localparam int RD_IDS = 1 << AXI_ID_W;
@@ -207,6 +208,22 @@ module hk_dma_chk
 
   a_wr_live_bus :
   assert property (@(posedge clk) disable iff (!rst_n) wr_live <= AXI_WR_LIVE);
+
+  // idle never shows while the bus owes a response, timed out or not
+  a_idle_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_open_q != '0 || wr_open_q != '0 || arvalid || awvalid |-> !dma_idle);
+
+  logic requested;
+
+  always_comb begin
+    requested = 1'b0;
+    for (int c = 0; c < DMA_RD_CLIENTS; c++) requested = requested || rd_req_valid[c];
+    for (int c = 0; c < DMA_WR_CLIENTS; c++) requested = requested || wr_req_valid[c];
+  end
+
+  a_idle_request :
+  assert property (@(posedge clk) disable iff (!rst_n) requested |=> !dma_idle);
 
   // write data follows its address: a queue of burst lengths in address order
   logic [LEN_W-1:0] aw_len_q    [WR_QUEUE];
@@ -435,5 +452,6 @@ bind hk_dma hk_dma_chk u_hk_dma_chk (
     .wr_data_valid(wr_data_valid),
     .wr_data_ready(wr_data_ready),
     .wr_data_last('{wr[0].data_last, wr[1].data_last, wr[2].data_last}),
-    .wr_done_valid(wr_done_valid)
+    .wr_done_valid(wr_done_valid),
+    .dma_idle(csr.dma_idle)
 );

@@ -35,18 +35,22 @@ module hk_iter_chk #(
     input logic [HD_BUFS-1:0] buf_out,
 
     // extrinsic memories
-    input logic                          ext_wr_mem_b,
-    input logic [NUM_MAP-1:0]            ext_wr_valid,
-    input logic [NUM_MAP-1:0][OFS_W-1:0] ext_wr_ofs,
-    input logic [NUM_MAP-1:0][EXT_W-1:0] ext_wr_data,
-    input logic                          ext_rd_mem_b,
-    input logic [NUM_MAP-1:0]            ext_rd_valid,
-    input logic [NUM_MAP-1:0][OFS_W-1:0] ext_rd_ofs,
-    input logic [NUM_MAP-1:0][EXT_W-1:0] ext_rd_data,
-    input logic [NUM_MAP-1:0]            ext_single,
-    input logic [NUM_MAP-1:0]            ext_double,
-    input logic                          ext_injected,
-    input logic [NUM_MAP-1:0]            ext_inject_bank,
+    input logic                              ext_wr_mem_b,
+    input logic     [NUM_MAP-1:0]            ext_wr_valid,
+    input logic     [NUM_MAP-1:0][OFS_W-1:0] ext_wr_ofs,
+    input logic     [NUM_MAP-1:0][EXT_W-1:0] ext_wr_data,
+    input logic                              ext_rd_mem_b,
+    input logic     [NUM_MAP-1:0]            ext_rd_valid,
+    input logic     [NUM_MAP-1:0][OFS_W-1:0] ext_rd_ofs,
+    input logic     [NUM_MAP-1:0][EXT_W-1:0] ext_rd_data,
+    input logic     [NUM_MAP-1:0]            ext_single,
+    input logic     [NUM_MAP-1:0]            ext_double,
+    input logic                              ext_injected,
+    input logic     [NUM_MAP-1:0]            ext_inject_bank,
+    input logic                              ext_inject_write,
+    input logic                              ext_inject_arm,
+    input ecc_mem_e                          ext_inject_mem,
+    input logic                              ext_armed,
 
     // channel sets
     input logic ld_valid,
@@ -223,7 +227,30 @@ module hk_iter_chk #(
   a_inject_one :
   assert property ($onehot0(ext_inject_bank));
   a_inject_pulse :
-  assert property (ext_injected |=> !ext_injected);
+  assert property (ext_injected && !ext_inject_write |=> !ext_injected);
+
+  // each ECC_INJECT write sets or clears the arming for the next cycle, and the arming corrupts
+  // the first word written to its memory from then on
+  logic ext_want;
+  logic want_b_q;
+
+  assign ext_want = ext_inject_arm
+      && (ext_inject_mem == ECC_MEM_EXT_A || ext_inject_mem == ECC_MEM_EXT_B);
+
+  always @(posedge clk) begin
+    if (ext_inject_write) want_b_q <= ext_inject_mem == ECC_MEM_EXT_B;
+  end
+
+  a_arm_request :
+  assert property (ext_inject_write |=> ext_armed == $past(ext_want));
+  a_arm_hold :
+  assert property (ext_armed && !ext_injected && !ext_inject_write |=> ext_armed);
+  a_arm_clear :
+  assert property (!ext_inject_write && (ext_injected || !ext_armed) |=> !ext_armed);
+  a_arm_needed :
+  assert property (ext_injected |-> ext_armed && wr_mem_d1 == want_b_q);
+  a_arm_first_word :
+  assert property (ext_armed && |wr_valid_d1 && wr_mem_d1 == want_b_q |-> ext_injected);
 
   // channel sets are loaded or decoded, never both
   a_chan_sets :
@@ -321,8 +348,12 @@ bind hk_iter hk_iter_chk #(
     .ext_rd_data(ext_rd_data),
     .ext_single(ext_single),
     .ext_double(ext_double),
-    .ext_injected(csr.ext_ecc_injected),
+    .ext_injected(u_ext.injected_q),
     .ext_inject_bank(u_ext.inject_bank),
+    .ext_inject_write(csr.ecc_inject_write),
+    .ext_inject_arm(csr.ecc_inject_arm),
+    .ext_inject_mem(csr.ecc_inject_mem),
+    .ext_armed(csr.ext_ecc_armed),
     .ld_valid(u_chan.ld_valid_q),
     .ld_set(u_chan.ld_set_q),
     .rd_set(dec_set),

@@ -33,8 +33,10 @@ module hk_softbuf_chk
     input logic                     evt_ready,
     input job_evt_t                 evt,
     input logic     [JOB_SLOTS-1:0] kill,
+    input logic                     inject_write,
     input logic                     inject_arm,
     input logic                     injected,
+    input logic                     inject_armed,
 
     // internal state
     input slot_state_e [   SLOTS-1:0]             slot_state_q,
@@ -386,12 +388,27 @@ module hk_softbuf_chk
   a_prep_limit :
   assert property (@(posedge clk) disable iff (!rst_n) prefetched() <= SLOTS - 2);
 
-  // one injection per arming
-  a_inject_once :
-  assert property (@(posedge clk) disable iff (!rst_n) injected |=> !injected || !inject_arm);
+  // each ECC_INJECT write sets or clears the arming for the next cycle, and the arming corrupts
+  // the first word written from then on, combine, scrub or refill
+  a_arm_request :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_write |=> inject_armed == $past(
+      inject_arm
+  ));
 
-  a_inject_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) injected |-> $past(inject_arm));
+  a_arm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_armed && !injected && !inject_write |=> inject_armed);
+
+  a_arm_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !inject_write && (injected || !inject_armed) |=> !inject_armed);
+
+  a_arm_needed :
+  assert property (@(posedge clk) disable iff (!rst_n) injected |-> inject_armed);
+
+  a_arm_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_armed && (c4_valid_q || l4_valid_q || fill_valid) |-> injected);
 
 endmodule
 
@@ -422,8 +439,10 @@ bind hk_softbuf hk_softbuf_chk u_hk_softbuf_chk (
     .evt_ready(evt.ready),
     .evt(evt.evt),
     .kill(kill.kill),
+    .inject_write(csr.ecc_inject_write),
     .inject_arm(inject_arm),
-    .injected(csr.sb_ecc_injected),
+    .injected(u_data.inject_taken),
+    .inject_armed(csr.sb_ecc_armed),
     .slot_state_q(u_ctrl.slot_state_q),
     .slot_proc_q(u_ctrl.slot_proc_q),
     .slot_handle_q(u_ctrl.slot_handle_q),

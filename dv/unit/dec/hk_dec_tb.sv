@@ -521,7 +521,7 @@ module hk_dec_tb
     if (rst_n) begin
       if (csr.ext_ecc_corr) csr_corr++;
       if (csr.ext_ecc_uncorr) csr_uncorr++;
-      if (csr.ext_ecc_injected) csr_injected++;
+      if (u_iter.u_ext.injected_q) csr_injected++;
     end
   end
 
@@ -1275,30 +1275,37 @@ module hk_dec_tb
     kill_unit = 1'b0;
   endtask
 
+  // a job that runs every half-iteration, to take an injected error
+  function automatic dec_job ecc_job(int inject, int mem);
+    dec_job job;
+    cfg_t   cfg;
+    cfg = shaped_cfg(512, fit_p(512, 4), 3, 1, 5);
+    cfg.stop_crc = 0;
+    cfg.stop_stab = 0;
+    job = make_job(cfg);
+    job.inject = inject;
+    job.inject_mem = mem;
+    return job;
+  endfunction
+
   // corrected and uncorrectable errors in both extrinsic memories
   task automatic mode_ecc();
     for (int trial = 0; trial < 4; trial++) begin
       dec_job job;
-      cfg_t cfg;
       int corr_before;
       int uncorr_before;
       int injected_before;
-      cfg = shaped_cfg(512, fit_p(512, 4), 3, 1, 5);
-      cfg.stop_crc = 0;
-      cfg.stop_stab = 0;
-      job = make_job(cfg);
-      job.inject = 1 + trial / 2;
-      job.inject_mem = 1 + trial % 2;
+      job = ecc_job(1 + trial / 2, 1 + trial % 2);
       corr_before = csr_corr;
       uncorr_before = csr_uncorr;
       injected_before = csr_injected;
       submit(job);
       while (!job.taken) drive_point();
-      csr.ecc_inject_mem = ecc_mem_e'(job.inject_mem);
-      csr.ecc_inject_double = job.inject == 2;
-      csr.ecc_inject_arm = 1'b1;
-      do drive_point(); while (!csr.ext_ecc_injected);
-      csr.ecc_inject_arm = 1'b0;
+      ecc_request(job.inject_mem, job.inject == 2);
+      check(csr.ext_ecc_armed, "extrinsic memory not armed by the request");
+      do drive_point(); while (!u_iter.u_ext.injected_q);
+      drive_point();
+      check(!csr.ext_ecc_armed, "ARM left set after the corrupted word");
       wait_idle(100000);
       check(csr_injected == injected_before + 1, "one injection pulse");
       if (job.inject == 1) begin
@@ -1310,6 +1317,56 @@ module hk_dec_tb
               "job %0d: status %0d after a double-bit error", job.id, job.status));
         check(csr_uncorr >= uncorr_before + 1, "uncorrectable pulse");
       end
+    end
+  endtask
+
+  // one cycle of ECC_INJECT request, as the register block sends it
+  task automatic ecc_request(int mem, bit double_bit);
+    csr.ecc_inject_mem = ecc_mem_e'(mem);
+    csr.ecc_inject_double = double_bit;
+    csr.ecc_inject_arm = 1'b1;
+    csr.ecc_inject_write = 1'b1;
+    drive_point();
+    csr.ecc_inject_write = 1'b0;
+  endtask
+
+  // A request counts for the words written from the next cycle on. One in the cycle in which the
+  // corrupted word is chosen takes that word over, and one in the cycle of its write or later
+  // arms for one more word. Two requests before any word arm for one.
+  task automatic mode_ecc_spacing();
+    for (int spacing = 0; spacing < 4; spacing++) begin
+      dec_job job;
+      int corr_before;
+      int injected_before;
+      int want;
+      job = ecc_job(3, 1 + spacing % 2);
+      corr_before = csr_corr;
+      injected_before = csr_injected;
+      if (spacing == 3) begin
+        ecc_request(job.inject_mem, 1'b0);
+        ecc_request(job.inject_mem, 1'b0);
+        want = 1;
+      end
+      submit(job);
+      while (!job.taken) drive_point();
+      if (spacing < 3) begin
+        ecc_request(job.inject_mem, 1'b0);
+        while (u_iter.u_ext.inject_bank == '0) drive_point();
+        if (spacing > 0) drive_point();
+        if (spacing > 1) drive_point();
+        ecc_request(job.inject_mem, 1'b0);
+        check(csr.ext_ecc_armed, $sformatf("spacing %0d: second request not armed", spacing));
+        want = spacing == 0 ? 1 : 2;
+      end
+      wait_idle(100000);
+      check(!csr.ext_ecc_armed, $sformatf("spacing %0d: ARM left set", spacing));
+      check(
+          csr_injected == injected_before + want, $sformatf(
+          "spacing %0d: %0d injections, expected %0d", spacing, csr_injected - injected_before, want
+          ));
+      check(!job.errored, $sformatf("spacing %0d: job %0d ended with an error", spacing, job.id));
+      check(csr_corr > corr_before && csr_corr <= corr_before + want, $sformatf(
+            "spacing %0d: %0d corrected reads", spacing, csr_corr - corr_before));
     end
   endtask
 
@@ -1428,8 +1485,9 @@ module hk_dec_tb
     csr.ecc_inject_mem = ECC_MEM_SOFTBUF;
     csr.ecc_inject_double = 1'b0;
     csr.ecc_inject_arm = 1'b0;
+    csr.ecc_inject_write = 1'b0;
     csr.dma_timeout = '0;
-    csr.sb_ecc_injected = 1'b0;
+    csr.sb_ecc_armed = 1'b0;
     csr.sb_ecc_corr = 1'b0;
     csr.sb_ecc_uncorr = 1'b0;
     csr.rd_ids_exhausted = 1'b0;
@@ -1452,7 +1510,10 @@ module hk_dec_tb
     if (mode == "random" || mode == "all") mode_random(count, KMAX, 10);
     if (mode == "b2b" || mode == "all") mode_back_to_back(count);
     if (mode == "kill" || mode == "all") mode_kill(count);
-    if (mode == "ecc" || mode == "all") mode_ecc();
+    if (mode == "ecc" || mode == "all") begin
+      mode_ecc();
+      mode_ecc_spacing();
+    end
     if (mode == "ilv" || mode == "all") mode_interleaver();
     if (mode == "big" || mode == "all") mode_big();
     if (mode == "rate" || mode == "all") mode_rate();

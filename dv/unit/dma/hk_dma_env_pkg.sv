@@ -9,6 +9,10 @@ package hk_dma_env_pkg;
   localparam int ERROR_SLACK = 3;
   localparam int TIMEOUT_SLACK = AXI_RD_LIVE + 4;
   localparam int DONE_SLACK = AXI_RD_LIVE + 8;
+  // cycles after the last response within which the idle output rises, as specified, and
+  // after the last done
+  localparam int IDLE_DELAY = 8;
+  localparam int IDLE_SLACK = 8;
 
   typedef struct {
     longint unsigned addr;
@@ -205,6 +209,12 @@ package hk_dma_env_pkg;
     bit ar_shown_q;
     bit aw_shown_q;
     int cpl_wait_max;
+    bit owed_q;
+    int quiet_run;
+    int late_owed_cycles;
+    bit idle_q;
+    longint bus_seen;
+    int idle_delay_max;
 
     function new(virtual hk_dma_tb_if tb, virtual hk_dma_rd_if rd_vif[DMA_RD_CLIENTS],
                  virtual hk_dma_wr_if wr_vif[DMA_WR_CLIENTS], virtual hk_kill_if kill_vif,
@@ -414,6 +424,10 @@ package hk_dma_env_pkg;
       ar_waiting = 1'b0;
       aw_waiting = 1'b0;
       held_full_cycles = 0;
+      owed_q = 1'b0;
+      quiet_run = 0;
+      idle_q = 1'b1;
+      bus_seen = cycle;
     endfunction
 
     local function void release_reset();
@@ -1049,6 +1063,49 @@ package hk_dma_env_pkg;
             "write issued while every ID is reserved");
       wr_exhausted_q = csr_vif.wr_ids_exhausted;
       aw_shown_q = bus.awvalid;
+
+      check_idle();
+    endfunction
+
+    // the idle output is low while the bus owes a response, late ones included, and high
+    // soon after everything has ended
+    local function void check_idle();
+      bit owed;
+      bit late_only;
+      bit engaged;
+      owed = rd_open.size() != 0 || wr_open.size() != 0 || bus.arvalid || bus.awvalid;
+      late_only = rd_open.size() + wr_open.size() != 0;
+      foreach (rd_open[id]) late_only = late_only && rd_open[id].expired;
+      foreach (wr_open[id]) late_only = late_only && wr_open[id].expired;
+      engaged = owed;
+      for (int c = 0; c < DMA_RD_CLIENTS; c++) begin
+        engaged = engaged || rd_presented[c] != null || rd_flight[c].size() != 0;
+      end
+      for (int c = 0; c < DMA_WR_CLIENTS; c++) begin
+        engaged = engaged || wr_presented[c] != null || wr_flight[c].size() != 0;
+      end
+      if (owed && owed_q) begin
+        check(!csr_vif.dma_idle, $sformatf(
+              "dma_idle high with %0d reads and %0d writes owing a response",
+              rd_open.size(),
+              wr_open.size()
+              ));
+        if (late_only) late_owed_cycles++;
+      end
+      if (csr_vif.dma_idle && !idle_q) begin
+        if (cycle - bus_seen > longint'(idle_delay_max)) idle_delay_max = int'(cycle - bus_seen);
+        check(cycle - bus_seen <= longint'(IDLE_DELAY), $sformatf(
+              "dma_idle rose %0d cycles after the last response", cycle - bus_seen));
+      end
+      if (owed) bus_seen = cycle;
+      for (int c = 0; c < DMA_RD_CLIENTS; c++) if (rd_presented[c] != null) bus_seen = cycle;
+      for (int c = 0; c < DMA_WR_CLIENTS; c++) if (wr_presented[c] != null) bus_seen = cycle;
+      idle_q = csr_vif.dma_idle;
+      quiet_run = engaged ? 0 : quiet_run + 1;
+      if (quiet_run > IDLE_SLACK) begin
+        check(csr_vif.dma_idle, "dma_idle low with nothing requested or owed");
+      end
+      owed_q = owed;
     endfunction
 
     function void report(string name);
@@ -1060,6 +1117,8 @@ package hk_dma_env_pkg;
                max_rd_live, max_rd_other, max_rd_job);
       $display("%s: live max writes %0d (other than completions %0d, one job %0d, spill %0d)",
                name, max_wr_live, max_wr_other, max_wr_job, max_spill_live);
+      $display("%s: %0d cycles with only late responses owed, idle at most %0d cycles late", name,
+               late_owed_cycles, idle_delay_max);
       slave.report(name);
     endfunction
   endclass

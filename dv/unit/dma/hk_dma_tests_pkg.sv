@@ -191,6 +191,7 @@ package hk_dma_tests_pkg;
     task test_timeout();
       int answered;
       int failed;
+      int late_before;
       start();
       for (int round = 0; round < 6; round++) begin
         mixed_round(NORMAL_BASE);
@@ -205,6 +206,8 @@ package hk_dma_tests_pkg;
       // the slave are reset before the edge cases
       env.tick(1600);
       env.check(env.zombie_beats > 0, "timeout: no late response seen");
+      env.check(env.late_owed_cycles > 0,
+                "timeout: idle output never checked against late responses");
       env.reset(4);
       made.delete();
 
@@ -235,6 +238,18 @@ package hk_dma_tests_pkg;
       env.check(answered > 10 && failed > 10, "timeout: limit edge not exercised");
       env.tick(200);
       env.set_timeout(DMA_TIMEOUT_DEFAULT);
+
+      // a late read alone, then a late write alone, so that only one late response is owed
+      late_before = env.late_owed_cycles;
+      void'(read(int'(DMA_RD_DESC), LATE_BASE, DESC_BEATS, pick_handle()));
+      env.wait_idle(5000, "timeout lone read");
+      env.tick(1000);
+      env.check(env.late_owed_cycles > late_before + 100, "timeout: lone late read not seen");
+      late_before = env.late_owed_cycles;
+      void'(write(int'(DMA_WR_SPILL), LATE_BASE, 4, pick_handle(), 1'b1));
+      env.wait_idle(5000, "timeout lone write");
+      env.tick(1000);
+      env.check(env.late_owed_cycles > late_before + 100, "timeout: lone late write not seen");
     endtask
 
     // late responses hold every ID, so requests wait until they return

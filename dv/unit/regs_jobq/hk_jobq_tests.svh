@@ -1351,21 +1351,13 @@ task automatic test_counters();
   expect_reg(REG_ECC_INJECT, 32'h105, "ECC_INJECT armed");
   check(csr_if.ecc_inject_arm && csr_if.ecc_inject_mem == ECC_MEM_EXT_A && csr_if.ecc_inject_double,
         "injection settings");
-  @(posedge clk);
-  #1 sb_injected_tb = 1'b1;
-  @(posedge clk);
-  #1 sb_injected_tb = 1'b0;
+  word_written(1'b0);
   expect_reg(REG_ECC_INJECT, 32'h105, "arm kept when another memory took a word");
-  @(posedge clk);
-  #1 ext_injected_tb = 1'b1;
-  @(posedge clk);
-  #1 ext_injected_tb = 1'b0;
+  word_written(1'b1);
   expect_reg(REG_ECC_INJECT, 32'h005, "arm cleared");
   apb_write(REG_ECC_INJECT, 32'h100);
-  @(posedge clk);
-  #1 sb_injected_tb = 1'b1;
-  @(posedge clk);
-  #1 sb_injected_tb = 1'b0;
+  wait_cycles(2);
+  word_written(1'b0);
   expect_reg(REG_ECC_INJECT, 32'h000, "soft buffer arm cleared");
   // bus status
   rd_exhausted_tb = 1'b1;
@@ -1452,6 +1444,93 @@ task automatic test_set_clear();
   check_stats();
 endtask
 
+// ------------------------------------------------------------------
+// STATUS.IDLE with the bus owing a response and with a slot in use
+task automatic test_idle();
+  hk_jobq_tb_job job;
+  logic [31:0] value;
+  fresh_start();
+  setup_ring(0, 16, 16, 4);
+  expect_reg(REG_STATUS, 32'h4, "STATUS out of reset");
+
+  bus_hold = 1'b1;
+  wait_cycles(2);
+  expect_reg(REG_STATUS, 32'h0, "STATUS with the bus owing a response");
+  bus_hold = 1'b0;
+  wait_cycles(2);
+  expect_reg(REG_STATUS, 32'h4, "STATUS with the bus quiet");
+
+  // a timed-out descriptor read frees its slot before its late response arrives
+  job = make_job(0, 1'b1, 'h700, 1);
+  job.fetch_fault = FAULT_TIMEOUT;
+  submit(job);
+  wait_completed(job, 5000);
+  while (writes.size() != 0 || write_data_owed) @(posedge clk);
+  wait_cycles(8);
+  check(cycle + 20 < late_until, "late response window missed");
+  apb_read(ring_reg(0, RING_STATUS), value);
+  check(value[3] == 1'b0 && value[14:8] == '0, $sformatf(
+        "ring 0 still holds a job after FETCH_ERR, status %08x", value));
+  expect_reg(REG_STATUS, 32'h0, "STATUS while a timed-out read awaits its response");
+  while (cycle < late_until) @(posedge clk);
+  wait_cycles(4);
+  expect_reg(REG_STATUS, 32'h4, "STATUS after the late response");
+
+  // a posted job waiting for its burst holds a slot while the bus is quiet
+  apb_write(REG_POST_TIMEOUT, 1);
+  job = make_job(0, 1'b1, 'h701, 2);
+  job.burst = 1'b0;
+  override(job, ST_NO_BURST);
+  submit(job);
+  wait_notice(job, 2000);
+  wait_cycles(20);
+  check(dma_idle_tb, "bus not quiet while the job waits for its burst");
+  expect_reg(REG_STATUS, 32'h0, "STATUS with a job in a slot");
+  wait_completed(job, 4000);
+  check_idle();
+endtask
+
+// ------------------------------------------------------------------
+// ECC_INJECT requests to the memory units and ARM read back from them
+task automatic test_ecc_arm();
+  int count_before;
+  fresh_start();
+  for (int n = 0; n < 64; n++) begin
+    logic [31:0] data;
+    logic [ 1:0] mem;
+    bit          arm;
+    bit          double_bit;
+    bit          armed;
+    data = $urandom;
+    mem = data[1:0];
+    arm = data[8];
+    double_bit = data[2];
+    armed = arm && mem != 2'd3;
+    count_before = ecc_writes;
+    apb_write(REG_ECC_INJECT, data);
+    expect_reg(REG_ECC_INJECT, {23'd0, armed, 5'd0, double_bit, mem}, "ECC_INJECT after a write");
+    check(ecc_writes == count_before + 1, $sformatf(
+          "%0d requests for one write", ecc_writes - count_before));
+    check(ecc_write_fields == {arm, 5'd0, double_bit, mem}, $sformatf(
+          "request fields %03x for a write of %08x", ecc_write_fields, data));
+    if (armed) begin
+      // a word of the other memory leaves ARM set, a word of the armed memory clears it
+      word_written(mem == 2'd0);
+      expect_reg(REG_ECC_INJECT, {23'd0, 1'b1, 5'd0, double_bit, mem}, "ARM after another word");
+      word_written(mem != 2'd0);
+      expect_reg(REG_ECC_INJECT, {23'd0, 1'b0, 5'd0, double_bit, mem}, "ARM after its word");
+    end
+  end
+
+  // refused and other writes send nothing
+  count_before = ecc_writes;
+  expect_error(1'b1, REG_ECC_INJECT, 32'h100, 4'h3, "partial ECC_INJECT write");
+  apb_write(REG_DMA_TIMEOUT, 32'h100);
+  apb_write(REG_POST_TIMEOUT, 32'h100);
+  wait_cycles(2);
+  check(ecc_writes == count_before, "request without a full ECC_INJECT write");
+endtask
+
 // each test runs in its own process, which keeps the generated code of one process small
 string test_names[$] = '{
     "smoke",
@@ -1468,7 +1547,9 @@ string test_names[$] = '{
     "review_fill",
     "random",
     "reset",
-    "counters"
+    "counters",
+    "idle",
+    "ecc_arm"
 };
 bit test_start;
 bit test_done;
@@ -1593,3 +1674,18 @@ initial begin
   end
 end
 
+initial begin
+  wait (test_start);
+  if (test_name == "idle") begin
+    test_idle();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_start);
+  if (test_name == "ecc_arm") begin
+    test_ecc_arm();
+    test_done = 1'b1;
+  end
+end

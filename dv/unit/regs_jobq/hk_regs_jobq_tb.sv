@@ -9,6 +9,8 @@ module hk_regs_jobq_tb;
   localparam int DECODE_STAGES = 5;
   localparam int ENC_STAGE = 5;
   localparam int RELEASE_LIMIT = 200;
+  // a timed-out descriptor read whose response comes this many cycles after its done
+  localparam int LATE_RESPONSE = 200;
 
   typedef struct {
     evt_kind_e kind;
@@ -354,6 +356,7 @@ module hk_regs_jobq_tb;
   // ------------------------------------------------------------------
   // descriptor reads
   tb_read_t reads[$];
+  longint late_until;
 
   initial begin
     rd_if.req_ready  = 1'b0;
@@ -403,6 +406,9 @@ module hk_regs_jobq_tb;
           rd_if.done_tag = 4'(reads[i].tag);
           rd_if.done_err = reads[i].fault == FAULT_DATA || reads[i].fault == FAULT_TIMEOUT;
           reads[i].finished = 1'b1;
+          if (reads[i].fault == FAULT_TIMEOUT && cycle + LATE_RESPONSE > late_until) begin
+            late_until = cycle + LATE_RESPONSE;
+          end
           if (job_of_handle[reads[i].handle] != null) begin
             job_of_handle[reads[i].handle].read_done = 1'b1;
             job_of_handle[reads[i].handle].read_done_at = cycle;
@@ -1095,29 +1101,74 @@ module hk_regs_jobq_tb;
   logic sb_uncorr_tb;
   logic ext_corr_tb;
   logic ext_uncorr_tb;
-  logic sb_injected_tb;
-  logic ext_injected_tb;
   logic rd_exhausted_tb;
   logic wr_exhausted_tb;
+  logic dma_idle_tb;
+  bit bus_hold;
+  logic sb_armed_tb;
+  logic ext_armed_tb;
+  logic sb_word_tb;
+  logic ext_word_tb;
+  int ecc_writes;
+  logic [8:0] ecc_write_fields;
 
   assign csr_if.sb_ecc_corr = sb_corr_tb;
   assign csr_if.sb_ecc_uncorr = sb_uncorr_tb;
   assign csr_if.ext_ecc_corr = ext_corr_tb;
   assign csr_if.ext_ecc_uncorr = ext_uncorr_tb;
-  assign csr_if.sb_ecc_injected = sb_injected_tb;
-  assign csr_if.ext_ecc_injected = ext_injected_tb;
   assign csr_if.rd_ids_exhausted = rd_exhausted_tb;
   assign csr_if.wr_ids_exhausted = wr_exhausted_tb;
+  assign csr_if.dma_idle = dma_idle_tb;
 
   task automatic csr_quiet();
     sb_corr_tb = 1'b0;
     sb_uncorr_tb = 1'b0;
     ext_corr_tb = 1'b0;
     ext_uncorr_tb = 1'b0;
-    sb_injected_tb = 1'b0;
-    ext_injected_tb = 1'b0;
     rd_exhausted_tb = 1'b0;
     wr_exhausted_tb = 1'b0;
+    late_until = 0;
+    bus_hold = 1'b0;
+    sb_word_tb = 1'b0;
+    ext_word_tb = 1'b0;
+  endtask
+
+  // the bus side of the DMA, registered as in the DMA: requests, reads and writes without
+  // their response, and the late response of a timed-out read
+  always @(posedge clk) begin
+    dma_idle_tb <= !rst_n || (!bus_hold && reads.size() == 0 && writes.size() == 0
+        && !write_data_owed && cycle >= late_until && !rd_if.req_valid && !wr_if.req_valid);
+  end
+
+  // the memory units hold ARM, set by each write to ECC_INJECT and cleared by the corrupted word
+  assign csr_if.sb_ecc_armed  = sb_armed_tb;
+  assign csr_if.ext_ecc_armed = ext_armed_tb;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sb_armed_tb  <= 1'b0;
+      ext_armed_tb <= 1'b0;
+    end else if (csr_if.ecc_inject_write) begin
+      ecc_writes++;
+      ecc_write_fields = {
+        csr_if.ecc_inject_arm, 5'd0, csr_if.ecc_inject_double, 2'(csr_if.ecc_inject_mem)
+      };
+      sb_armed_tb <= csr_if.ecc_inject_arm && csr_if.ecc_inject_mem == ECC_MEM_SOFTBUF;
+      ext_armed_tb <= csr_if.ecc_inject_arm && (csr_if.ecc_inject_mem == ECC_MEM_EXT_A
+          || csr_if.ecc_inject_mem == ECC_MEM_EXT_B);
+    end else begin
+      if (sb_word_tb) sb_armed_tb <= 1'b0;
+      if (ext_word_tb) ext_armed_tb <= 1'b0;
+    end
+  end
+
+  task automatic word_written(bit extrinsic);
+    @(negedge clk);
+    if (extrinsic) ext_word_tb = 1'b1;
+    else sb_word_tb = 1'b1;
+    @(negedge clk);
+    ext_word_tb = 1'b0;
+    sb_word_tb  = 1'b0;
   endtask
 
   // ------------------------------------------------------------------
@@ -1166,6 +1217,7 @@ module hk_regs_jobq_tb;
 
   task automatic check_idle();
     logic [31:0] value;
+    while (cycle < late_until) @(posedge clk);
     wait_cycles(40);
     check(release_due.size() == 0, $sformatf("%0d process releases missing", release_due.size()));
     for (int r = 0; r < NUM_RINGS; r++) begin

@@ -158,7 +158,7 @@ module hk_rx_tb;
   assign rm_evt_bus.ready = 1'b1;
   assign sb_evt_bus.ready = 1'b1;
   assign csr_bus.dma_timeout = '0;
-  assign csr_bus.ext_ecc_injected = 1'b0;
+  assign csr_bus.ext_ecc_armed = 1'b0;
   assign csr_bus.ext_ecc_corr = 1'b0;
   assign csr_bus.ext_ecc_uncorr = 1'b0;
   assign csr_bus.rd_ids_exhausted = 1'b0;
@@ -1050,25 +1050,22 @@ module hk_rx_tb;
   // register block side of the ecc counters
   always @(posedge clk) begin
     if (rst_n) begin
-      if (csr_bus.sb_ecc_injected) inject_pulses++;
+      if (u_softbuf.u_data.inject_taken) inject_pulses++;
       if (csr_bus.sb_ecc_corr) corr_pulses++;
       if (csr_bus.sb_ecc_uncorr) uncorr_pulses++;
     end
   end
 
-  // the arm drops after the injection, as in the register block
+  // one request, as the register block sends it for a write of ECC_INJECT
   task automatic arm_injection(bit double);
     @(negedge clk);
     csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
     csr_bus.ecc_inject_double = double;
     csr_bus.ecc_inject_arm = 1'b1;
-    fork
-      begin
-        do @(posedge clk); while (!csr_bus.sb_ecc_injected);
-        @(negedge clk);
-        csr_bus.ecc_inject_arm = 1'b0;
-      end
-    join_none
+    csr_bus.ecc_inject_write = 1'b1;
+    @(negedge clk);
+    csr_bus.ecc_inject_write = 1'b0;
+    check(csr_bus.sb_ecc_armed, "soft buffer not armed by the request");
   endtask
 
   task automatic wait_done(rx_job jobs[$], int limit);
@@ -1385,6 +1382,7 @@ module hk_rx_tb;
     j = make_job(retx_cfg(c, 2 * 400, 100, 0), 0);
     run_one(j);
     check(inject_pulses == inject_before + 1, "one single-bit injection");
+    check(!csr_bus.sb_ecc_armed, "ARM left set after the corrupted word");
     check(j.ecc_corr == 1, $sformatf("single-bit error: %0d corrected-word events", j.ecc_corr));
     check(corr_pulses == corr_before + 1, "single-bit error counted once");
     j = make_job(retx_cfg(c, 2 * 400, 900, 0), 0);
@@ -1949,6 +1947,7 @@ module hk_rx_tb;
     csr_bus.ecc_inject_mem = ECC_MEM_EXT_A;
     csr_bus.ecc_inject_double = 1'b0;
     csr_bus.ecc_inject_arm = 1'b0;
+    csr_bus.ecc_inject_write = 1'b0;
     ctx_delay_max = 6;
     spill_ready_pct = 80;
     memory_pace(60, 20, 30);

@@ -9,6 +9,7 @@ module hk_sb_tb;
   localparam int ADDR_W = $clog2(WORDS);
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
   localparam int HOT_WORDS = 6;
+  localparam int DATA_W = 8 * LLR_W;
 
   logic clk;
   logic rst_n;
@@ -84,9 +85,16 @@ module hk_sb_tb;
   assign post_bus.new_data = post_new;
   assign post_bus.rel_valid = 1'b0;
   assign post_bus.rel_proc = '0;
-  assign csr_bus.ecc_inject_mem = ECC_MEM_SOFTBUF;
-  assign csr_bus.ecc_inject_double = 1'b0;
-  assign csr_bus.ecc_inject_arm = 1'b0;
+  // ECC_INJECT requests as the register block sends them
+  logic inject_write;
+  logic inject_arm;
+  logic inject_double;
+  ecc_mem_e inject_mem;
+
+  assign csr_bus.ecc_inject_write = inject_write;
+  assign csr_bus.ecc_inject_arm = inject_arm;
+  assign csr_bus.ecc_inject_double = inject_double;
+  assign csr_bus.ecc_inject_mem = inject_mem;
 
   // the context gives each job a spill location of its own
   assign ctx_bus.req_ready = 1'b1;
@@ -227,6 +235,123 @@ module hk_sb_tb;
       end
     end
   end
+
+  // every word written to a bank is decoded, to see which one carries the injected error
+  logic [SB_SLOTS-1:0] probe_single;
+  logic [SB_SLOTS-1:0] probe_double;
+
+  for (genvar s = 0; s < SB_SLOTS; s++) begin : g_probe
+    logic [DATA_W-1:0] unused_data;
+
+    hk_secded_dec #(
+        .DATA_W(DATA_W)
+    ) u_probe (
+        .code(u_softbuf.u_data.ram_wdata[s]),
+        .data(unused_data),
+        .single_err(probe_single[s]),
+        .double_err(probe_double[s])
+    );
+  end
+
+  // Reference of the arming rule: a request arms or disarms the memory from the next cycle,
+  // and an armed memory corrupts the first word written, combine before scrub before refill.
+  bit model_armed;
+  bit model_double;
+  int injections;
+  int requests_at_injection;
+  int requests_after_injection;
+  bit injected_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_armed   = 1'b0;
+      injected_last = 1'b0;
+    end else begin
+      int written[$];
+      written.delete();
+      if (u_softbuf.u_data.c4_valid_q) written.push_back(int'(u_softbuf.u_data.c4_slot_q));
+      if (u_softbuf.u_data.l4_valid_q) written.push_back(int'(u_softbuf.u_data.l4_slot_q));
+      if (u_softbuf.u_data.fill_valid) written.push_back(int'(u_softbuf.u_data.fill_slot));
+      check(csr_bus.sb_ecc_armed == model_armed, $sformatf(
+            "ARM of the soft buffer is %0d, expected %0d", csr_bus.sb_ecc_armed, model_armed));
+      foreach (written[i]) begin
+        bit corrupt;
+        int s;
+        s = written[i];
+        corrupt = model_armed && i == 0;
+        check(
+            probe_single[s] == (corrupt && !model_double)
+              && probe_double[s] == (corrupt && model_double),
+            $sformatf(
+            "word written to slot %0d: single %0d double %0d, expected corrupt %0d double %0d",
+            s,
+            probe_single[s],
+            probe_double[s],
+            corrupt,
+            model_double
+            ));
+      end
+      if (inject_write && model_armed && written.size() != 0) requests_at_injection++;
+      if (inject_write && injected_last) requests_after_injection++;
+      injected_last = model_armed && written.size() != 0;
+      if (injected_last) injections++;
+      if (inject_write) begin
+        model_armed  = inject_arm && inject_mem == ECC_MEM_SOFTBUF;
+        model_double = inject_double;
+      end else if (written.size() != 0) begin
+        model_armed = 1'b0;
+      end
+    end
+  end
+
+  // requests at every spacing, back to back included, mostly arming this memory
+  task automatic inject_traffic(int count);
+    for (int i = 0; i < count; i++) begin
+      repeat ($urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3)) @(negedge clk);
+      inject_write = 1'b1;
+      inject_arm   = $urandom_range(7) != 0;
+      inject_mem   = $urandom_range(7) != 0 ? ECC_MEM_SOFTBUF : ecc_mem_e'($urandom_range(3));
+      @(negedge clk);
+      inject_write = 1'b0;
+    end
+  endtask
+
+  // single-bit errors are corrected on the next read of the word, so the images stay exact
+  task automatic test_inject_spacing();
+    int first_count;
+    first_count = injections;
+    fork
+      inject_traffic(600);
+      combine_traffic(0, 2000);
+      begin
+        repeat (20) @(negedge clk);
+        read_traffic(1, 1500);
+      end
+    join
+    fork
+      inject_traffic(600);
+      combine_traffic(1, 2000);
+      read_traffic(0, 1500);
+    join
+    read_traffic(1, 600);
+    read_traffic(0, 600);
+    repeat (10) @(posedge clk);
+    check(expect_q.size() == 0, "every read answered");
+    check(injections - first_count > 100, $sformatf("%0d injections", injections - first_count));
+    check(requests_at_injection > 0 && requests_after_injection > 0, $sformatf(
+          "requests in the injection cycle %0d, in the cycle after %0d",
+          requests_at_injection,
+          requests_after_injection
+          ));
+
+    // the last arming is used up by reads of every hot word, then nothing is left armed
+    @(negedge clk);
+    inject_write = 1'b1;
+    inject_arm   = 1'b0;
+    @(negedge clk);
+    inject_write = 1'b0;
+    check(!csr_bus.sb_ecc_armed, "ARM set after a request with ARM = 0");
+  endtask
 
   task automatic end_job(int handle, int slot);
     @(negedge clk);
@@ -378,6 +503,10 @@ module hk_sb_tb;
     refill_done_err = 1'b0;
     refill_beat = 1'b0;
     refill_beat_ofs = '0;
+    inject_write = 1'b0;
+    inject_arm = 1'b0;
+    inject_double = 1'b0;
+    inject_mem = ECC_MEM_SOFTBUF;
     foreach (image[j, w, lane]) image[j][w][lane] = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -405,11 +534,12 @@ module hk_sb_tb;
     check(expect_q.size() == 0, "every read answered");
     check(hazard_stalls > 0, "combine requests met the read-after-write hazard");
 
+    test_inject_spacing();
     test_refill_kill();
 
     $display(
-        "hk_sb_tb LLR_W %0d: %0d combines, %0d reads, %0d hazard stalls, %0d checks, %0d errors",
-        LLR_W, combines, reads, hazard_stalls, checks, errors);
+        "hk_sb_tb LLR_W %0d: %0d combines, %0d reads, %0d hazard stalls, %0d injections, %0d checks, %0d errors",
+        LLR_W, combines, reads, hazard_stalls, injections, checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "hk_sb_tb FAILED");
     $display("hk_sb_tb PASSED");
     $finish;
