@@ -346,8 +346,14 @@ Global registers
      - level of each ring's interrupt line
 
 STATUS.IDLE is high when no job slot is in use and no AXI transaction is
-outstanding. RD_IDS_EXHAUSTED and WR_IDS_EXHAUSTED are high while every read or
-write ID is reserved by a transaction that has not answered (see AXI master).
+outstanding. A transaction stays outstanding until its last response, also after
+it has timed out and its job has ended (a descriptor read whose late response is
+still awaited, or a spill write waiting for its B response). IDLE is low in
+every cycle in which an address is presented on the bus or a response is owed.
+It rises no later than 8 cycles after the last response, or with the release of
+the last slot if that comes later. RD_IDS_EXHAUSTED and WR_IDS_EXHAUSTED are
+high while every read or write ID is reserved by a transaction that has not
+answered (see AXI master).
 All counters saturate at 2^32 − 1.
 
 Ring registers
@@ -1479,11 +1485,21 @@ ECC_SB_UNCORR or ECC_EXT_UNCORR and ends the job with ECC_ERR. A double-bit
 error in the soft buffer also invalidates the process image.
 
 ECC_INJECT corrupts one stored word for test. Writing ARM = 1 with MEM = 0
-(soft buffer), 1 (extrinsic A) or 2 (extrinsic B) and DOUBLE = 0 or 1 makes the
-next word written to that memory after the write be stored with data bit 0
-inverted, or data bits 0 and 1 inverted when DOUBLE is 1. ARM returns to 0 when
-the word has been written. A corrupted word stays corrupted until it is written
-again.
+(soft buffer), 1 (extrinsic A) or 2 (extrinsic B) and DOUBLE = 0 or 1 arms that
+memory. The first word written to it from the second cycle after the access
+phase of the write on is stored with data bit 0 inverted, or data bits 0 and 1
+inverted when DOUBLE is 1. A word written in the cycle of the access phase or
+in the cycle after it still belongs to the earlier arming, or is stored
+unchanged. ARM reads 1 until the corrupted word has been written and 0 from
+the next cycle on. A corrupted word stays corrupted until it is written again.
+
+Every write of ECC_INJECT replaces an arming whose word has not been written
+yet, so two writes close together corrupt one word, and a write with ARM = 0 or
+MEM = 3 disarms. A write whose access phase is in the cycle before the corrupted
+word is written, or later, arms again for a further word. When several words of
+the armed memory are written in one cycle, the corrupted one is the extrinsic
+word of the lowest bank, or in the soft buffer a combining write before the
+write-back of a corrected word, and that before a refill write.
 
 Ordering and collisions
 -----------------------
