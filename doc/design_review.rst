@@ -5,7 +5,8 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and worked from the requirements and the plan alone. Each finding
 below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5, and a
-review of the finished RTL and tests added R1 to R4. The last
+review of the finished RTL and tests added R1 to R4, and a reading of the
+specification against the RTL before the release added R5 and R6. The last
 column names the tests that cover each finding. Every one of them runs in
 ``make test``, and a test that still fails is listed in the known issues of the
 README.
@@ -214,3 +215,26 @@ README.
      - top_refill_expire (four expiries during held refill reads, two of them
        answered with SLVERR, other rings decoding meanwhile, the image
        refilled again later)
+   * - R5
+     - A descriptor read timed out and its job ended with FETCH_ERR while the
+       response was still owed. STATUS.IDLE read 1 because it looked at the
+       job slots only, and so did a spill write waiting for its response
+       after its job had ended.
+     - wrong status
+     - hk_dma reports a registered idle state (no request presented, no
+       context busy, every AXI ID free), and IDLE is that state with no job
+       slot in use. A timed-out transaction keeps its ID until its late
+       response.
+     - jobq_idle, the idle checks of every DMA test, top_idle
+   * - R6
+     - An ECC_INJECT write that came in the cycle after an armed word was
+       written left ARM at 1 while the memory's own injection flag stayed
+       set, so nothing more was injected. A write in the cycle of the
+       injection was cleared by the injection and lost.
+     - test register stuck
+     - Every ECC_INJECT write is sent to the memories as a one-cycle request,
+       the memories keep the armed state, and ARM reads their state back.
+       The specification gives the rule for a write that meets a word
+       write.
+     - jobq_ecc_arm, rx_softbuf, the ECC spacing mode of the dec tests,
+       top_inject

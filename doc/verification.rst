@@ -109,6 +109,14 @@ fixed seed.
      - hk_regs_jobq_tb
      - reset values, writable bits, read-only registers and the ring
        registers of hk_regs_jobq
+   * - ``jobq_idle``
+     - hk_regs_jobq_tb
+     - STATUS.IDLE with a descriptor read answered 200 cycles after its time
+       limit, with only the bus busy, and with a posted job holding a slot
+   * - ``jobq_ecc_arm``
+     - hk_regs_jobq_tb
+     - one arm request per ECC_INJECT write and ARM read back from the
+       memories
    * - ``jobq_invalid``
      - hk_regs_jobq_tb
      - every validation code and failed descriptor reads
@@ -243,6 +251,17 @@ fixed seed.
    * - ``top_regs``
      - reset values, the registers of every ring, offsets outside the map and
        unaligned ones, read-only registers, DROPPED and the ECC injection arm
+   * - ``top_global_regs``
+     - every global register at its reset value (ID and VERSION from the
+       specification, CONFIG from the build), writes to ID, VERSION and
+       CONFIG ignored, and ID and VERSION read in the first cycle after
+       reset (also at the map1 and map16 builds)
+   * - ``top_idle``
+     - STATUS.IDLE polled while a timed-out descriptor read and held spill
+       write responses are outstanding with no job slot in use
+   * - ``top_inject``
+     - ECC_INJECT re-armed as soon as ARM reads 0, double-bit arms after a
+       taken single-bit arm at a sweep of delays, each arm one corrupted word
    * - ``top_invalid``
      - every validation code on two rings, DUP_TAG, and stray or malformed
        bursts
