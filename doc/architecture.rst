@@ -569,6 +569,11 @@ is combined again only after its last write has left the pipeline, and combine
 and load never have the same slot in flight. Spill reads and refill writes use
 the port of their own slot, which neither pipeline uses then.
 
+After a double-bit word the load pass makes no new read. A read that waits for
+the bank port when the error returns (behind the write-back of a corrected word,
+for example) stays presented until it is taken or the job's kill is seen, as
+every request port of the block does.
+
 .. list-table:: Slot states
    :header-rows: 1
 

@@ -86,6 +86,7 @@ module hk_ratematch_load
   logic        [   ADDR_W-1:0]            rd_stream_base_q;
   logic                                   rd_buf_q;
   logic                                   rd_done_q;
+  logic                                   rd_wait_q;
   logic        [          2:0]            outstanding_q;
   logic                                   can_read;
   logic                                   rd_fire;
@@ -193,10 +194,21 @@ module hk_ratematch_load
   // reads, block by block, each block's 32 columns in read order
   assign can_read = rst_n && state_q == LD_RUN && !killed && !rd_done_q
       && (rd_col_q != '0 || buf_state_q[rd_buf_q] == BUF_EMPTY);
-  assign rd_valid = can_read;
-  assign rd_fire = rd_valid && rd_ready;
-  assign rd_slot = slot_q;
-  assign rd_addr = rd_addr_q;
+
+  // A read that waits when an uncorrectable word returns stays presented until it is taken or the
+  // job is killed. No further read is made after the error.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_wait_q <= 1'b0;
+    end else begin
+      rd_wait_q <= rd_valid && !rd_ready;
+    end
+  end
+
+  assign rd_valid = can_read || (rst_n && state_q == LD_HALT && !killed && rd_wait_q);
+  assign rd_fire  = rd_valid && rd_ready;
+  assign rd_slot  = slot_q;
+  assign rd_addr  = rd_addr_q;
 
   always_ff @(posedge clk) begin
     if (state_q == LD_IDLE) begin
