@@ -27,6 +27,7 @@ module hk_softbuf_chk
     input logic                     rd_valid,
     input logic                     rd_ready,
     input logic     [   SLOT_W-1:0] rd_slot,
+    input logic     [   ADDR_W-1:0] rd_addr,
     input logic                     end_valid,
     input handle_t                  end_handle,
     input logic     [   SLOT_W-1:0] end_slot,
@@ -160,7 +161,9 @@ module hk_softbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && !rd_ready |=> (rd_valid && $stable(
       rd_slot
-  )) || kill[slot_handle_q[$past(
+  ) && $stable(
+      rd_addr
+  )) || kill_seen[slot_handle_q[$past(
       rd_slot
   )]]);
 
@@ -481,6 +484,7 @@ bind hk_softbuf hk_softbuf_chk #(
     .rd_valid(sbrd.req_valid),
     .rd_ready(sbrd.req_ready),
     .rd_slot(sbrd.req_slot),
+    .rd_addr(sbrd.req_addr),
     .end_valid(sbrd.end_valid),
     .end_handle(sbrd.end_handle),
     .end_slot(sbrd.end_slot),

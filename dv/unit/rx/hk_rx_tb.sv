@@ -132,8 +132,7 @@ module hk_rx_tb;
   int image_words[NUM_PROC];
   int spilled_words[NUM_PROC];
   int flip_proc;
-  int flip_beat;
-  int flip_bits;
+  logic [AXI_DATA_W-1:0] flip_mask[longint];
   int spills_done;
   refill_read refill_reads[$];
   refill_read refill_dones[$];
@@ -155,6 +154,7 @@ module hk_rx_tb;
 
   // counters of interface activity
   longint llr_stall_cycles;
+  int load_error_waits;
 
   assign kill_bus.kill = kill_vec;
   assign rm_evt_bus.ready = 1'b1;
@@ -483,6 +483,18 @@ module hk_rx_tb;
     return LLR_W == 8 ? words : (words + 1) / 2;
   endfunction
 
+  // invert the low bits of one code word of the next spilled image of flip_proc
+  function automatic void flip_word(int word, int bits);
+    int code_w;
+    int beat;
+    int offset;
+    code_w = LLR_W == 8 ? 72 : 8 * LLR_W + 7;
+    beat   = LLR_W == 8 ? word : word / 2;
+    offset = LLR_W == 8 ? 0 : (word % 2) * code_w;
+    if (!flip_mask.exists(beat)) flip_mask[beat] = '0;
+    for (int b = 0; b < bits; b++) flip_mask[beat][offset+b] = 1'b1;
+  endfunction
+
   // a spill takes the process's whole image to the address of its latest job
   function automatic void spill_begin(int p, longint base, int beats);
     spill_log.push_back(p);
@@ -520,8 +532,8 @@ module hk_rx_tb;
       in_memory[p]  = 1;
       spilled_at[p] = base;
       if (flip_proc == p) begin
-        // bits 1:0 of a beat lie in one stored word, so secded finds them after the refill
-        for (int b = 0; b < flip_bits; b++) spill_mem[base+flip_beat][b] ^= 1'b1;
+        foreach (flip_mask[beat]) spill_mem[base+beat] ^= flip_mask[beat];
+        flip_mask.delete();
         flip_proc = -1;
       end
     end
@@ -1074,6 +1086,13 @@ module hk_rx_tb;
       if (csr_bus.sb_ecc_corr) corr_pulses++;
       if (csr_bus.sb_ecc_uncorr) uncorr_pulses++;
     end
+  end
+
+  // uncorrectable load responses that meet a read waiting at the port
+  always @(posedge clk) begin
+    if (rst_n && sbrd_bus.rsp_valid && sbrd_bus.rsp_err && sbrd_bus.req_valid
+        && !sbrd_bus.req_ready)
+      load_error_waits++;
   end
 
   // one request, as the register block sends it for a write of ECC_INJECT
@@ -1660,8 +1679,11 @@ module hk_rx_tb;
 
   task automatic test_spill_errors();
     int p;
+    int row_words;
+    int waits_before;
     int corr_before;
     int uncorr_before;
+    hk_job_cfg c;
     longint found;
     rx_job j;
     rx_job jobs[$];
@@ -1698,8 +1720,7 @@ module hk_rx_tb;
     // one flipped bit in a spilled word is corrected once and counted
     p = resident_q[0];
     flip_proc = p;
-    flip_beat = $urandom_range(image_beats(sb_words(first_of[p])) - 1);
-    flip_bits = 1;
+    flip_word($urandom_range(first_of[p].ncb() / 8 - 1), 1);
     new_process(39);
     corr_before = corr_pulses;
     j = make_job(small_retx(p), 0);
@@ -1713,8 +1734,7 @@ module hk_rx_tb;
     // two flipped bits end the job with ECC_ERR soon after the word is read
     p = resident_q[0];
     flip_proc = p;
-    flip_beat = $urandom_range(image_beats(sb_words(first_of[p])) - 1);
-    flip_bits = 2;
+    flip_word($urandom_range(first_of[p].ncb() / 8 - 1), 2);
     new_process(40);
     uncorr_before = uncorr_pulses;
     j = make_job(small_retx(p), 0);
@@ -1731,6 +1751,33 @@ module hk_rx_tb;
     check(uncorr_pulses > uncorr_before, "double-bit error counted");
     check(found >= 0 && j.kill_time - found < 2000, $sformatf(
           "error reported %0d cycles after the read", j.kill_time - found));
+    run_one(make_job(small_retx(p), 0));
+
+    // The load pass reads a single-bit word and then a double-bit word in the next column. The
+    // scrub write of the first takes the bank port as the second returns its error, so the read
+    // that follows waits then. The transmission starts in stream 1 and never reaches stream 0.
+    p = resident_q[0];
+    row_words = first_of[p].rows() / 8;
+    flip_proc = p;
+    flip_word(2 * row_words, 1);
+    flip_word(3 * row_words, 2);
+    new_process(42);
+    corr_before = corr_pulses;
+    uncorr_before = uncorr_pulses;
+    waits_before = load_error_waits;
+    c = retx_cfg(first_of[p], 0, 40 * first_of[p].rows(), 0);
+    c.e = 2 * (c.k / 4 + 1);
+    j = make_job(c, 0);
+    run_one_killed(j);
+    check(j.killed && j.status == int'(ST_ECC_ERR), $sformatf(
+          "double-bit word after a single-bit word in the load pass (status %0d)", j.status));
+    check(uncorr_pulses > uncorr_before, "double-bit error of the load pass counted");
+    check(j.ecc_corr == 1 && corr_pulses == corr_before + 1, $sformatf(
+          "single-bit word before it: %0d job events, %0d counts",
+          j.ecc_corr,
+          corr_pulses - corr_before
+          ));
+    check(load_error_waits > waits_before, "a read waited when the double-bit word returned");
     run_one(make_job(small_retx(p), 0));
 
     // a failed spill loses the image, and the next retransmission ends with BUF_LOST
