@@ -197,8 +197,9 @@ fixed seed.
        per cycle, retransmissions, short and wrapping transmissions,
        saturation, every modulation, binds in reverse posting order, kills,
        ECC, image release, reset, random and concurrent jobs, spill, refill
-       and their failures, and the time of a maximum-size spill and refill
-       (``rx`` at the default build, ``rx_w5`` at LLR_W = 5 and KMAX = 1,024,
+       and their failures (among them a double-bit word found by the load
+       pass while a read waits), and the time of a maximum-size spill and
+       refill (``rx`` at the default build, ``rx_w5`` at LLR_W = 5 and KMAX = 1,024,
        ``rx_w8`` at LLR_W = 8 and KMAX = 2,048, where the K = 6,144 case is
        left out)
    * - ``rx_softbuf``
