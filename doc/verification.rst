@@ -409,7 +409,8 @@ instrumented top-level simulation is 7.1 MB against 4.2 MB, which lengthens its
 C++ build. ``COVERAGE=0`` builds without the counters, and the mutant runs use
 it.
 
-A run of every test of ``make test`` in CI gave these figures. Every cover
+A run of every test of ``make test`` in CI on the release tree gave these
+figures. Every cover
 point of the test plan was hit, and no line or branch is excluded.
 
 .. list-table::
@@ -429,14 +430,14 @@ point of the test plan was hit, and no line or branch is excluded.
      - 206 of 208, 99.0 %
      - 161 of 169, 95.3 %
    * - dma
-     - 220 of 220, 100.0 %
-     - 146 of 146, 100.0 %
+     - 227 of 227, 100.0 %
+     - 148 of 148, 100.0 %
    * - enc
      - 232 of 243, 95.5 %
      - 207 of 220, 94.1 %
    * - iter
-     - 248 of 251, 98.8 %
-     - 213 of 228, 93.4 %
+     - 246 of 249, 98.8 %
+     - 217 of 232, 93.5 %
    * - map
      - 197 of 197, 100.0 %
      - 133 of 133, 100.0 %
@@ -444,17 +445,17 @@ point of the test plan was hit, and no line or branch is excluded.
      - 97 of 98, 99.0 %
      - 99 of 100, 99.0 %
    * - ratematch
-     - 273 of 277, 98.6 %
-     - 203 of 210, 96.7 %
+     - 277 of 281, 98.6 %
+     - 211 of 218, 96.8 %
    * - regs_jobq
-     - 464 of 470, 98.7 %
-     - 334 of 336, 99.4 %
+     - 463 of 469, 98.7 %
+     - 335 of 337, 99.4 %
    * - softbuf
-     - 389 of 389, 100.0 %
-     - 233 of 240, 97.1 %
+     - 385 of 385, 100.0 %
+     - 236 of 242, 97.5 %
    * - all of ``rtl/``
-     - 2,496 of 2,526, 98.8 %
-     - 1,939 of 1,996, 97.1 %
+     - 2,500 of 2,530, 98.8 %
+     - 1,957 of 2,013, 97.2 %
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too.
@@ -466,11 +467,10 @@ The cover points are ``cover property`` statements in the checkers of
 ``dv/coverage``, one folder per unit. Each checker binds to its module, and a
 build takes the checkers of every unit that its file lists name, so unit
 benches and the top-level bench count the same points. ``make coverage`` reads
-the list below from this document. The bound checkers of ``dv/sva`` hold six
-more cover points (``c_kill_while_writing`` in hk_crc_out_chk,
-``c_closing``, ``c_closing_after_stall`` and ``c_overlap`` in hk_enc_chk,
-``c_conflict`` and ``c_two_windows_ahead`` in hk_qpp_chk), which are counted
-in the coverage data but are not part of the list.
+the list below from this document. Six of the points in the list
+(``c_kill_while_writing``, ``c_closing``, ``c_closing_after_stall``,
+``c_overlap``, ``c_conflict`` and ``c_two_windows_ahead``) sit in the bound
+checkers of ``dv/sva`` instead, beside the assertions on the same signals.
 
 .. list-table::
    :header-rows: 1
@@ -632,6 +632,24 @@ in the coverage data but are not part of the list.
    * - ``c_dma_wr_page_split``
      - hk_dma
      - A write burst is cut short at a 4 KB boundary.
+   * - ``c_kill_while_writing``
+     - hk_crc_out
+     - A job is killed while its output beats are being written.
+   * - ``c_closing``
+     - hk_enc
+     - A closing beat (tuser set) is taken by the modulator.
+   * - ``c_closing_after_stall``
+     - hk_enc
+     - A job is released while the modulator holds one of its labels.
+   * - ``c_overlap``
+     - hk_enc
+     - The coded bit buffer is written and read in the same cycle.
+   * - ``c_conflict``
+     - hk_qpp
+     - The bank conflict check fires on a read step that clashes.
+   * - ``c_two_windows_ahead``
+     - hk_qpp
+     - The window address buffer holds two windows more than the replay.
 
 Formal proofs
 -------------
