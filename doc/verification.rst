@@ -410,8 +410,8 @@ C++ build. ``COVERAGE=0`` builds without the counters, and the mutant runs use
 it.
 
 A run of every test of ``make test`` in CI on the release tree gave these
-figures. Every cover
-point of the test plan was hit, and no line or branch is excluded.
+figures. Every cover point of the test plan was hit, and no line or branch is
+excluded.
 
 .. list-table::
    :header-rows: 1
