@@ -1,5 +1,6 @@
 GATE_BUILD = $(BUILD_DIR)/gate
-GATE_NETLIST = $(SYN_BUILD)/results/asap7/hk_tdec/$(PNR_VARIANT)/1_2_yosys.v
+GATE_VARIANT = $(PNR_VARIANT)_hier
+GATE_NETLIST = $(SYN_BUILD)/results/asap7/hk_tdec/$(GATE_VARIANT)/1_2_yosys.v
 GATE_PARAMS = -GNUM_MAP=$(PNR_NUM_MAP) -GKMAX=$(PNR_KMAX) -GLLR_W=$(PNR_LLR_W)
 GATE_RESET_TB := dv/gate/hk_gate_reset_tb.sv
 GATE_MACROS = $(shell sed '/^-/d' $(MACRO_FILES))
@@ -10,8 +11,25 @@ VVP ?= vvp
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 
-# the cell models carry specify blocks that Verilator ignores, and the netlist top has no parameters
-GATE_VL_FLAGS := -Wno-SPECIFYIGN -Wno-PINNOTFOUND
+# The netlist is split into one file per module, and each module instantiated by hk_tdec is
+# built into a Verilator library of its own, which parses only its own files. Verilator's
+# inliner slows with the square of the instances of one cell type, the flat netlist needed more
+# than 8.8 GB, and Verilator's own hierarchical mode parses the whole netlist again in every
+# block run. Attribute lines are dropped in the split. The unit checkers stay out because their
+# ports are gone.
+GATE_SIM = $(GATE_BUILD)/sim
+GATE_LIBRARY = $(GATE_SIM)/netlist
+GATE_SPLIT = /^ *\(\*.*\*\) *$$/ { next } \
+  /^module / { name = $$2; sub(/^\\/, "", name); sub(/\(.*/, "", name); file = dir "/" name ".v" } \
+  file { print > file } \
+  /^endmodule/ { close(file); file = "" }
+
+# The cell models carry specify blocks that Verilator ignores, and the netlist top has no
+# parameters. A library wrapper makes every output of its unit depend on every input, which
+# Verilator reports as loops between units that the netlist does not have. The generated C++
+# is compiled without optimisation, because the run is short.
+GATE_VL_FLAGS := -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-UNOPTFLAT --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O0
+GATE_UNIT_FLAGS = $(filter-out --binary,$(VL_TEST_FLAGS)) $(GATE_VL_FLAGS) -f $(MACRO_FILES) $(GATE_CELLS)
 
 define gate_inputs
 	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -24,20 +42,29 @@ endef
 
 gate: gate-sim gate-reset
 
-# hk_tdec at the layout build, synthesis only
+# hk_tdec at the layout build, synthesis only, in a variant of its own that keeps the boundaries
+# of the larger modules, so that Verilator can build each unit in a run of its own
 gate-synth:
 	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(call syn_flow,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),$(PNR_NUM_MAP),$(PNR_KMAX),$(PNR_LLR_W),synth)
+	$(call syn_flow,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),$(PNR_NUM_MAP),$(PNR_KMAX),$(PNR_LLR_W),synth \
+	  SYNTH_HIERARCHICAL=1 FLOW_VARIANT=$(GATE_VARIANT))
 
-# top_directed on the netlist; the unit checkers stay out because the hierarchy is flattened
+# top_directed on the netlist
 gate-sim: gate-synth
 	$(gate_inputs)
 	@command -v $(VERILATOR) >/dev/null || { echo "FAIL gate: $(VERILATOR) is not on the path"; exit 1; }
-	@mkdir -p $(GATE_BUILD)/sim
-	time $(VERILATOR) $(VL_TEST_FLAGS) $(GATE_VL_FLAGS) --timescale 1ns/1ps --top-module hk_tb_top \
-	  $(GATE_PARAMS) --Mdir $(GATE_BUILD)/sim/obj -o sim \
-	  -f rtl/pkg/pkg.f -f $(MACRO_FILES) $(GATE_NETLIST) $(GATE_CELLS) -f $(TOP_TB_LIST)
-	time $(GATE_BUILD)/sim/obj/sim +verilator+seed+1 +verilator+rand+reset+2 +TEST=directed +SEED=1
+	rm -rf $(GATE_SIM)
+	@mkdir -p $(GATE_LIBRARY)
+	awk -v dir=$(GATE_LIBRARY) '$(GATE_SPLIT)' $(GATE_NETLIST)
+	@test -f $(GATE_LIBRARY)/hk_tdec.v || { echo "FAIL gate: no hk_tdec module in the netlist"; exit 1; }
+	set -o pipefail; time dv/gate/build_units.sh $(GATE_LIBRARY) $(GATE_SIM)/units $(VERILATOR) \
+	  $(GATE_UNIT_FLAGS) 2>&1 | tee $(GATE_SIM)/units.log
+	set -o pipefail; /usr/bin/time -v $(VERILATOR) $(VL_TEST_FLAGS) $(GATE_VL_FLAGS) \
+	  --top-module hk_tb_top $(GATE_PARAMS) --Mdir $(GATE_SIM)/obj -o sim -f rtl/pkg/pkg.f \
+	  -f $(MACRO_FILES) $(GATE_CELLS) $(GATE_LIBRARY)/hk_tdec.v $(GATE_SIM)/units/wrappers/*.sv \
+	  -f $(GATE_SIM)/units/libraries.f -f $(TOP_TB_LIST) 2>&1 | tee $(GATE_SIM)/bench.log
+	set -o pipefail; /usr/bin/time -v $(GATE_SIM)/obj/sim +verilator+seed+1 +verilator+rand+reset+2 \
+	  +TEST=directed +SEED=1 2>&1 | tee $(GATE_SIM)/run.log
 
 # From X, through reset, in Icarus. Icarus skips the edge-sensitive ifnone paths of the
 # sequential cells with a note per cell type, which is filtered out.
