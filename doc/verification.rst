@@ -638,10 +638,30 @@ in CI. Both use the standard-cell models of the flow
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
 ``empty.v``) and the macro models of ``rtl/macros``.
 
+This synthesis is hierarchical (``SYNTH_HIERARCHICAL=1``, given on the
+``gate-synth`` command line only) and has a flow variant of its own
+(``map2_k2048_llr6_hier``), so the layout runs are not affected. A module
+above the minimum keep size of the ASAP7 platform keeps its boundary, and a
+smaller one is flattened into its parent. Yosys gives every kept module a name
+of its own that carries the instance path (for example
+``hk_map$hk_tdec.g_map[0].u_map``).
+
 ``make gate-sim`` builds the top-level bench with Verilator, with the netlist in
 place of ``rtl/hk_tdec.f`` and the bench parameters set to those of synthesis,
-and runs ``top_directed`` against the model. The unit checkers and cover points
-are left out because the netlist is flat.
+and runs ``top_directed`` against the model. The netlist is split into one file
+per module, and ``dv/gate/build_units.sh`` builds each module that hk_tdec
+instantiates into a Verilator library of its own (``--lib-create``), one after
+another. The bench is then built on hk_tdec, its own cells and the library
+wrappers. The unit checkers and cover points are left out because the signals
+that they bind to are gone.
+
+The netlist is built in parts because Verilator 5.052 cannot build it whole
+within 8 GB. Its inliner takes time that grows with the square of the number
+of instances of one module, and the flat netlist has 76,653 instances of
+AO21x1 alone. With the cell types spread over more module names, the build of
+the flat netlist still ran out of memory at 8.8 GB. Verilator's own
+hierarchical mode does not help, because every block run parses the whole
+netlist again, and the first run alone took 5.1 GB.
 
 ``make gate-reset`` starts the netlist in Icarus Verilog from X, with every
 flop and macro word unknown and the inputs idle at zero. It holds ``rst_n`` low
@@ -651,8 +671,31 @@ next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready`` and ``irq`` are known. The harness is
 ``dv/gate/hk_gate_reset_tb.sv``.
 
-The netlist of the layout build has 474,853 cells, and its synthesis took
-38 minutes on a shared machine. On it, ``make gate-reset``
-passed, with 56 s of Icarus compile and 41 s of simulation. The Verilator
-build and run of ``top_directed`` on the netlist (``make gate-sim``) have not
-finished yet.
+The figures below are wall times on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Time
+     - Peak memory
+   * - Hierarchical synthesis (536,499 cells, 197 modules)
+     - 21 min
+     - 1.7 GB
+   * - Unit libraries, 18 Verilator runs one after another
+     - 31 min (hk_regs_jobq alone 10.4 min)
+     - 3.4 GB (hk_regs_jobq)
+   * - Bench build on the libraries
+     - 51 s
+     - 0.65 GB
+   * - ``make gate-reset`` (Icarus compile and run)
+     - 67 s and 50 s
+     - 5.3 GB
+
+``make gate-reset`` passed on the hierarchical netlist. The first
+``top_directed`` run on the netlist had not finished when this was written.
+Every flip-flop model of the PDK is a table primitive with its own trigger on
+an unused timing-check notifier, so each evaluation of a unit library checks up
+to about 15,000 triggers (hk_regs_jobq), and the libraries are compiled without
+optimisation.
