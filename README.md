@@ -7,6 +7,10 @@ retransmissions in an ECC-protected soft buffer, and encodes forward-link
 blocks. All work comes from descriptor rings in memory, through an APB4
 register port and a 128-bit AXI4 master.
 
+This is release 1.0 of the block. Its VERSION register (offset 0x01C) reads
+0x00000100, the value that `sw/include/hk_tdec_regs.h` gives as
+`HK_VERSION_RESET`.
+
 The ports, registers, descriptors and the bit-exact code and decoder arithmetic
 are specified in `doc/interface.rst`. The microarchitecture is described in
 `doc/architecture.rst`, the design review and its covering tests in
@@ -59,10 +63,10 @@ Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
 | --- | --- | --- | --- | --- |
 | default | 8 | 8,192 | 6 | every top-level test |
 | small (the layout build) | 2 | 2,048 | 6 | directed, random |
-| map1 | 1 | 1,024 | 8 | directed, random, saturate |
+| map1 | 1 | 1,024 | 8 | directed, random, saturate, global_regs |
 | map3 | 3 | 4,096 | 7 | directed, random, kmax, saturate |
 | map12 | 12 | 2,048 | 6 | directed, random, kmax |
-| map16 | 16 | 8,192 | 5 | directed, random, short, crc_first, saturate |
+| map16 | 16 | 8,192 | 5 | directed, random, short, crc_first, saturate, global_regs |
 
 ## Build and test
 
@@ -99,26 +103,33 @@ and does not fail the run. Every such test is also listed below.
 
 ## Measured results
 
-Figures from `make test` are from seed 1 of the CI run of the tree that
-carries this README, unless a row says otherwise.
+The release tree is commit a3cb623. Figures from `make test`, `coverage`,
+`mutants` and `formal` are from seed 1 of one run of `.ci/run` on a clean clone
+of that commit with an empty HOME, unless a row says otherwise. Later commits
+change documents, the gate-level flow and the list of required cover points
+only, and the coverage report was run again on that run's data with the longer
+list (all 57 points hit).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput (target 1): 8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back jobs, default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
-| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each (not rerun on this tree) | `model-target2` |
+| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each (run on an earlier tree; the model's decoder arithmetic has not changed since, and the run was not repeated on the release tree) | `model-target2` |
 | RTL against the bit-exact model on 200 of the target 2 frames (0.70 dB) | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both (not rerun on this tree) | `accuracy-rtl` |
 | Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | read SLVERR 43, read DECERR 43, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, abort 495 | `test` (top_recover_*) |
 | Recovery after a tag mismatch, cycles from posting plus the posting limit to the NO_BURST record | ≤ 2,000 | 76 (top_recover_tag_mismatch, records 26 to 72 cycles after the limit), 167 with 28 jobs of seven rings expiring together while the eighth decodes | `test` (top_recover_tag_mismatch, top_recover_expiry_burst) |
-| Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 412 and 121 | `test` (top_refill_ecc, top_refill_err) |
+| Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 414 and 121 | `test` (top_refill_ecc, top_refill_err) |
 | Abort done after a ring abort during outstanding output writes | ≤ 2,000 | 492, the ABORTED record after the job's last B response | `test` (top_abort_writes) |
 | ABORTED record of an encode job aborted while the modulator holds a label | ≤ 2,000 | 13 cycles after the abort write, the held label kept, the block closed by a tlast beat with tuser set | `test` (top_enc_abort) |
 | 8PSK combining at K = 6,144 | one symbol per cycle | 6,148 symbols in 6,148 cycles | `test` (rx) |
 | Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6, memory always ready) | | 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles | `test` (rx, spill_time) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (2,496 of 2,526), branches 97.1 % (1,939 of 1,996), all 51 cover points hit, no exclusions | `coverage` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (2,500 of 2,530), branches 97.2 % (1,957 of 2,013), all 57 cover points hit, no exclusions | `coverage` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
 | Proofs | every entry passes | 13 entries pass, among them the one-completion proofs and `jobq_live` (record within 18 cycles of a job's end, depth 28) | `formal` |
+| Tests | every test passes | 120 of 120, no known failures; lint and elab 51 of 51 configurations | `test`, `lint`, `elab` |
+| Random soak, eight rings, decode and encode jobs, errors and retransmissions | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
+| Wall time of `.ci/run` | half an hour on eight cores | 36 min 2 s on eight cores with the soak, a full-size synthesis, two layouts and a gate-level build running beside it (lint about 0.4 min, test 18.3, elab 1.4, mutants 13.6, coverage under 0.1, formal 2.3) | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -197,7 +208,7 @@ weakness, with its reason.
 | Full-size synthesis of the current tree | not rerun; the figures above are from commit 15a40bb |
 | Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
-| `kill` into hk_ratematch in the `hk_rx` unit synthesis | the input `kill` reaches `u_ratematch.u_cmb.u_walk.nxt_len_q` with −33.0 ps at KMAX = 1,024 and −148.6 ps at 8,192 under the 30 % port delay budget of unit synthesis; inside hk_tdec the path starts at a job table register, where the full-size run gave hk_ratematch +262.5 ps register to register |
+| `rst_n` into hk_ratematch in the `hk_rx` unit synthesis | with `rst_n` timed as a data input at the 30 % port budget, the path from `rst_n` through `walk_start` to `u_cmb.u_walk.nxt_len_q` has −73.7 ps at KMAX = 8,192 (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset is unbuffered before placement, and the figures above leave it out |
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
 | One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
