@@ -103,12 +103,12 @@ and does not fail the run. Every such test is also listed below.
 
 ## Measured results
 
-The release tree is commit a3cb623. Figures from `make test`, `coverage`,
-`mutants` and `formal` are from seed 1 of one run of `.ci/run` on a clean clone
-of that commit with an empty HOME, unless a row says otherwise. Later commits
-change documents, the gate-level flow and the list of required cover points
-only, and the coverage report was run again on that run's data with the longer
-list (all 57 points hit).
+The RTL and tests of this release are those of commit a3cb623, and later
+commits change documents and the gate-level flow only. Figures from `make test`,
+`coverage`, `mutants` and `formal` are from seed 1 of one run of `.ci/run` on a
+clean clone of commit 359057b with an empty HOME, unless a row says otherwise.
+The long runs outside CI (`soak`, `accuracy-rtl`, `model-target2`) were run on
+commit a3cb623.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -129,7 +129,7 @@ list (all 57 points hit).
 | Proofs | every entry passes | 13 entries pass, among them the one-completion proofs and `jobq_live` (record within 18 cycles of a job's end, depth 28) | `formal` |
 | Tests | every test passes | 120 of 120, no known failures; lint and elab 51 of 51 configurations | `test`, `lint`, `elab` |
 | Random soak, eight rings, decode and encode jobs, errors and retransmissions | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | 36 min 2 s on eight cores with the soak, a full-size synthesis, two layouts and a gate-level build running beside it (lint about 0.4 min, test 18.3, elab 1.4, mutants 13.6, coverage under 0.1, formal 2.3) | `.ci/run` |
+| Wall time of `.ci/run` | half an hour on eight cores | 26 min 51 s on eight cores with two layouts, a full-size synthesis and a gate-level synthesis running beside it (lint 0.3 min, test 15.1, elab 0.8, mutants 9.1, coverage under 0.1, formal 1.5) | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
