@@ -133,30 +133,34 @@ commit a3cb623.
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
-`make synth` (NUM_MAP = 8, KMAX = 8,192, LLR_W = 6) was run on commit
-15a40bb, the tree before the soft buffer timing fixes, the packed spill image,
-the shared channel banks of hk_iter and the posting timer. It has not been
-rerun on the current tree. The all-paths figure leaves out `rst_n`, which
-fans out unbuffered until placement.
+`make synth` (NUM_MAP = 8, KMAX = 8,192, LLR_W = 6) on commit a3cb623, the
+release tree. The ports-included figure leaves out `rst_n`, which fans out
+unbuffered until placement. Counted as a data input at the 30 % port budget,
+`rst_n` gives the worst path of the netlist at −62.9 ps.
 
 | Figure | Measured |
 | --- | --- |
-| Cells, flops, macros | 890,909, 125,206, 282 |
-| Area | 200,381 µm² |
-| Worst setup slack, register to register | +219.2 ps (hk_softbuf, bank address to `read_written_q`, since moved to the RAM output cycle) |
-| Worst setup slack, ports included | +167.4 ps (`paddr` to `prdata`) |
+| Cells, flops, macros | 894,940, 123,721, 284 |
+| Area | 197,251 µm² |
+| Worst setup slack, register to register | +208.5 ps (hk_regs_jobq, a ring's CQ_TAIL to the completion writer's info RAM output register) |
+| Worst setup slack, ports included | +188.2 ps (`paddr` to `prdata`) |
 | Worst hold slack at the fast corner, before clock tree and hold repair | −2.0 ps (completion data into a DMA write buffer macro) |
 
-Worst register-to-register slack of each unit inside that netlist: hk_softbuf
-+219.2 ps, hk_regs_jobq +259.1, hk_ratematch +262.5, hk_demap +350.4,
-hk_crc_out +392.6, hk_dma +397.7, hk_enc +414.7, hk_iter +550.2, hk_map
-+637.1, hk_qpp +742.2.
+Worst register-to-register slack of each unit inside that netlist: hk_regs_jobq
++208.5 ps, hk_ratematch +291.9, hk_crc_out +311.9, hk_demap +364.2, hk_enc
++449.0, hk_iter +452.4, hk_dma +481.1, hk_softbuf +538.3, hk_map +675.6,
+hk_qpp +768.0. The 10 % routing margin is 208.3 ps, so hk_regs_jobq keeps it
+by 0.2 ps.
 
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
-named). The hk_iter, hk_rx and hk_regs_jobq rows are from this tree, the
-NUM_MAP = 16 row of hk_iter from the tree before the posting timer and soft
-buffer changes, which do not touch it, and the others from earlier trees (these
-units have not changed since commit 15a40bb).
+named). These runs came before some of the release changes, so each row gives
+its tree. The hk_rx rows are from commit 00444c0 (with the registered kill,
+before the load-pass read hold in hk_ratematch_load), the hk_iter, hk_regs_jobq
+and hk_dma rows from commit c933399 or an earlier tree with the same RTL of that
+unit (before the per-write ECC injection arming,
+the VERSION register and the DMA idle term), and the others from earlier trees
+on which the RTL of that unit was as released. The full-size run above is the
+figure of the release tree.
 
 | Unit | Cells | Flops | Macros | Register-to-register slack |
 | --- | --- | --- | --- | --- |
@@ -167,8 +171,8 @@ units have not changed since commit 15a40bb).
 | hk_iter | 193,216 | 21,979 | 112 | +931.6 ps |
 | hk_iter, NUM_MAP = 16 | 293,692 | 35,466 | 112 | +826.3 ps (ports included +210.9 ps) |
 | hk_qpp | 11,064 | 884 | 4 | +1,035.3 ps |
-| hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024 | 83,013 | 13,500 | 10 | +453.8 ps (ports included −33.0 ps, see Known issues) |
-| hk_rx, KMAX = 8,192 | 149,865 | 24,396 | 54 | +364.9 ps (hk_softbuf +503.5 ps, ports included −148.6 ps, see Known issues) |
+| hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024 | 83,416 | 13,500 | 10 | +498.4 ps (ports included +204.3 ps) |
+| hk_rx, KMAX = 8,192 | 150,030 | 24,396 | 54 | +294.9 ps (ports included +211.9 ps, `rst_n` left out, see Known issues) |
 | hk_dma_rd | 16,062 | 2,724 | 0 | +1,005.1 ps |
 | hk_dma_wr | 19,940 | 3,259 | 12 | +1,192.2 ps |
 | hk_regs_jobq | 130,614 | 15,553 | 12 | +511.6 ps (all paths, `rst_n` included, +89.6 ps) |
@@ -205,10 +209,9 @@ weakness, with its reason.
 | --- | --- |
 | Layout (`make pnr`) | only hk_qpp and hk_dma_rd have been laid out; the other 17 modules are not run yet, and the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Gate-level `top_directed` (`make gate-sim`) | not finished: the Verilator build of the 474,853-cell netlist had not left its front end after 17 minutes |
-| Full-size synthesis of the current tree | not rerun; the figures above are from commit 15a40bb |
 | Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
-| `rst_n` into hk_ratematch in the `hk_rx` unit synthesis | with `rst_n` timed as a data input at the 30 % port budget, the path from `rst_n` through `walk_start` to `u_cmb.u_walk.nxt_len_q` has −73.7 ps at KMAX = 8,192 (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset is unbuffered before placement, and the figures above leave it out |
+| `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −73.7 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through `walk_start` to `u_cmb.u_walk.nxt_len_q` (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
 | One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
