@@ -215,6 +215,7 @@ weakness, with its reason.
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
 | One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
+| Kill of a job with a prefetch refill | when a posted job whose prefetch refill is open is aborted or expires, the soft buffer takes the job one cycle after the kill, and the job can complete from the cycle before; a record is still never written under the live read, only because the completion writer lists an ended job one cycle later, so any change to the kill or end timing of the job queue must keep `top_refill_expire` and `top_refill_kill` passing |
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
