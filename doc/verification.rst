@@ -896,7 +896,9 @@ largest sub-modules:
   hk_job_sweep, hk_tag_cam and one hk_ring_ctrl.
 
 The cell counts at the layout build come from
-``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6``.
+``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6``, on the release
+tree for hk_dma_rd and hk_iter and on earlier trees for the others (hk_dma_wr,
+hk_rx and hk_regs_jobq changed a little since).
 
 .. list-table::
    :header-rows: 1
@@ -911,7 +913,7 @@ The cell counts at the layout build come from
      - 377
      - 2
    * - hk_dma_rd
-     - 16,062
+     - 15,920
      - 2,724
      - 0
    * - hk_dma_wr
@@ -935,8 +937,8 @@ The cell counts at the layout build come from
      - 4,439
      - 0
    * - hk_iter
-     - 55,124
-     - 6,313
+     - 56,483
+     - 5,925
      - 28
    * - hk_rx
      - 91,271
@@ -989,9 +991,8 @@ cannot parse, and on a report older than the layout it describes.
      - either slack is negative at either corner
 
 The layouts that have finished gave these figures (``make pnr-report``). Slack
-is over all paths, ports included, and every finished layout has every net
-routed and no router DRC violation. The other modules of ``PNR_MODULES`` have
-not been laid out yet.
+is over all paths, ports included, and every layout in the table has every net
+routed and no router DRC violation.
 
 .. list-table::
    :header-rows: 1
@@ -1004,6 +1005,13 @@ not been laid out yet.
      - Hold, BC (ps)
      - Setup, BC (ps)
      - Hold, WC (ps)
+   * - hk_ring_ctrl
+     - 1,847
+     - 1,892
+     - +202.0
+     - +54.8
+     - +545.7
+     - +26.0
    * - hk_qpp
      - 4,655
      - 4,786
@@ -1011,13 +1019,100 @@ not been laid out yet.
      - +6.5
      - +771.9
      - +16.9
+   * - hk_desc_check
+     - 6,181
+     - 6,365
+     - +420.0
+     - +45.5
+     - +644.3
+     - +23.9
+   * - hk_tag_cam
+     - 6,580
+     - 6,656
+     - +171.4
+     - +53.0
+     - +523.4
+     - +26.0
+   * - hk_job_issue
+     - 7,236
+     - 7,322
+     - +173.3
+     - +48.5
+     - +637.3
+     - +36.4
+   * - hk_job_sweep
+     - 9,265
+     - 9,681
+     - +82.5
+     - +53.1
+     - +485.7
+     - +29.8
    * - hk_dma_rd
-     - 17,371
-     - 17,709
-     - +389.2
-     - +40.9
-     - +615.1
-     - +29.1
+     - 17,395
+     - 17,733
+     - +397.9
+     - +49.7
+     - +667.9
+     - +33.3
+   * - hk_ratematch_cmb
+     - 11,578
+     - 12,019
+     - +89.0
+     - +47.8
+     - +547.0
+     - +20.4
+
+The layout of hk_dma_wr did not close. Clock tree synthesis stopped at the
+hold buffer limit of the flow after 4,381 buffers, with −68.5 ps of hold slack
+left at the write data pins of a fakeregfile_32x46 macro in a client write
+buffer. The modules below were not laid out. Their figures come from the
+synthesis stage of the same flow at the layout build (``sta_synth.txt``), where
+the all-paths figure includes ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 18 18
+
+   * - Module
+     - Cells
+     - Setup, WC, register to register (ps)
+     - Setup, WC, all paths (ps)
+   * - hk_crc_out
+     - 24,681
+     - +1,173.6
+     - +110.4
+   * - hk_softbuf_data
+     - 27,026
+     - +1,185.1
+     - +429.2
+   * - hk_softbuf_ctrl
+     - 27,540
+     - +979.5
+     - +128.8
+   * - hk_enc
+     - 27,977
+     - +872.2
+     - +268.6
+   * - hk_cpl_writer
+     - 28,040
+     - +839.0
+     - +313.6
+   * - hk_job_table
+     - 53,137
+     - +922.7
+     - +282.1
+   * - hk_map
+     - 43,558
+     - +1,035.4
+     - +536.3
+   * - hk_demap
+     - 50,499
+     - +587.5
+     - +461.5
+   * - hk_iter
+     - 56,483
+     - +1,116.7
+     - +208.7
 
 Gate-level checks
 -----------------
@@ -1070,7 +1165,7 @@ The figures below are wall times on a shared machine.
    * - Step
      - Time
      - Peak memory
-   * - Hierarchical synthesis (536,499 cells, 197 modules)
+   * - Hierarchical synthesis (536,499 cells, 197 modules, commit c933399)
      - 21 min
      - 1.7 GB
    * - Unit libraries, 18 Verilator runs one after another

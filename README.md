@@ -190,15 +190,31 @@ slack at either corner, or a missing or unreadable report. The method and the
 unit sizes at the layout build are in the Layout section of
 `doc/verification.rst`.
 
-| Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold BC | Setup BC | Hold WC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| hk_qpp | 4,655 | 4,786, 0 | 0 | +623.5 ps | +6.5 ps | +771.9 ps | +16.9 ps |
-| hk_dma_rd | 17,371 | 17,709, 0 | 0 | +389.2 ps | +40.9 ps | +615.1 ps | +29.1 ps |
+| Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| hk_ring_ctrl | 1,847 | 1,892, 0 | 0 | +202.0 ps | +26.0 ps | +545.7 ps | +54.8 ps | c933399 |
+| hk_qpp | 4,655 | 4,786, 0 | 0 | +623.5 ps | +16.9 ps | +771.9 ps | +6.5 ps | c933399 |
+| hk_desc_check | 6,181 | 6,365, 0 | 0 | +420.0 ps | +23.9 ps | +644.3 ps | +45.5 ps | c933399 |
+| hk_tag_cam | 6,580 | 6,656, 0 | 0 | +171.4 ps | +26.0 ps | +523.4 ps | +53.0 ps | c933399 |
+| hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
+| hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
+| hk_dma_rd | 17,395 | 17,733, 0 | 0 | +397.9 ps | +33.3 ps | +667.9 ps | +49.7 ps | a3cb623 |
+| hk_ratematch_cmb | 11,578 | 12,019, 0 | 0 | +89.0 ps | +20.4 ps | +547.0 ps | +47.8 ps | a3cb623 |
 
-The other 17 modules of `PNR_MODULES` have not been laid out. `make gate`
-synthesized the layout build, and `make gate-reset` passed on its netlist
-(Icarus, from X, every control output known in the 32 cycles after reset).
-`make gate-sim`, `top_directed` on that netlist, has not finished.
+Every module in the table passes `make pnr-report`. A module laid out on
+commit c933399 has the same RTL in the release tree, because only packages
+gained constants since. hk_dma_wr did not close: clock tree synthesis stopped at the hold buffer limit (4,381 buffers inserted) with −68.5 ps hold at the write data pins of a fakeregfile_32x46 macro in a client write buffer. The other modules of `PNR_MODULES` (hk_ratematch_load, hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_enc, hk_cpl_writer, hk_job_table, hk_map, hk_demap, hk_iter) were not laid out,
+because at about 30,000 cells an hour on this machine their layouts did not fit
+in the time given to them. Their synthesis figures at the layout build, from
+the first stage of the same flow, are in the Layout section of
+`doc/verification.rst`.
+
+`make gate` on the release tree synthesizes hk_tdec at the layout build with
+its hierarchy kept (535,567 cells). `make gate-reset` passes on that netlist
+(Icarus, from X, all 10 control outputs known for the 32 cycles after 16 reset
+cycles). `make gate-sim` builds the bench on that netlist unit by unit in
+about 35 minutes, but its `top_directed` run on the netlist has not finished
+(see Known issues).
 
 ## Known issues
 
@@ -207,8 +223,8 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | only hk_qpp and hk_dma_rd have been laid out; the other 17 modules are not run yet, and the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
-| Gate-level `top_directed` (`make gate-sim`) | not finished: the Verilator build of the 474,853-cell netlist had not left its front end after 17 minutes |
+| Layout (`make pnr`) | after two attempts, 8 of the 19 modules of `PNR_MODULES` are laid out and pass `make pnr-report`; hk_dma_wr did not close (−68.5 ps hold at a write buffer macro's data pins when clock tree synthesis reached its hold buffer limit), and the other 10 were not laid out for lack of machine time (their synthesis figures at the layout build are in `doc/verification.rst`); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Gate-level `top_directed` (`make gate-sim`) | after two attempts the run has no result: the flat netlist could not be built within 8 GB, and the hierarchical build finishes, but its run at -O0, where every flop of the cell models carries its own timing-check notifier, had not ended when it was stopped |
 | Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −73.7 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through `walk_start` to `u_cmb.u_walk.nxt_len_q` (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
