@@ -1061,6 +1061,13 @@ routed and no router DRC violation.
      - +47.8
      - +547.0
      - +20.4
+   * - hk_ratematch_load
+     - 17,914
+     - 18,087
+     - +517.2
+     - +50.2
+     - +687.9
+     - +37.2
 
 The layout of hk_dma_wr did not close. Clock tree synthesis stopped at the
 hold buffer limit of the flow after 4,381 buffers, with −68.5 ps of hold slack

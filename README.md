@@ -200,10 +200,15 @@ unit sizes at the layout build are in the Layout section of
 | hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
 | hk_dma_rd | 17,395 | 17,733, 0 | 0 | +397.9 ps | +33.3 ps | +667.9 ps | +49.7 ps | a3cb623 |
 | hk_ratematch_cmb | 11,578 | 12,019, 0 | 0 | +89.0 ps | +20.4 ps | +547.0 ps | +47.8 ps | a3cb623 |
+| hk_ratematch_load | 17,914 | 18,087, 0 | 0 | +517.2 ps | +37.2 ps | +687.9 ps | +50.2 ps | a3cb623 |
 
-Every module in the table passes `make pnr-report`. A module laid out on
-commit c933399 has the same RTL in the release tree, because only packages
-gained constants since. hk_dma_wr did not close: clock tree synthesis stopped at the hold buffer limit (4,381 buffers inserted) with −68.5 ps hold at the write data pins of a fakeregfile_32x46 macro in a client write buffer. The other modules of `PNR_MODULES` (hk_ratematch_load, hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_enc, hk_cpl_writer, hk_job_table, hk_map, hk_demap, hk_iter) were not laid out,
+Every module in the table passes `make pnr-report`. A module laid out on commit
+c933399 has the same RTL in the release tree, because only packages gained
+constants since. hk_dma_wr did not close: clock tree synthesis stopped at the
+hold buffer limit (4,381 buffers inserted) with −68.5 ps hold at the write data
+pins of a fakeregfile_32x46 macro in a client write buffer. The other modules
+of `PNR_MODULES` (hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_enc,
+hk_cpl_writer, hk_job_table, hk_map, hk_demap, hk_iter) were not laid out,
 because at about 30,000 cells an hour on this machine their layouts did not fit
 in the time given to them. Their synthesis figures at the layout build, from
 the first stage of the same flow, are in the Layout section of
@@ -212,8 +217,8 @@ the first stage of the same flow, are in the Layout section of
 `make gate` on the release tree synthesizes hk_tdec at the layout build with
 its hierarchy kept (535,567 cells). `make gate-reset` passes on that netlist
 (Icarus, from X, all 10 control outputs known for the 32 cycles after 16 reset
-cycles). `make gate-sim` builds the bench on that netlist unit by unit in
-about 35 minutes, but its `top_directed` run on the netlist has not finished
+cycles). `make gate-sim` builds the unit libraries of that netlist in 31 minutes
+(3.3 GB at most), but its `top_directed` run on the netlist has not finished
 (see Known issues).
 
 ## Known issues
@@ -223,7 +228,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | after two attempts, 8 of the 19 modules of `PNR_MODULES` are laid out and pass `make pnr-report`; hk_dma_wr did not close (−68.5 ps hold at a write buffer macro's data pins when clock tree synthesis reached its hold buffer limit), and the other 10 were not laid out for lack of machine time (their synthesis figures at the layout build are in `doc/verification.rst`); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | after two attempts, 9 of the 19 modules of `PNR_MODULES` are laid out and pass `make pnr-report`; hk_dma_wr did not close (−68.5 ps hold at a write buffer macro's data pins when clock tree synthesis reached its hold buffer limit), and the other 9 were not laid out for lack of machine time (their synthesis figures at the layout build are in `doc/verification.rst`); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Gate-level `top_directed` (`make gate-sim`) | after two attempts the run has no result: the flat netlist could not be built within 8 GB, and the hierarchical build finishes, but its run at -O0, where every flop of the cell models carries its own timing-check notifier, had not ended when it was stopped |
 | Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
