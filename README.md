@@ -218,8 +218,8 @@ the first stage of the same flow, are in the Layout section of
 its hierarchy kept (535,567 cells). `make gate-reset` passes on that netlist
 (Icarus, from X, all 10 control outputs known for the 32 cycles after 16 reset
 cycles). `make gate-sim` builds the unit libraries of that netlist in 31 minutes
-(3.3 GB at most), but its `top_directed` run on the netlist has not finished
-(see Known issues).
+(3.3 GB at most), but its `top_directed` run on the netlist was stopped after
+48 minutes without a result (see Known issues).
 
 ## Known issues
 
@@ -229,7 +229,7 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Layout (`make pnr`) | after two attempts, 9 of the 19 modules of `PNR_MODULES` are laid out and pass `make pnr-report`; hk_dma_wr did not close (−68.5 ps hold at a write buffer macro's data pins when clock tree synthesis reached its hold buffer limit), and the other 9 were not laid out for lack of machine time (their synthesis figures at the layout build are in `doc/verification.rst`); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
-| Gate-level `top_directed` (`make gate-sim`) | after two attempts the run has no result: the flat netlist could not be built within 8 GB, and the hierarchical build finishes, but its run at -O0, where every flop of the cell models carries its own timing-check notifier, had not ended when it was stopped |
+| Gate-level `top_directed` (`make gate-sim`) | after two attempts the run has no result: the flat netlist could not be built within 8 GB, and the hierarchical build finishes, but its run at -O0, where every flop of the cell models carries its own timing-check notifier, was stopped after 48 minutes of wall time without a result on the release tree |
 | Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −73.7 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through `walk_start` to `u_cmb.u_walk.nxt_len_q` (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
