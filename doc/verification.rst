@@ -1185,8 +1185,9 @@ The figures below are wall times on a shared machine.
      - 67 s and 50 s
      - 5.3 GB
 
-``make gate-reset`` passed on the hierarchical netlist. The first
-``top_directed`` run on the netlist had not finished when this was written.
+``make gate-reset`` passed on the hierarchical netlist of the release tree.
+The ``top_directed`` run on that netlist was stopped after 48 minutes of wall
+time without a result.
 Every flip-flop model of the PDK is a table primitive with its own trigger on
 an unused timing-check notifier, so each evaluation of a unit library checks up
 to about 15,000 triggers (hk_regs_jobq), and the libraries are compiled without
