@@ -36,6 +36,10 @@ Parameters
      - 6
      - 5 to 8
      - channel LLR width in bits
+   * - RADIX
+     - 2
+     - 2 or 4
+     - trellis steps per engine and cycle, one at 2 and two at 4
 
 The following values derive from the parameters.
 
@@ -49,7 +53,7 @@ The following values derive from the parameters.
      - LLR_W + 1
      - extrinsic width
    * - MET_W
-     - LLR_W + 4
+     - LLR_W + 4 at RADIX = 2, LLR_W + 5 at RADIX = 4
      - state metric width
    * - L_MAX
      - KMAX / 2^⌊log2 NUM_MAP⌋
@@ -280,7 +284,7 @@ Global registers
      - block identifier
    * - 0x004
      - CONFIG
-     - 4:0 NUM_MAP, 11:8 LLR_W, 19:16 KMAX/1024
+     - 4:0 NUM_MAP, 11:8 LLR_W, 19:16 KMAX/1024, 27:24 RADIX
      - RO
      - build
      - build parameters
@@ -616,8 +620,10 @@ remaining transactions of that transfer are not issued, and its remaining write
 data is taken and discarded. It also fails the job that owns it (see Status
 codes), and the job is then killed (see Abort).
 
-When a job is killed, its transfers that are not yet issued are dropped at
-once, except its completion write. Completion writes and spill writes are not
+When a job is killed, its transfers that are not yet issued are dropped, except
+its completion write, so no transaction of the job is presented later than the
+200 cycles in which a killed job releases its resources (see Abort). A
+transaction presented before that is issued and ends as usual. Completion writes and spill writes are not
 counted as writes of a job, so they neither wait for nor count against the
 limit of 4 writes per job. Descriptor reads count against their job's 8 reads.
 
@@ -672,7 +678,7 @@ fails ends the job with FETCH_ERR. Otherwise a decode job is posted and an encod
 job is queued for the encoder, in fetch order.
 
 Descriptors are validated one at a time in fetch order. A decode job is
-posted 15 cycles after the last R beat of its descriptor read (the cycle in
+posted 17 cycles after the last R beat of its descriptor read (the cycle in
 which ``m_axi_rvalid``, ``m_axi_rready`` and ``m_axi_rlast`` are high) when the
 descriptor fetched before it was posted or ended at least 9 cycles earlier, and
 later otherwise.
@@ -937,7 +943,8 @@ apply to decode jobs only.
      - decode: STOP_CRC is 0 when CRC is 0
    * - 10
      - QPP
-     - F1 is odd and below K, F2 is even and below K
+     - F1 is odd and below K, F2 is even and below K, and for every odd prime
+       p that divides K, p does not divide F1 and p divides F2
    * - 11
      - FILLER
      - F is a multiple of 8 and F + C + 8 ≤ K
@@ -964,11 +971,9 @@ apply to decode jobs only.
      - LABELS of points 0 to M − 1 are a permutation of 0 to M − 1
 
 Checks are made in table order, except that check 15 is made before check 13,
-because checks 13 and 18 need Qm. QPP coefficients are not checked for being a permutation.
-Software must give f1 coprime to K and f2 divisible by every prime factor of K.
-A decode job with other coefficients either ends with ILV_ERR, when two engines
-name one bank in a cycle, or decodes a wrong block, without effect on other
-jobs.
+because checks 13 and 18 need Qm. Check 10 holds exactly when F1 is coprime to
+K and F2 is divisible by every prime factor of K, which makes π a permutation
+of 0 to K − 1. A K of at most 8,192 has at most three odd prime factors.
 
 Completion record
 -----------------
@@ -1396,8 +1401,9 @@ n_w = ⌈L/W⌉ windows, window w covering local steps wW to min((w+1)W, L) − 
 In step x of a half-iteration, segment j (engine j) reads the position
 q = jL + x of decoder 1, or q = π(jL + x) of decoder 2, from bank ⌊q/L⌋.
 Decoder 2 ends the job with ILV_ERR in the first step in which two segments
-name one bank. For coefficients that satisfy the rule under Validation this
-never happens.
+name one bank. Validation accepts only coefficients that make π a permutation,
+and for those no two segments ever name one bank, so an accepted job never ends
+with ILV_ERR. The check stays in place as a guard on the address generators.
 
 Metrics are vectors over the 2^ν states. A state is either reachable with an
 integer value or unreachable. Forward recursion over local steps::

@@ -1,7 +1,9 @@
 interface hk_addr_if #(
     parameter int NUM_MAP = 8,
     parameter int BANK_W = 4,
-    parameter int OFS_W = 13
+    parameter int OFS_W = 13,
+    parameter int RADIX = 2,
+    parameter int LANES = RADIX / 2
 );
   import hk_pkg::*;
 
@@ -19,15 +21,15 @@ interface hk_addr_if #(
   logic                                restart;
   logic                                interleaved;
 
-  // read address of the current step, one per engine
-  logic                                rd_adv;
-  logic [NUM_MAP-1:0][BANK_W-1:0]      rd_bank;
-  logic [NUM_MAP-1:0][OFS_W-1:0]       rd_ofs;
+  // read address of the current step, one per engine and lane (lane 1 the odd step)
+  logic                                        rd_adv;
+  logic [NUM_MAP-1:0][LANES-1:0][BANK_W-1:0]   rd_bank;
+  logic [NUM_MAP-1:0][LANES-1:0][OFS_W-1:0]    rd_ofs;
 
   // write address, the read addresses replayed in window-reversed order
-  logic                                wr_adv;
-  logic [NUM_MAP-1:0][BANK_W-1:0]      wr_bank;
-  logic [NUM_MAP-1:0][OFS_W-1:0]       wr_ofs;
+  logic                                        wr_adv;
+  logic [NUM_MAP-1:0][LANES-1:0][BANK_W-1:0]   wr_bank;
+  logic [NUM_MAP-1:0][LANES-1:0][OFS_W-1:0]    wr_ofs;
 
   logic                                conflict;
 

@@ -1,7 +1,9 @@
 interface hk_engine_if #(
     parameter int LLR_W = 6,
+    parameter int RADIX = 2,
     parameter int EXT_W = LLR_W + 1,
-    parameter int MET_W = LLR_W + 4
+    parameter int MET_W = hk_pkg::met_w(LLR_W, RADIX),
+    parameter int STEPS = RADIX / 2
 );
   import hk_pkg::*;
 
@@ -26,17 +28,17 @@ interface hk_engine_if #(
   logic                              flush;
   logic                              xchg;
 
-  // step inputs in segment order
+  // step inputs in segment order, lane i is step STEPS*n + i
   logic                              step_valid;
-  logic signed [LLR_W-1:0]           step_ls;
-  logic signed [EXT_W-1:0]           step_la;
-  logic signed [LLR_W-1:0]           step_lp;
+  logic [STEPS-1:0][LLR_W-1:0]       step_ls;
+  logic [STEPS-1:0][EXT_W-1:0]       step_la;
+  logic [STEPS-1:0][LLR_W-1:0]       step_lp;
 
-  // outputs in window-reversed order
+  // outputs in window-reversed order, out_step names lane 0
   logic                              out_valid;
   logic [K_W-1:0]                    out_step;
-  logic signed [EXT_W-1:0]           out_le;
-  logic                              out_hd;
+  logic [STEPS-1:0][EXT_W-1:0]       out_le;
+  logic [STEPS-1:0]                  out_hd;
   logic                              hi_done;
 
   // segment boundary metrics

@@ -1,8 +1,9 @@
-// read data bit b is the hard decision of natural position 8*addr + b, one
-// cycle after rd_en
+// read data bit b is the hard decision of natural position WIDTH*addr + b, one
+// cycle after rd_en, WIDTH being CHK_W on the check lane and 8 on the output lane
 interface hk_hd_if #(
     parameter int BUF_W = 2,
-    parameter int BYTE_W = 10
+    parameter int BYTE_W = 10,
+    parameter int CHK_W = 8
 );
   import hk_pkg::*;
 
@@ -13,7 +14,7 @@ interface hk_hd_if #(
   handle_t           chk_handle;
   logic              chk_rd_en;
   logic [BYTE_W-1:0] chk_rd_addr;
-  logic [7:0]        chk_rd_data;
+  logic [CHK_W-1:0]  chk_rd_data;
   logic              chk_done;
   logic [BUF_W-1:0]  chk_done_buf;
   logic              chk_pass;

@@ -96,8 +96,20 @@ package hk_pkg;
     return llr_w + 1;
   endfunction
 
-  function automatic int met_w(input int llr_w);
-    return llr_w + 4;
+  // four radix-4 candidates spread by up to (nu + 2) branch spreads, so one bit more
+  function automatic int met_w(input int llr_w, input int radix = 2);
+    return radix == 4 ? llr_w + 5 : llr_w + 4;
+  endfunction
+
+  function automatic int radix_steps(input int radix);
+    return radix / 2;
+  endfunction
+
+  // check lane bits per cycle, the smallest of 8, 16 and 32 that keeps pace with the engines
+  function automatic int check_w(input int num_map, input int radix);
+    int bits;
+    bits = num_map * radix / 2;
+    return bits <= 8 ? 8 : bits <= 16 ? 16 : 32;
   endfunction
 
   // job types and codes
