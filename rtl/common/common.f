@@ -8,3 +8,5 @@ rtl/common/hk_ram_sp.sv
 rtl/common/hk_ram_1r1w.sv
 rtl/common/hk_fifo.sv
 rtl/common/hk_skid.sv
+rtl/common/hk_kill_reg.sv
+rtl/common/hk_ecc_arm.sv

@@ -42,12 +42,12 @@ module hk_iter_ext #(
   logic [NUM_MAP-1:0]             inject_bank;
   logic                           inject_match;
   logic                           injected_q;
-  logic                           armed_q;
-  logic                           armed_b_q;
-  logic                           armed_double_q;
+  logic                           armed;
   logic                           armed_next;
   logic                           mem_b_next;
   logic                           double_next;
+  logic                           unused_armed_b;
+  logic                           unused_armed_double;
 
   for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_enc
     hk_secded_enc #(
@@ -58,12 +58,23 @@ module hk_iter_ext #(
     );
   end
 
-  // armed_q covers the words written in this cycle, and a word is chosen a cycle before its
+  // armed covers the words written in this cycle, and a word is chosen a cycle before its
   // write, so the choice looks at the next state, which a request overrides
-  assign armed_next = inject_write ? inject_arm
-      && (inject_mem == ECC_MEM_EXT_A || inject_mem == ECC_MEM_EXT_B) : armed_q && !injected_q;
-  assign mem_b_next = inject_write ? inject_mem == ECC_MEM_EXT_B : armed_b_q;
-  assign double_next = inject_write ? inject_double : armed_double_q;
+  hk_ecc_arm u_arm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(inject_write),
+      .req_arm(inject_arm && (inject_mem == ECC_MEM_EXT_A || inject_mem == ECC_MEM_EXT_B)),
+      .req_double(inject_double),
+      .req_target(inject_mem == ECC_MEM_EXT_B),
+      .taken(injected_q),
+      .next_armed(armed_next),
+      .next_double(double_next),
+      .next_target(mem_b_next),
+      .armed(armed),
+      .armed_double(unused_armed_double),
+      .armed_target(unused_armed_b)
+  );
 
   // the lowest bank written in the cycle takes the injected error
   assign inject_match = armed_next && !flush && mem_b_next == wr_mem_b;
@@ -92,18 +103,12 @@ module hk_iter_ext #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       injected_q <= 1'b0;
-      armed_q <= 1'b0;
-      armed_b_q <= 1'b0;
-      armed_double_q <= 1'b0;
     end else begin
       injected_q <= |inject_bank;
-      armed_q <= armed_next;
-      armed_b_q <= mem_b_next;
-      armed_double_q <= double_next;
     end
   end
 
-  assign inject_armed = armed_q;
+  assign inject_armed = armed;
 
   logic [NUM_MAP-1:0]             wr_valid_q;
   logic                           wr_mem_b_q;

@@ -71,13 +71,14 @@ module hk_ratematch
   // after its completion record is written, so a late kill never meets the next job
   logic       [JOB_SLOTS-1:0] kill_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kill_q <= '0;
-    end else begin
-      kill_q <= kill.kill;
-    end
-  end
+  hk_kill_reg #(
+      .WIDTH(JOB_SLOTS)
+  ) u_kill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill.kill),
+      .kill_q(kill_q)
+  );
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_free
     assign rec_free[s] = rec_state_q[s] == REC_IDLE;

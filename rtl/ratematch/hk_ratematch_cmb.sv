@@ -137,13 +137,14 @@ module hk_ratematch_cmb
 
   // kills are taken a cycle late, in the cycle the soft buffer takes them, so that no input
   // port reaches the walker
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kill_q <= '0;
-    end else begin
-      kill_q <= kill;
-    end
-  end
+  hk_kill_reg #(
+      .WIDTH(JOB_SLOTS)
+  ) u_kill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .kill_q(kill_q)
+  );
 
   assign killed = kill_q[handle_q];
   assign drop_beat = llr_valid && kill_q[llr_handle];

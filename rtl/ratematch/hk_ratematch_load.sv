@@ -133,13 +133,14 @@ module hk_ratematch_load
   // kills are taken a cycle late, as in the combine engine
   logic        [JOB_SLOTS-1:0]            kill_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kill_q <= '0;
-    end else begin
-      kill_q <= kill;
-    end
-  end
+  hk_kill_reg #(
+      .WIDTH(JOB_SLOTS)
+  ) u_kill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .kill_q(kill_q)
+  );
 
   assign killed = kill_q[handle_q];
   assign row_words = RW_W'(cfg.rows >> 3);

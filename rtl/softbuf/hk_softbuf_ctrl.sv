@@ -192,7 +192,7 @@ module hk_softbuf_ctrl
   logic                                          op_drop;
   logic        [    SLOTS-1:0]                   close_drops;
   logic                                          op_fill_end;
-  logic                                          op_fill_evt;
+  logic                                          op_fill_error;
   logic                                          op_spill_end;
   logic                                          op_spill;
   logic                                          op_post;
@@ -211,14 +211,18 @@ module hk_softbuf_ctrl
 
   logic        [    SLOTS-1:0]                   slot_clear_q;
 
-  // kills and image releases seen, and refill holds
+  // kills and image releases seen
   logic        [JOB_SLOTS-1:0]                   kill_q;
   logic                                          release_valid_q;
   proc_t                                         release_proc_q;
-  logic                                          fill_held_q;
-  logic                                          fill_take_due;
-  logic                                          op_fill_take;
-  handle_t                                       fill_take_handle;
+
+  // refill hold
+  logic                                          fill_order;
+  logic                                          fill_post;
+  logic                                          fill_post_killed;
+  handle_t                                       fill_handle_q;
+  logic                                          fill_owed_q;
+  logic                                          op_fill_release;
 
   hk_softbuf_victim u_victim (
       .clk(clk),
@@ -248,13 +252,20 @@ module hk_softbuf_ctrl
   );
 
   // kills and image releases are taken a cycle late, so that no input port reaches the event or
-  // ack ports through the operation chain
+  // ack ports through the operation chain; only the kill that drops a prefetch order is not
+  hk_kill_reg #(
+      .WIDTH(JOB_SLOTS)
+  ) u_kill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .kill_q(kill_q)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kill_q          <= '0;
       release_valid_q <= 1'b0;
     end else begin
-      kill_q          <= kill;
       release_valid_q <= release_valid;
     end
   end
@@ -263,7 +274,7 @@ module hk_softbuf_ctrl
     if (release_valid) release_proc_q <= release_proc;
   end
 
-  assign fill_idle  = !fill_busy && !fill_end_q;
+  assign fill_idle  = !fill_busy && !fill_end_q && !fill_owed_q;
   assign spill_idle = !spill_busy && !spill_end_q;
 
   hk_softbuf_bind u_bind (
@@ -364,18 +375,19 @@ module hk_softbuf_ctrl
       .corr_slot(corr_slot),
       .op_close(op_close),
       .op_bind(op_bind),
-      .fill_take(op_fill_take || op_bind_fill),
-      .fill_take_handle(fill_take_handle),
+      .fill_take(fill_order),
+      .fill_take_killed(fill_post_killed),
+      .fill_take_handle(fill_handle),
+      .fill_release(op_fill_release),
       .op_fill_end(op_fill_end),
-      .fill_held_q(fill_held_q),
       .fill_killed(fill_killed),
-      .op_fill_evt(op_fill_evt),
+      .fill_error(op_fill_error),
+      .fill_handle(fill_handle_q),
       .op_err(op_err),
       .op_corr(op_corr),
       .bind_lost(bind_lost),
       .bind_handle_q(bind_handle_q),
       .bind_ack_status(bind_ack_status),
-      .fill_end_handle(slot_handle_q[fill_slot_q]),
       .cmb_corr(cmb_corr),
       .cmb_uncorr(cmb_uncorr),
       .ld_corr(ld_corr),
@@ -421,37 +433,41 @@ module hk_softbuf_ctrl
 
   // a refill ends in a prefetched slot, or leaves the image where it was when its job never bound
   assign fill_live = table_rd_state[4] == PROC_FILLING;
-  assign fill_killed = slot_fill_killed_q[fill_slot_q] || kill_q[slot_handle_q[fill_slot_q]];
+  assign fill_killed = slot_fill_killed_q[fill_slot_q] || kill_q[fill_handle_q];
   assign fill_bound = slot_fill_bound_q[fill_slot_q];
   assign fill_ok = fill_live && !fill_killed && !fill_end_err_q;
 
   // a job that fails, or is killed before its load pass ends, leaves no image
   assign close_drops = slot_failed_q | (slot_killed_q & ~slot_ended_q);
 
-  // a refill made for a bound burst holds its job from the start, and a prefetch from the cycle in
-  // which its job binds or is killed, because only then may the job leave the posted state
-  assign fill_take_due = (fill_busy || fill_end_q) && !fill_held_q && (fill_bound || fill_killed);
-  assign fill_take_handle = op_bind_fill ? bind_handle_q : slot_handle_q[fill_slot_q];
+  // Every refill holds its job from the order until its read has ended, and the job's record
+  // waits for that hold. A prefetch is ordered only while the job queue's kill of the job is
+  // low in that same cycle, so no record can have been written before the hold.
+  assign fill_post_killed = !op_bind_fill && kill[post_handle_q];
+  assign fill_post = op_post && post_refill && !kill[post_handle_q];
+  assign fill_order = op_bind_fill || (op_post && post_refill);
 
-  // release has no ready, and the refill hold, close, bind and the start and end of a refill own
-  // the event port in their cycle
-  assign op_fill_take = rst_n && fill_take_due;
+  // a failed prefetch ends its job with an error and lets go once the kill has come back
+  assign op_fill_release = rst_n && fill_owed_q && kill_q[fill_handle_q];
+
+  // release has no ready, and the refill order and release, close, bind and the end of a refill
+  // own the event port in their cycle
   assign op_release = rst_n && release_valid_q;
-  assign op_close = rst_n && close_any && !op_release && !op_fill_take;
-  assign op_bind = rst_n && bind_go && !op_release && !op_close && !op_fill_take;
+  assign op_close = rst_n && close_any && !op_release && !op_fill_release;
+  assign op_bind = rst_n && bind_go && !op_release && !op_close && !op_fill_release;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
   assign op_drop = rst_n && bind_drop_ready && !op_release && !op_close;
   assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
-      && !op_drop && !op_fill_take;
-  assign op_fill_evt = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
+      && !op_drop && !op_fill_release;
+  assign op_fill_error = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
   assign op_spill_end = rst_n && spill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop && !op_fill_end;
   assign op_spill = rst_n && bind_spill_go && !op_release && !op_close && !op_fill_end && !op_spill_end;
   assign op_post = rst_n && post_go && !op_release && !op_close && !op_bind && !op_bind_fill && !op_drop
       && !op_fill_end && !op_spill_end && !op_spill;
-  assign op_err = rst_n && |err_ready && !op_fill_take && !op_close && !op_bind && !op_bind_fill
+  assign op_err = rst_n && |err_ready && !op_fill_release && !op_close && !op_bind && !fill_order
       && !op_fill_end;
-  assign op_corr = rst_n && |corr_ready && !op_fill_take && !op_close && !op_bind && !op_bind_fill
+  assign op_corr = rst_n && |corr_ready && !op_fill_release && !op_close && !op_bind && !fill_order
       && !op_fill_end && !op_err;
 
   // engine orders
@@ -461,7 +477,7 @@ module hk_softbuf_ctrl
   assign spill_addr = slot_addr_q[old_slot];
   assign spill_words = slot_words_q[old_slot];
 
-  assign fill_start = op_bind_fill || (op_post && post_refill);
+  assign fill_start = op_bind_fill || fill_post;
   assign fill_slot = op_bind_fill ? bind_slot : free_slot;
   assign fill_handle = op_bind_fill ? bind_handle_q : post_handle_q;
   assign loc_rd_proc = bind_fill_go ? bind_proc_q : post_proc_q;
@@ -510,7 +526,7 @@ module hk_softbuf_ctrl
       table_wr_proc[0]  = spill_proc;
       table_wr_state[0] = PROC_SPILLING;
       table_wr_slot[0]  = old_slot;
-    end else if (op_post && post_refill) begin
+    end else if (fill_post) begin
       table_wr_valid[0] = 1'b1;
       table_wr_proc[0]  = post_proc_q;
       table_wr_state[0] = PROC_FILLING;
@@ -660,7 +676,7 @@ module hk_softbuf_ctrl
     if (!rst_n) begin
       spill_end_q <= 1'b0;
       fill_end_q  <= 1'b0;
-      fill_held_q <= 1'b0;
+      fill_owed_q <= 1'b0;
     end else begin
       if (spill_done) begin
         spill_end_q <= 1'b1;
@@ -672,10 +688,10 @@ module hk_softbuf_ctrl
       end else if (op_fill_end) begin
         fill_end_q <= 1'b0;
       end
-      if (op_fill_take || op_bind_fill) begin
-        fill_held_q <= 1'b1;
-      end else if (op_fill_end) begin
-        fill_held_q <= 1'b0;
+      if (op_fill_error) begin
+        fill_owed_q <= 1'b1;
+      end else if (op_fill_release) begin
+        fill_owed_q <= 1'b0;
       end
     end
   end
@@ -689,7 +705,8 @@ module hk_softbuf_ctrl
       fill_end_err_q <= fill_done_err;
     end
     if (fill_start) begin
-      fill_slot_q <= fill_slot;
+      fill_slot_q   <= fill_slot;
+      fill_handle_q <= fill_handle;
     end
   end
 

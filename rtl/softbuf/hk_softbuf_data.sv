@@ -128,9 +128,11 @@ module hk_softbuf_data #(
   code_t                          l3_code;
 
   // injection
-  logic                           armed_q;
-  logic                           armed_double_q;
+  logic                           armed;
+  logic                           armed_double;
   logic                           armed_next;
+  logic                           unused_next_target;
+  logic                           unused_armed_target;
   logic                           double_next;
   logic                           inject_taken;
   logic                           c3_writes;
@@ -297,28 +299,32 @@ module hk_softbuf_data #(
       .code(c3_code)
   );
 
-  // armed_q covers the words written in this cycle. Combine and scrub words are chosen a cycle
+  // armed covers the words written in this cycle. Combine and scrub words are chosen a cycle
   // before their write, so they look at the next state, which a request overrides.
   assign inject_taken = (c4_valid_q && c4_inject_q) || (l4_valid_q && l4_inject_q) || fill_inject;
-  assign armed_next = inject_write ? inject_arm : armed_q && !inject_taken;
-  assign double_next = inject_write ? inject_double : armed_double_q;
+
+  hk_ecc_arm u_arm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(inject_write),
+      .req_arm(inject_arm),
+      .req_double(inject_double),
+      .req_target(1'b0),
+      .taken(inject_taken),
+      .next_armed(armed_next),
+      .next_double(double_next),
+      .next_target(unused_next_target),
+      .armed(armed),
+      .armed_double(armed_double),
+      .armed_target(unused_armed_target)
+  );
+
   assign inject_mask = double_next ? CODE_W'(2'b11) : CODE_W'(1'b1);
-  assign fill_mask = armed_double_q ? CODE_W'(2'b11) : CODE_W'(1'b1);
+  assign fill_mask = armed_double ? CODE_W'(2'b11) : CODE_W'(1'b1);
   assign c3_writes = c3_valid_q && !c3_double_q;
   assign c3_inject = armed_next && c3_writes;
   assign l3_inject = armed_next && !c3_writes && l3_valid_q && l3_single_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-      armed_double_q <= 1'b0;
-    end else begin
-      armed_q <= armed_next;
-      armed_double_q <= double_next;
-    end
-  end
-
-  assign inject_armed = armed_q;
+  assign inject_armed = armed;
 
   // combine stage 4, write back
   always_ff @(posedge clk) begin
@@ -396,7 +402,7 @@ module hk_softbuf_data #(
   assign ld_ecc_slot = l3_slot_q;
 
   // a refill word takes the error only when neither pipeline writes one in its cycle
-  assign fill_inject = armed_q && !(c4_valid_q && c4_inject_q) && !(l4_valid_q && l4_inject_q)
+  assign fill_inject = armed && !(c4_valid_q && c4_inject_q) && !(l4_valid_q && l4_inject_q)
       && rst_n && fill_valid;
 
   // spill and refill own their slot, so they only take idle ports

@@ -29,18 +29,19 @@ module hk_softbuf_evt
     // operations this cycle
     input logic    op_close,
     input logic    op_bind,
-    input  logic    fill_take,
-    input  handle_t fill_take_handle,
-    input  logic    op_fill_end,
-    input  logic    fill_held_q,
-    input  logic    fill_killed,
-    input  logic    op_fill_evt,
-    input  logic    op_err,
+    input logic    fill_take,
+    input logic    fill_take_killed,
+    input handle_t fill_take_handle,
+    input logic    fill_release,
+    input logic    op_fill_end,
+    input logic    fill_killed,
+    input logic    fill_error,
+    input handle_t fill_handle,
+    input logic    op_err,
     input logic    op_corr,
     input logic    bind_lost,
     input handle_t bind_handle_q,
     input status_e bind_ack_status,
-    input handle_t fill_end_handle,
 
     // ecc findings of the datapath
     input logic cmb_corr,
@@ -93,13 +94,17 @@ module hk_softbuf_evt
     end
   end
 
-  // events
+  // events; a prefetch order that meets the kill of its job is dropped and sends nothing
   always_comb begin
     evt_valid = 1'b1;
     evt = '0;
     if (fill_take) begin
+      evt_valid  = !fill_take_killed;
       evt.kind   = EVT_TAKE;
       evt.handle = fill_take_handle;
+    end else if (fill_release) begin
+      evt.kind   = EVT_RELEASED;
+      evt.handle = fill_handle;
     end else if (op_close) begin
       evt.kind   = slot_killed_q[close_slot] ? EVT_RELEASED : EVT_PASS;
       evt.handle = slot_handle_q[close_slot];
@@ -107,10 +112,10 @@ module hk_softbuf_evt
       evt.kind   = bind_lost ? EVT_ERROR : EVT_TAKE;
       evt.handle = bind_handle_q;
       evt.status = bind_ack_status;
-    end else if (op_fill_end && (fill_held_q || op_fill_evt)) begin
-      evt.kind   = !fill_held_q ? EVT_ERROR : fill_killed ? EVT_RELEASED : EVT_PASS;
-      evt.handle = fill_end_handle;
-      evt.status = !fill_held_q ? ST_AXI_ERR : ST_OK;
+    end else if (op_fill_end) begin
+      evt.kind   = fill_killed ? EVT_RELEASED : fill_error ? EVT_ERROR : EVT_PASS;
+      evt.handle = fill_handle;
+      evt.status = fill_error ? ST_AXI_ERR : ST_OK;
     end else if (op_err) begin
       evt.kind   = EVT_ERROR;
       evt.handle = slot_handle_q[err_slot];
