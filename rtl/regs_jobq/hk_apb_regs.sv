@@ -4,7 +4,8 @@ module hk_apb_regs
 #(
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -83,7 +84,7 @@ module hk_apb_regs
   logic  [        15:0] post_timeout_q;
   logic  [         1:0] ecc_mem_q;
   logic                 ecc_double_q;
-  logic                 ecc_arm_q;
+  logic                 arm_request_q;
   logic                 ecc_write_q;
   logic  [        31:0] counter_q      [COUNTERS];
   logic  [COUNTERS-1:0] counter_event;
@@ -155,7 +156,7 @@ module hk_apb_regs
       post_timeout_q <= 16'(POST_TIMEOUT_DEFAULT);
       ecc_mem_q <= '0;
       ecc_double_q <= 1'b0;
-      ecc_arm_q <= 1'b0;
+      arm_request_q <= 1'b0;
       ecc_write_q <= 1'b0;
     end else begin
       if (write && global_sel && paddr[7:0] == REG_DMA_TIMEOUT[7:0]) begin
@@ -167,7 +168,7 @@ module hk_apb_regs
       if (write && global_sel && paddr[7:0] == REG_ECC_INJECT[7:0]) begin
         ecc_mem_q <= pwdata[1:0];
         ecc_double_q <= pwdata[2];
-        ecc_arm_q <= pwdata[8];
+        arm_request_q <= pwdata[8];
       end
 
       // the memory units hold ARM and take each write as a request a cycle later
@@ -179,7 +180,7 @@ module hk_apb_regs
   assign post_timeout = post_timeout_q;
   assign ecc_inject_mem = ecc_mem_e'(ecc_mem_q);
   assign ecc_inject_double = ecc_double_q;
-  assign ecc_inject_arm = ecc_arm_q;
+  assign ecc_inject_arm = arm_request_q;
   assign ecc_inject_write = ecc_write_q;
 
   // saturating counters, a write clears and drops a count of the same cycle
@@ -219,6 +220,7 @@ module hk_apb_regs
         global_rd_data[4:0]   = 5'(NUM_MAP);
         global_rd_data[11:8]  = 4'(LLR_W);
         global_rd_data[19:16] = 4'(KMAX / 1024);
+        global_rd_data[27:24] = 4'(RADIX);
       end
       REG_STATUS[7:0]: begin
         global_rd_data[0] = rd_ids_exhausted;

@@ -80,6 +80,8 @@ module hk_cpl_writer
   logic         [     RINGS-1:0] pass_q;
   logic         [RING_SEL_W-1:0] done_ring;
   logic         [RING_SEL_W-1:0] append_ring;
+  logic                          link_write;
+  logic         [    SLOT_W-1:0] done_next;
   logic                          ok;
   logic                          decode;
   logic                          unused_tag;
@@ -109,6 +111,17 @@ module hk_cpl_writer
     end
   end
 
+  // one link written and one followed per cycle, since one job ends and one record is done
+  assign link_write = ordered_valid && listed_q[append_ring]
+      && !(wr_done_valid && done_ring == append_ring && head_q[append_ring] == tail_q[append_ring]);
+  assign done_next = next_q[head_q[done_ring]];
+
+  always_ff @(posedge clk) begin
+    if (link_write) begin
+      next_q[tail_q[append_ring]] <= ordered_handle;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int r = 0; r < RINGS; r++) begin
       logic append;
@@ -119,16 +132,11 @@ module hk_cpl_writer
       single = head_q[r] == tail_q[r];
       if (append) begin
         tail_q[r] <= ordered_handle;
-        if (!listed_q[r] || (remove && single)) begin
-          head_q[r] <= ordered_handle;
-        end else begin
-          next_q[tail_q[r]] <= ordered_handle;
-          if (remove) begin
-            head_q[r] <= next_q[head_q[r]];
-          end
-        end
+      end
+      if (append && (!listed_q[r] || (remove && single))) begin
+        head_q[r] <= ordered_handle;
       end else if (remove && !single) begin
-        head_q[r] <= next_q[head_q[r]];
+        head_q[r] <= done_next;
       end
     end
   end

@@ -323,6 +323,51 @@ module hk_desc_check
     early_pass[CHK_LABEL] = label_seen == label_mask;
   end
 
+  // outcome fields held while the remainders of check 10 are formed
+  typedef struct packed {
+    fetch_done_t         entry;
+    logic                decode;
+    logic                encode;
+    tag_t                tag;
+    proc_t               proc;
+    logic                new_data;
+    logic                crc_used;
+    logic [K_W-1:0]      bits;
+    logic [DETAIL_W-1:0] code;
+  } verdict_t;
+
+  // stages after c until the remainders are in
+  localparam int QPP_WAIT = 2;
+
+  logic                    qpp_start_q;
+  logic                    qpp_done;
+  logic                    qpp_pass;
+  logic                    qpp_fail;
+  logic     [QPP_WAIT-1:0] wait_valid_q;
+  verdict_t                wait_q       [QPP_WAIT];
+  verdict_t                last;
+  logic     [DETAIL_W-1:0] last_code;
+
+  // remainders start once beats 0 (K) and 1 (F1, F2) are in
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qpp_start_q <= 1'b0;
+    end else begin
+      qpp_start_q <= capture_q && capture_beat_q == BEAT_W'(1);
+    end
+  end
+
+  hk_desc_qpp u_qpp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(qpp_start_q),
+      .k    (parsed.k),
+      .f1   (parsed.f1),
+      .f2   (parsed.f2),
+      .done (qpp_done),
+      .pass (qpp_pass)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
@@ -424,46 +469,83 @@ module hk_desc_check
     end
   end
 
+  // wait for the remainders, which are ready in the last stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_valid_q <= '0;
+    end else begin
+      wait_valid_q <= {wait_valid_q[QPP_WAIT-2:0], c_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_valid_q) begin
+      wait_q[0] <= '{
+          entry: c_entry_q,
+          decode: c_decode_q,
+          encode: c_encode_q,
+          tag: c_tag_q,
+          proc: c_proc_q,
+          new_data: c_new_data_q,
+          crc_used: c_crc_used_q,
+          bits: c_bits_q,
+          code: c_code_q
+      };
+    end
+    for (int n = 1; n < QPP_WAIT; n++) begin
+      if (wait_valid_q[n-1]) begin
+        wait_q[n] <= wait_q[n-1];
+      end
+    end
+  end
+
+  assign last = wait_q[QPP_WAIT-1];
+
+  // check 10 goes ahead of every later check
+  assign qpp_fail = !last.entry.err && !qpp_pass;
+  assign last_code = qpp_fail && (last.code == '0 || last.code > DETAIL_W'(INV_QPP)) ?
+      DETAIL_W'(INV_QPP) : last.code;
+
   // the tag and process checks see every job posted in an earlier cycle
-  assign dup_tag = c_tag_q;
-  assign check_proc = c_proc_q;
+  assign dup_tag = last.tag;
+  assign check_proc = last.proc;
 
   always_comb begin
     final_outcome = OUTCOME_DROP;
     end_status = ST_OK;
     end_detail = '0;
-    if (!ended[c_entry_q.handle]) begin
+    if (!ended[last.entry.handle]) begin
       final_outcome = OUTCOME_END;
-      if (c_entry_q.err) begin
+      if (last.entry.err) begin
         end_status = ST_FETCH_ERR;
-      end else if (c_code_q != '0) begin
+      end else if (last_code != '0) begin
         end_status = ST_INVALID;
-        end_detail = c_code_q;
-      end else if (c_decode_q && dup_hit) begin
+        end_detail = last_code;
+      end else if (last.decode && dup_hit) begin
         end_status = ST_DUP_TAG;
-      end else if (c_decode_q && proc_hit) begin
+      end else if (last.decode && proc_hit) begin
         end_status = ST_PROC_BUSY;
       end else begin
-        final_outcome = c_decode_q ? OUTCOME_POST : OUTCOME_QUEUE;
+        final_outcome = last.decode ? OUTCOME_POST : OUTCOME_QUEUE;
       end
     end
   end
 
-  assign final_valid = c_valid_q;
-  assign final_handle = c_entry_q.handle;
-  assign final_tag = c_tag_q;
-  assign final_proc = c_proc_q;
-  assign final_new_data = c_new_data_q;
-  assign end_valid = c_valid_q && final_outcome == OUTCOME_END;
+  assign final_valid = wait_valid_q[QPP_WAIT-1];
+  assign final_handle = last.entry.handle;
+  assign final_tag = last.tag;
+  assign final_proc = last.proc;
+  assign final_new_data = last.new_data;
+  assign end_valid = final_valid && final_outcome == OUTCOME_END;
 
   // a descriptor that could not be read reports no tag and no type
-  assign info_valid = c_valid_q;
-  assign info.tag = c_entry_q.err ? '0 : c_tag_q;
-  assign info.ring_slot = c_entry_q.ring_slot;
-  assign info.encode = !c_entry_q.err && c_encode_q;
-  assign info.crc_used = c_crc_used_q;
-  assign info.bits = c_bits_q;
+  assign info_valid = final_valid;
+  assign info.tag = last.entry.err ? '0 : last.tag;
+  assign info.ring_slot = last.entry.ring_slot;
+  assign info.encode = !last.entry.err && last.encode;
+  assign info.crc_used = last.crc_used;
+  assign info.bits = last.bits;
 
-  assign unused_entry = ^{c_entry_q.buffer, c_entry_q.ring};
+  assign unused_entry = ^{last.entry.buffer, last.entry.ring, qpp_done};
 
 endmodule

@@ -1,30 +1,52 @@
-module hk_job_end #(
+module hk_job_end
+  import hk_jobq_pkg::*;
+#(
     parameter  int SLOTS   = hk_pkg::JOB_SLOTS,
-    parameter  int SOURCES = hk_jobq_pkg::END_SOURCES,
+    parameter  int SOURCES = END_SOURCES,
     localparam int SLOT_W  = $clog2(SLOTS),
     localparam int COUNT_W = $clog2(SLOTS + 1),
     localparam int PUSH_W  = $clog2(SOURCES + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [SOURCES-1:0] src_valid,
-    input  logic [ SLOT_W-1:0] src_handle    [SOURCES],
-    input  logic [  SLOTS-1:0] busy,
-    input  logic [  SLOTS-1:0] ended,
-    output logic [SOURCES-1:0] effective,
-    output logic               ordered_valid,
-    output logic [ SLOT_W-1:0] ordered_handle
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic     [SOURCES-1:0] src_valid,
+    input  logic     [ SLOT_W-1:0] src_handle    [SOURCES],
+    input  end_rec_t               src_rec       [SOURCES],
+    input  logic     [  SLOTS-1:0] busy,
+    input  logic     [  SLOTS-1:0] ended,
+    output logic     [SOURCES-1:0] effective,
+    output logic                   ordered_valid,
+    output logic     [ SLOT_W-1:0] ordered_handle,
+    output end_rec_t               ordered_rec
 );
 
-  logic [ SLOT_W-1:0] order_q          [  SLOTS];
-  logic [ SLOT_W-1:0] head_q;
-  logic [ SLOT_W-1:0] tail_q;
-  logic [COUNT_W-1:0] count_q;
-  logic [ PUSH_W-1:0] offset           [SOURCES];
-  logic [ PUSH_W-1:0] pushes;
-  logic               pop;
-  logic               ordered_valid_q;
-  logic [ SLOT_W-1:0] ordered_handle_q;
+  // The ends of one cycle take consecutive queue entries, so with the entries interleaved over
+  // banks each bank is written by at most one end per cycle and needs one write port.
+  localparam int DEPTH = 1 << SLOT_W;
+  localparam int SOURCE_BANKS = 1 << $clog2(SOURCES);
+  localparam int BANKS = SOURCE_BANKS < DEPTH ? SOURCE_BANKS : DEPTH;
+  localparam int BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
+  localparam int ROWS = DEPTH / BANKS;
+  localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] handle;
+    end_rec_t          rec;
+  } entry_t;
+
+  entry_t               entry_q         [  BANKS] [ROWS];
+  logic   [ SLOT_W-1:0] head_q;
+  logic   [ SLOT_W-1:0] tail_q;
+  logic   [COUNT_W-1:0] count_q;
+  logic   [ PUSH_W-1:0] pushes;
+  logic   [ SLOT_W-1:0] slot_addr       [SOURCES];
+  logic   [  BANKS-1:0] bank_we;
+  logic   [  ROW_W-1:0] bank_row        [  BANKS];
+  entry_t               bank_entry      [  BANKS];
+  entry_t               head_entry;
+  logic                 pop;
+  logic                 ordered_valid_q;
+  entry_t               ordered_q;
 
   // first request per handle, only for a live job that has not ended
   always_comb begin
@@ -42,21 +64,40 @@ module hk_job_end #(
   always_comb begin
     pushes = '0;
     for (int i = 0; i < SOURCES; i++) begin
-      offset[i] = pushes;
+      slot_addr[i] = tail_q + SLOT_W'(pushes);
       pushes = pushes + PUSH_W'(effective[i]);
     end
   end
 
-  assign pop = count_q != '0;
-
-  // each handle is queued at most once, so the queue never overflows
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < SOURCES; i++) begin
-      if (effective[i]) begin
-        order_q[tail_q+SLOT_W'(offset[i])] <= src_handle[i];
+  // bank crossbar
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_we[b] = 1'b0;
+      bank_row[b] = '0;
+      bank_entry[b] = '0;
+      for (int i = 0; i < SOURCES; i++) begin
+        if (effective[i] && (BANKS == 1 || BANK_W'(slot_addr[i]) == BANK_W'(b))) begin
+          bank_we[b] = 1'b1;
+          bank_row[b] = bank_row[b] | ROW_W'(slot_addr[i] >> BANK_W);
+          bank_entry[b] = bank_entry[b] | {src_handle[i], src_rec[i]};
+        end
       end
     end
   end
+
+  // each handle is queued at most once, so the queue never overflows
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (bank_we[b] && bank_row[b] == ROW_W'(r)) begin
+          entry_q[b][r] <= bank_entry[b];
+        end
+      end
+    end
+  end
+
+  assign head_entry = entry_q[BANKS==1?0 : BANK_W'(head_q)][ROW_W'(head_q>>BANK_W)];
+  assign pop = count_q != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,7 +105,6 @@ module hk_job_end #(
       tail_q <= '0;
       count_q <= '0;
       ordered_valid_q <= 1'b0;
-      ordered_handle_q <= '0;
     end else begin
       tail_q <= tail_q + SLOT_W'(pushes);
       if (pop) begin
@@ -72,13 +112,17 @@ module hk_job_end #(
       end
       count_q <= count_q + COUNT_W'(pushes) - COUNT_W'(pop);
       ordered_valid_q <= pop;
-      if (pop) begin
-        ordered_handle_q <= order_q[head_q];
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      ordered_q <= head_entry;
     end
   end
 
   assign ordered_valid  = ordered_valid_q;
-  assign ordered_handle = ordered_handle_q;
+  assign ordered_handle = ordered_q.handle;
+  assign ordered_rec    = ordered_q.rec;
 
 endmodule

@@ -41,11 +41,9 @@ module hk_job_table
     // job ends
     input  logic      [    SOURCES-1:0] end_effective,
     input  logic      [     SLOT_W-1:0] end_handle       [SOURCES],
-    input  status_e                     end_status       [SOURCES],
-    input  logic      [   DETAIL_W-1:0] end_detail       [SOURCES],
-    input  logic                        end_crc_ok       [SOURCES],
-    input  logic                        end_nonconv      [SOURCES],
-    input  logic      [     ITER_W-1:0] end_half_iters   [SOURCES],
+    input  logic                        ordered_valid,
+    input  logic      [     SLOT_W-1:0] ordered_handle,
+    input  end_rec_t                    ordered_rec,
     input  logic                        abort_kill_valid,
     input  logic      [     SLOT_W-1:0] abort_kill_handle,
     // completion written
@@ -65,6 +63,7 @@ module hk_job_table
     output logic      [      RINGS-1:0] ring_pending,
     output logic      [    COUNT_W-1:0] ring_jobs        [  RINGS],
     output logic      [    COUNT_W-1:0] ring_reserved    [  RINGS],
+    output logic      [      RINGS-1:0] ring_settled,
     output logic                        idle,
     // result of one job for its record
     input  logic      [     SLOT_W-1:0] result_handle,
@@ -77,30 +76,105 @@ module hk_job_table
 );
 
   localparam logic [ECC_COUNT_W-1:0] ECC_LIMIT = '1;
-  localparam int ECC_STEP_W = $clog2(UNITS + 1);
+  localparam int ECC_STEP_W = $clog2($countones(ECC_UNITS) + 1);
+  localparam int GROUP = SLOTS < 8 ? SLOTS : 8;
+  localparam int GROUPS = SLOTS / GROUP;
 
-  logic    [      SLOTS-1:0] busy_q;
-  phase_e                    phase_q        [SLOTS];
-  logic    [ RING_SEL_W-1:0] ring_q         [SLOTS];
-  logic    [      UNITS-1:0] hold_q         [SLOTS];
-  logic    [      SLOTS-1:0] ended_q;
-  logic    [      SLOTS-1:0] kill_q;
-  logic    [      SLOTS-1:0] cpl_done_q;
-  logic    [      SLOTS-1:0] enc_queued_q;
-  logic    [      SLOTS-1:0] post_queued_q;
-  logic    [      SLOTS-1:0] proc_live_q;
-  proc_t                     proc_q         [SLOTS];
-  status_e                   status_q       [SLOTS];
-  logic    [   DETAIL_W-1:0] detail_q       [SLOTS];
-  logic    [      SLOTS-1:0] crc_ok_q;
-  logic    [      SLOTS-1:0] nonconv_q;
-  logic    [     ITER_W-1:0] half_iters_q   [SLOTS];
-  logic    [ECC_COUNT_W-1:0] ecc_q          [SLOTS];
-  logic    [      SLOTS-1:0] release_slot;
-  logic    [      SLOTS-1:0] reserved;
-  logic    [      SLOTS-1:0] held;
-  logic    [    COUNT_W-1:0] ring_jobs_q    [RINGS];
-  logic    [    COUNT_W-1:0] ring_reserved_q[RINGS];
+  typedef logic [SLOTS-1:0] slots_t;
+
+  function automatic slots_t decode(input logic valid, input logic [SLOT_W-1:0] handle);
+    decode = '0;
+    decode[handle] = valid;
+  endfunction
+
+  // lowest set bit, found in groups of eight to keep the chain short
+  function automatic slots_t lowest(input slots_t bits);
+    logic [GROUPS-1:0] any;
+    logic [GROUPS-1:0] first;
+    logic [ GROUP-1:0] part;
+    for (int g = 0; g < GROUPS; g++) begin
+      any[g] = bits[g*GROUP+:GROUP] != '0;
+    end
+    first  = any & (~any + 1'b1);
+    lowest = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      part = bits[g*GROUP+:GROUP];
+      lowest[g*GROUP+:GROUP] = first[g] ? part & (~part + 1'b1) : '0;
+    end
+  endfunction
+
+  slots_t                     busy_q;
+  phase_e                     phase_q            [SLOTS];
+  logic     [ RING_SEL_W-1:0] ring_q             [SLOTS];
+  logic     [      UNITS-1:0] hold_q             [SLOTS];
+  slots_t                     ended_q;
+  slots_t                     kill_q;
+  slots_t                     cpl_done_q;
+  slots_t                     enc_queued_q;
+  slots_t                     post_queued_q;
+  slots_t                     proc_live_q;
+  proc_t                      proc_q             [SLOTS];
+  end_rec_t                   rec_q              [SLOTS];
+  logic     [ECC_COUNT_W-1:0] ecc_q              [SLOTS];
+  slots_t                     release_slot;
+  slots_t                     release_pick;
+  slots_t                     reserved;
+  slots_t                     held;
+
+  // requests decoded to slots
+  slots_t                     alloc_hit;
+  slots_t                     final_hit;
+  slots_t                     bind_hit;
+  slots_t                     dispatch_hit;
+  slots_t                     enc_pop_hit;
+  slots_t                     post_pop_hit;
+  slots_t                     abort_hit;
+  slots_t                     cpl_done_hit;
+  slots_t                     ordered_hit;
+  slots_t                     end_hit;
+  slots_t                     take_hit           [UNITS];
+  slots_t                     drop_hit           [UNITS];
+  slots_t                     error_hit;
+  slots_t                     ecc_hit            [UNITS];
+
+  // ring counts
+  logic     [ RING_SEL_W-1:0] release_ring;
+  logic     [ RING_SEL_W-1:0] cpl_done_ring;
+  slots_t                     reserved_counted_q;
+  slots_t                     reserved_due;
+  slots_t                     of_ring            [RINGS];
+  slots_t                     reserved_pick;
+  logic     [ RING_SEL_W-1:0] reserved_ring;
+  logic                       reserved_rise;
+  logic     [    COUNT_W-1:0] ring_jobs_q        [RINGS];
+  logic     [    COUNT_W-1:0] ring_pending_q     [RINGS];
+  logic     [    COUNT_W-1:0] ring_reserved_q    [RINGS];
+
+  always_comb begin
+    alloc_hit = decode(alloc_valid, alloc_handle);
+    final_hit = decode(final_valid, final_handle);
+    bind_hit = decode(bind_valid, bind_handle);
+    dispatch_hit = decode(dispatch_valid, dispatch_handle);
+    enc_pop_hit = decode(enc_pop_valid, enc_pop_handle);
+    post_pop_hit = decode(post_pop_valid, post_pop_handle);
+    abort_hit = decode(abort_kill_valid, abort_kill_handle);
+    cpl_done_hit = decode(cpl_done_valid, cpl_done_handle);
+    ordered_hit = decode(ordered_valid, ordered_handle);
+    end_hit = '0;
+    for (int i = 0; i < SOURCES; i++) begin
+      end_hit = end_hit | decode(end_effective[i], end_handle[i]);
+    end
+    error_hit = '0;
+    for (int u = 0; u < UNITS; u++) begin
+      slots_t unit_hit;
+      unit_hit = decode(evt_valid[u], evt_handle[u]);
+      take_hit[u] = evt_kind[u] == EVT_TAKE ? unit_hit : '0;
+      drop_hit[u] = evt_kind[u] == EVT_PASS || evt_kind[u] == EVT_DONE
+          || evt_kind[u] == EVT_RELEASED ? unit_hit : '0;
+      ecc_hit[u] = ECC_UNITS[u] && evt_kind[u] == EVT_ECC_CORR ? unit_hit : '0;
+      error_hit = error_hit | (evt_kind[u] == EVT_ERROR ? unit_hit : '0);
+    end
+  end
 
   // slot state
   always_comb begin
@@ -116,12 +190,15 @@ module hk_job_table
     end
   end
 
-  // lowest free slot
+  // one release per cycle, so that the job counts step by one
+  assign release_pick = lowest(release_slot);
+
+  // lowest free slot whose last job has left the reserved counts
   always_comb begin
     free_valid  = 1'b0;
     free_handle = '0;
     for (int h = SLOTS - 1; h >= 0; h--) begin
-      if (!busy_q[h]) begin
+      if (!busy_q[h] && !reserved_counted_q[h]) begin
         free_valid  = 1'b1;
         free_handle = SLOT_W'(h);
       end
@@ -147,122 +224,93 @@ module hk_job_table
         logic [UNITS-1:0] drop;
 
         // allocation and release
-        if (alloc_valid && alloc_handle == SLOT_W'(h)) begin
+        if (alloc_hit[h]) begin
           busy_q[h] <= 1'b1;
           ended_q[h] <= 1'b0;
           kill_q[h] <= 1'b0;
           cpl_done_q[h] <= 1'b0;
-        end else if (release_slot[h]) begin
+        end else if (release_pick[h]) begin
           busy_q[h] <= 1'b0;
           kill_q[h] <= 1'b0;
         end
 
         // internal phase
-        if (alloc_valid && alloc_handle == SLOT_W'(h)) begin
+        if (alloc_hit[h]) begin
           phase_q[h] <= PHASE_FETCH;
-        end else if (final_valid && final_handle == SLOT_W'(h)) begin
+        end else if (final_hit[h]) begin
           case (final_outcome)
             OUTCOME_POST: phase_q[h] <= PHASE_POSTED;
             OUTCOME_QUEUE: phase_q[h] <= PHASE_QUEUED;
             default: phase_q[h] <= PHASE_NONE;
           endcase
-        end else if (phase_q[h] == PHASE_POSTED
-            && ((bind_valid && bind_handle == SLOT_W'(h)) || ended_q[h] || kill_q[h])) begin
+        end else if (phase_q[h] == PHASE_POSTED && (bind_hit[h] || ended_q[h] || kill_q[h])) begin
           phase_q[h] <= PHASE_NONE;
-        end else if (phase_q[h] == PHASE_QUEUED
-            && ((dispatch_valid && dispatch_handle == SLOT_W'(h)) || kill_q[h])) begin
+        end else if (phase_q[h] == PHASE_QUEUED && (dispatch_hit[h] || kill_q[h])) begin
           phase_q[h] <= PHASE_NONE;
         end
 
         // stale queue entries hold the handle until they leave
-        if (final_valid && final_handle == SLOT_W'(h) && final_outcome == OUTCOME_QUEUE) begin
+        if (final_hit[h] && final_outcome == OUTCOME_QUEUE) begin
           enc_queued_q[h] <= 1'b1;
-        end else if (enc_pop_valid && enc_pop_handle == SLOT_W'(h)) begin
+        end else if (enc_pop_hit[h]) begin
           enc_queued_q[h] <= 1'b0;
         end
-        if (final_valid && final_handle == SLOT_W'(h) && final_outcome == OUTCOME_POST) begin
+        if (final_hit[h] && final_outcome == OUTCOME_POST) begin
           post_queued_q[h] <= 1'b1;
-        end else if (post_pop_valid && post_pop_handle == SLOT_W'(h)) begin
+        end else if (post_pop_hit[h]) begin
           post_queued_q[h] <= 1'b0;
         end
 
         // process held until the record is written
-        if (final_valid && final_handle == SLOT_W'(h) && final_outcome == OUTCOME_POST) begin
+        if (final_hit[h] && final_outcome == OUTCOME_POST) begin
           proc_live_q[h] <= 1'b1;
-        end else if (cpl_done_valid && cpl_done_handle == SLOT_W'(h)) begin
+        end else if (cpl_done_hit[h]) begin
           proc_live_q[h] <= 1'b0;
         end
 
         // stage holders
         for (int u = 0; u < UNITS; u++) begin
-          take[u] = evt_valid[u] && evt_handle[u] == SLOT_W'(h) && evt_kind[u] == EVT_TAKE;
-          drop[u] = evt_valid[u] && evt_handle[u] == SLOT_W'(h)
-              && (evt_kind[u] == EVT_PASS || evt_kind[u] == EVT_DONE
-              || evt_kind[u] == EVT_RELEASED);
+          take[u] = take_hit[u][h];
+          drop[u] = drop_hit[u][h];
         end
-        if (bind_valid && bind_handle == SLOT_W'(h)) begin
-          take[UNIT_DEMAP] = 1'b1;
-        end
-        if (dispatch_valid && dispatch_handle == SLOT_W'(h)) begin
-          take[UNIT_ENC] = 1'b1;
-        end
-        if (alloc_valid && alloc_handle == SLOT_W'(h)) begin
+        take[UNIT_DEMAP] = take[UNIT_DEMAP] || bind_hit[h];
+        take[UNIT_ENC]   = take[UNIT_ENC] || dispatch_hit[h];
+        if (alloc_hit[h]) begin
           hold_q[h] <= '0;
         end else if (busy_q[h]) begin
           hold_q[h] <= (hold_q[h] & ~drop) | take;
         end
 
         // end, first one wins
-        for (int i = 0; i < SOURCES; i++) begin
-          if (end_effective[i] && end_handle[i] == SLOT_W'(h)) begin
-            ended_q[h] <= 1'b1;
-          end
+        if (end_hit[h]) begin
+          ended_q[h] <= 1'b1;
         end
 
-        // kill on abort or on a unit error
-        if (busy_q[h] && !release_slot[h]) begin
-          if (abort_kill_valid && abort_kill_handle == SLOT_W'(h)) begin
-            kill_q[h] <= 1'b1;
-          end
-
-          // a posted job that expires is killed too, so that a refill prefetched for it is
-          // dropped and holds the job until its read ends
-          for (int i = 0; i < SOURCES; i++) begin
-            if (end_effective[i] && end_handle[i] == SLOT_W'(h) && phase_q[h] == PHASE_POSTED) begin
-              kill_q[h] <= 1'b1;
-            end
-          end
-          for (int u = 0; u < UNITS; u++) begin
-            if (evt_valid[u] && evt_handle[u] == SLOT_W'(h) && evt_kind[u] == EVT_ERROR) begin
-              kill_q[h] <= 1'b1;
-            end
-          end
+        // Kill on abort or on a unit error. A posted job that expires is killed too, so that a
+        // refill prefetched for it is dropped and holds the job until its read ends.
+        if (busy_q[h] && !release_pick[h]
+            && (abort_hit[h] || error_hit[h] || (end_hit[h] && phase_q[h] == PHASE_POSTED))) begin
+          kill_q[h] <= 1'b1;
         end
 
-        if (cpl_done_valid && cpl_done_handle == SLOT_W'(h)) begin
+        if (cpl_done_hit[h]) begin
           cpl_done_q[h] <= 1'b1;
         end
       end
     end
   end
 
-  // slot data
+  // slot data, the result written once per job in end order
   always_ff @(posedge clk) begin
     for (int h = 0; h < SLOTS; h++) begin
-      if (alloc_valid && alloc_handle == SLOT_W'(h)) begin
+      if (alloc_hit[h]) begin
         ring_q[h] <= alloc_ring;
       end
-      if (final_valid && final_handle == SLOT_W'(h) && final_outcome == OUTCOME_POST) begin
+      if (final_hit[h] && final_outcome == OUTCOME_POST) begin
         proc_q[h] <= final_proc;
       end
-      for (int i = 0; i < SOURCES; i++) begin
-        if (end_effective[i] && end_handle[i] == SLOT_W'(h)) begin
-          status_q[h] <= end_status[i];
-          detail_q[h] <= end_detail[i];
-          crc_ok_q[h] <= end_crc_ok[i];
-          nonconv_q[h] <= end_nonconv[i];
-          half_iters_q[h] <= end_half_iters[i];
-        end
+      if (ordered_hit[h]) begin
+        rec_q[h] <= ordered_rec;
       end
     end
   end
@@ -274,11 +322,10 @@ module hk_job_table
       logic [ ECC_COUNT_W:0] sum;
       step = '0;
       for (int u = 0; u < UNITS; u++) begin
-        step = step + ECC_STEP_W'(evt_valid[u] && evt_handle[u] == SLOT_W'(h)
-            && evt_kind[u] == EVT_ECC_CORR);
+        step = step + ECC_STEP_W'(ecc_hit[u][h]);
       end
       sum = {1'b0, ecc_q[h]} + (ECC_COUNT_W + 1)'(step);
-      if (alloc_valid && alloc_handle == SLOT_W'(h)) begin
+      if (alloc_hit[h]) begin
         ecc_q[h] <= '0;
       end else if (step != '0) begin
         ecc_q[h] <= sum[ECC_COUNT_W] ? ECC_LIMIT : sum[ECC_COUNT_W-1:0];
@@ -286,43 +333,57 @@ module hk_job_table
     end
   end
 
-  // per ring counts
-  for (genvar r = 0; r < RINGS; r++) begin : g_ring_count
-    logic [  SLOTS-1:0] of_ring;
-    logic [COUNT_W-1:0] jobs;
-    logic [COUNT_W-1:0] held_back;
-
-    always_comb begin
+  // Job and pending counts step on allocation, release and record. The reserved counts follow
+  // the slots one change per cycle, and a ring does not fetch while a change of its own is
+  // uncounted.
+  always_comb begin
+    release_ring  = '0;
+    cpl_done_ring = '0;
+    reserved_ring = '0;
+    reserved_due  = reserved ^ reserved_counted_q;
+    reserved_pick = lowest(reserved_due);
+    for (int h = 0; h < SLOTS; h++) begin
+      release_ring  = release_ring | (release_pick[h] ? ring_q[h] : '0);
+      cpl_done_ring = cpl_done_ring | (cpl_done_hit[h] ? ring_q[h] : '0);
+      reserved_ring = reserved_ring | (reserved_pick[h] ? ring_q[h] : '0);
+    end
+    reserved_rise = (reserved_pick & reserved) != '0;
+    for (int r = 0; r < RINGS; r++) begin
       for (int h = 0; h < SLOTS; h++) begin
-        of_ring[h] = ring_q[h] == RING_SEL_W'(r);
+        of_ring[r][h] = ring_q[h] == RING_SEL_W'(r);
+      end
+      ring_settled[r] = (reserved_due & of_ring[r]) == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_counted_q <= '0;
+      for (int r = 0; r < RINGS; r++) begin
+        ring_jobs_q[r] <= '0;
+        ring_pending_q[r] <= '0;
+        ring_reserved_q[r] <= '0;
+      end
+    end else begin
+      reserved_counted_q <= reserved_counted_q ^ reserved_pick;
+      for (int r = 0; r < RINGS; r++) begin
+        logic allocated;
+        allocated = alloc_valid && alloc_ring == RING_SEL_W'(r);
+        ring_jobs_q[r] <= ring_jobs_q[r] + COUNT_W'(allocated)
+            - COUNT_W'(release_pick != '0 && release_ring == RING_SEL_W'(r));
+        ring_pending_q[r] <= ring_pending_q[r] + COUNT_W'(allocated)
+            - COUNT_W'(cpl_done_valid && cpl_done_ring == RING_SEL_W'(r));
+        if (reserved_due != '0 && reserved_ring == RING_SEL_W'(r)) begin
+          ring_reserved_q[r] <= reserved_rise ? ring_reserved_q[r] + 1'b1 : ring_reserved_q[r] - 1'b1;
+        end
       end
     end
+  end
 
-    assign ring_active[r]  = |(busy_q & of_ring);
-    assign ring_pending[r] = |(busy_q & ~cpl_done_q & of_ring);
-
-    hk_popcount #(
-        .WIDTH(SLOTS)
-    ) u_jobs (
-        .bits (busy_q & of_ring),
-        .count(jobs)
-    );
-
-    hk_popcount #(
-        .WIDTH(SLOTS)
-    ) u_reserved (
-        .bits (reserved & of_ring),
-        .count(held_back)
-    );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        ring_jobs_q[r] <= '0;
-        ring_reserved_q[r] <= '0;
-      end else begin
-        ring_jobs_q[r] <= jobs;
-        ring_reserved_q[r] <= held_back;
-      end
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_active[r]  = ring_jobs_q[r] != '0;
+      ring_pending[r] = ring_pending_q[r] != '0;
     end
   end
 
@@ -345,11 +406,11 @@ module hk_job_table
   end
 
   // result read
-  assign result_status = status_q[result_handle];
-  assign result_detail = detail_q[result_handle];
-  assign result_crc_ok = crc_ok_q[result_handle];
-  assign result_nonconv = nonconv_q[result_handle];
-  assign result_half_iters = half_iters_q[result_handle];
+  assign result_status = rec_q[result_handle].status;
+  assign result_detail = rec_q[result_handle].detail;
+  assign result_crc_ok = rec_q[result_handle].crc_ok;
+  assign result_nonconv = rec_q[result_handle].nonconv;
+  assign result_half_iters = rec_q[result_handle].half_iters;
   assign result_ecc = ecc_q[result_handle];
 
 endmodule

@@ -31,9 +31,21 @@ package hk_jobq_pkg;
   localparam int DESC_USED_WORDS = DESC_USED_BEATS * 4;
   localparam int BEAT_W = 3;
 
+  // units that report corrected words, the only ports whose corrected-word events are counted
+  localparam logic [NUM_UNITS-1:0] ECC_UNITS = NUM_UNITS'((1 << UNIT_SOFTBUF) | (1 << UNIT_ITER));
+
   localparam int DETAIL_W = 5;
   localparam int ECC_COUNT_W = 16;
   localparam int JOBS_W = HANDLE_W + 1;
+
+  // result of a job as its end reports it
+  typedef struct packed {
+    status_e             status;
+    logic [DETAIL_W-1:0] detail;
+    logic                crc_ok;
+    logic                nonconv;
+    logic [ITER_W-1:0]   half_iters;
+  } end_rec_t;
 
   // what the completion record needs beside the result
   typedef struct packed {

@@ -4,7 +4,8 @@ module hk_regs_jobq
 #(
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -54,6 +55,7 @@ module hk_regs_jobq
   logic        [         NUM_RINGS-1:0] ring_pending;
   logic        [            JOBS_W-1:0] ring_jobs         [  NUM_RINGS];
   logic        [            JOBS_W-1:0] ring_reserved     [  NUM_RINGS];
+  logic        [         NUM_RINGS-1:0] ring_settled;
   logic        [         NUM_RINGS-1:0] ring_cpl_ok;
   logic        [         NUM_RINGS-1:0] ring_cpl_err;
   logic        [                  15:0] post_timeout;
@@ -120,11 +122,7 @@ module hk_regs_jobq
   handle_t                              evt_handle        [  NUM_UNITS];
   logic        [       END_SOURCES-1:0] end_valid;
   handle_t                              end_handle        [END_SOURCES];
-  status_e                              end_status        [END_SOURCES];
-  logic        [          DETAIL_W-1:0] end_detail        [END_SOURCES];
-  logic                                 end_crc_ok        [END_SOURCES];
-  logic                                 end_nonconv       [END_SOURCES];
-  logic        [            ITER_W-1:0] end_half_iters    [END_SOURCES];
+  end_rec_t                             end_rec           [END_SOURCES];
   logic        [       END_SOURCES-1:0] end_effective;
   logic                                 sweep_valid;
   handle_t                              sweep_handle;
@@ -133,6 +131,7 @@ module hk_regs_jobq
   handle_t                              abort_kill_handle;
   logic                                 ordered_valid;
   handle_t                              ordered_handle;
+  end_rec_t                             ordered_rec;
 
   // completions
   handle_t                              result_handle;
@@ -167,7 +166,8 @@ module hk_regs_jobq
   hk_apb_regs #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_apb_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -226,6 +226,7 @@ module hk_regs_jobq
         .pending(ring_pending[r]),
         .jobs(ring_jobs[r]),
         .reserved(ring_reserved[r]),
+        .reserved_settled(ring_settled[r]),
         .fetch_ready(ring_fetch_ready[r]),
         .desc_base(ring_desc_base[r]),
         .head(ring_head[r]),
@@ -346,11 +347,12 @@ module hk_regs_jobq
     assign end_valid[END_UNIT+u] = events[u].valid
         && (events[u].evt.kind == EVT_ERROR || events[u].evt.kind == EVT_DONE);
     assign end_handle[END_UNIT+u] = events[u].evt.handle;
-    assign end_status[END_UNIT+u] = events[u].evt.kind == EVT_DONE ? ST_OK : events[u].evt.status;
-    assign end_detail[END_UNIT+u] = '0;
-    assign end_crc_ok[END_UNIT+u] = events[u].evt.kind == EVT_DONE && events[u].evt.crc_ok;
-    assign end_nonconv[END_UNIT+u] = events[u].evt.kind == EVT_DONE && events[u].evt.nonconv;
-    assign end_half_iters[END_UNIT+u] = events[u].evt.kind == EVT_DONE ? events[u].evt.half_iters : '0;
+    assign end_rec[END_UNIT+u].status = events[u].evt.kind == EVT_DONE ? ST_OK : events[u].evt.status;
+    assign end_rec[END_UNIT+u].detail = '0;
+    assign end_rec[END_UNIT+u].crc_ok = events[u].evt.kind == EVT_DONE && events[u].evt.crc_ok;
+    assign end_rec[END_UNIT+u].nonconv = events[u].evt.kind == EVT_DONE && events[u].evt.nonconv;
+    assign end_rec[END_UNIT+u].half_iters =
+        events[u].evt.kind == EVT_DONE ? events[u].evt.half_iters : '0;
 
     assign ctx_req_valid[u] = ctx[u].req_valid;
     assign ctx_req_handle[u] = ctx[u].req_handle;
@@ -362,19 +364,19 @@ module hk_regs_jobq
   // job ends
   assign end_valid[END_CHECK] = check_end_valid;
   assign end_handle[END_CHECK] = final_handle;
-  assign end_status[END_CHECK] = check_end_status;
-  assign end_detail[END_CHECK] = check_end_detail;
-  assign end_crc_ok[END_CHECK] = 1'b0;
-  assign end_nonconv[END_CHECK] = 1'b0;
-  assign end_half_iters[END_CHECK] = '0;
+  assign end_rec[END_CHECK].status = check_end_status;
+  assign end_rec[END_CHECK].detail = check_end_detail;
+  assign end_rec[END_CHECK].crc_ok = 1'b0;
+  assign end_rec[END_CHECK].nonconv = 1'b0;
+  assign end_rec[END_CHECK].half_iters = '0;
 
   assign end_valid[END_SWEEP] = sweep_valid;
   assign end_handle[END_SWEEP] = sweep_handle;
-  assign end_status[END_SWEEP] = sweep_status;
-  assign end_detail[END_SWEEP] = '0;
-  assign end_crc_ok[END_SWEEP] = 1'b0;
-  assign end_nonconv[END_SWEEP] = 1'b0;
-  assign end_half_iters[END_SWEEP] = '0;
+  assign end_rec[END_SWEEP].status = sweep_status;
+  assign end_rec[END_SWEEP].detail = '0;
+  assign end_rec[END_SWEEP].crc_ok = 1'b0;
+  assign end_rec[END_SWEEP].nonconv = 1'b0;
+  assign end_rec[END_SWEEP].half_iters = '0;
 
   hk_job_sweep u_job_sweep (
       .clk(clk),
@@ -400,11 +402,13 @@ module hk_regs_jobq
       .rst_n(rst_n),
       .src_valid(end_valid),
       .src_handle(end_handle),
+      .src_rec(end_rec),
       .busy(busy),
       .ended(ended),
       .effective(end_effective),
       .ordered_valid(ordered_valid),
-      .ordered_handle(ordered_handle)
+      .ordered_handle(ordered_handle),
+      .ordered_rec(ordered_rec)
   );
 
   hk_job_table u_job_table (
@@ -434,11 +438,9 @@ module hk_regs_jobq
       .evt_handle(evt_handle),
       .end_effective(end_effective),
       .end_handle(end_handle),
-      .end_status(end_status),
-      .end_detail(end_detail),
-      .end_crc_ok(end_crc_ok),
-      .end_nonconv(end_nonconv),
-      .end_half_iters(end_half_iters),
+      .ordered_valid(ordered_valid),
+      .ordered_handle(ordered_handle),
+      .ordered_rec(ordered_rec),
       .abort_kill_valid(abort_kill_valid),
       .abort_kill_handle(abort_kill_handle),
       .cpl_done_valid(cpl_done_valid),
@@ -456,6 +458,7 @@ module hk_regs_jobq
       .ring_pending(ring_pending),
       .ring_jobs(ring_jobs),
       .ring_reserved(ring_reserved),
+      .ring_settled(ring_settled),
       .idle(slots_idle),
       .result_handle(result_handle),
       .result_status(result_status),

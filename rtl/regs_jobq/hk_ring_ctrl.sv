@@ -16,6 +16,7 @@ module hk_ring_ctrl
     input  logic                  pending,
     input  logic [    JOBS_W-1:0] jobs,
     input  logic [    JOBS_W-1:0] reserved,
+    input  logic                  reserved_settled,
     // descriptor fetch
     output logic                  fetch_ready,
     output logic [AXI_ADDR_W-1:0] desc_base,
@@ -251,7 +252,7 @@ module hk_ring_ctrl
 
   // fetch while the ring has work, room for its records and posts below the cap
   assign fetch_ready = enable_q && !aborting_q && size_q >= RING_IDX_W'(2) && head_q != tail_q
-      && !cpl_err_q && !cq_blocked && reserved < JOBS_W'(cap_q);
+      && !cpl_err_q && !cq_blocked && reserved_settled && reserved < JOBS_W'(cap_q);
   assign desc_base = {base_q, DESC_SHIFT'(0)};
   assign cq_addr = {cq_base_q + (AXI_ADDR_W - CPL_SHIFT)'(cq_tail_q), CPL_SHIFT'(0)};
   assign head = head_q;
