@@ -263,6 +263,30 @@ module hk_dma_wr_intake
     end
   end
 
+  // The beat is written one cycle after it is taken, so that the buffer macro's data pins are
+  // driven from a flop and not from the client. A burst is read no sooner than three cycles
+  // after its last beat is taken, which leaves the extra cycle unseen.
+  logic                   write_q;
+  logic [      BUF_W-1:0] write_buf_q;
+  logic [     BEAT_W-1:0] write_beat_q;
+  logic [     WORD_W-1:0] write_word_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= keep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep) begin
+      write_buf_q  <= write_buf;
+      write_beat_q <= write_beat;
+      write_word_q <= {data_strb, data};
+    end
+  end
+
   hk_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W)
@@ -272,9 +296,9 @@ module hk_dma_wr_intake
       .re(rst_n && read_valid),
       .raddr({read_buf, read_beat}),
       .rdata(read_data),
-      .we(rst_n && keep),
-      .waddr({write_buf, write_beat}),
-      .wdata({data_strb, data})
+      .we(rst_n && write_q),
+      .waddr({write_buf_q, write_beat_q}),
+      .wdata(write_word_q)
   );
 
 endmodule
