@@ -1,6 +1,7 @@
 module hk_crc_lane #(
     parameter int BUF_W  = 2,
-    parameter int BYTE_W = 10
+    parameter int BYTE_W = 10,
+    parameter int CHK_W  = 8
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -12,7 +13,7 @@ module hk_crc_lane #(
     input  hk_pkg::handle_t                          chk_handle,
     output logic                                     chk_rd_en,
     output logic             [           BYTE_W-1:0] chk_rd_addr,
-    input  logic             [                  7:0] chk_rd_data,
+    input  logic             [            CHK_W-1:0] chk_rd_data,
     output logic                                     chk_done,
     output logic             [            BUF_W-1:0] chk_done_buf,
     output logic                                     chk_pass,
@@ -29,6 +30,10 @@ module hk_crc_lane #(
 
   import hk_pkg::*;
 
+  localparam int WORD_SHIFT = $clog2(CHK_W);
+  localparam int WORD_BYTES = CHK_W / 8;
+  localparam int BYTES_W = $clog2(WORD_BYTES + 1);
+
   typedef enum logic [2:0] {
     CHK_IDLE,
     CHK_CTX_REQ,
@@ -39,19 +44,26 @@ module hk_crc_lane #(
     CHK_DONE
   } chk_state_e;
 
-  chk_state_e              state_q;
-  logic       [ BUF_W-1:0] buf_q;
-  handle_t                 handle_q;
-  logic       [BYTE_W-1:0] addr_q;
-  logic       [BYTE_W-1:0] last_addr_q;
-  logic                    data_valid_q;
-  logic                    no_crc_q;
-  logic                    killed;
-  logic                    take;
-  logic                    crc_load;
-  logic                    crc_ready;
-  logic                    crc_zero;
-  logic       [       7:0] crc_byte;
+  chk_state_e               state_q;
+  logic       [  BUF_W-1:0] buf_q;
+  handle_t                  handle_q;
+  logic       [ BYTE_W-1:0] addr_q;
+  logic       [ BYTE_W-1:0] last_addr_q;
+  logic       [BYTES_W-1:0] lead_bytes_q;
+  logic       [BYTES_W-1:0] tail_bytes_q;
+  logic                     first_read_q;
+  logic                     data_valid_q;
+  logic                     data_first_q;
+  logic                     data_last_q;
+  logic       [  CHK_W-1:0] word_masked;
+  logic       [BYTES_W-1:0] step_bytes;
+  logic                     no_crc_q;
+  logic                     killed;
+  logic                     take;
+  logic                     crc_load;
+  logic                     crc_ready;
+  logic                     crc_zero;
+  logic       [  CHK_W-1:0] crc_word;
 
   assign take = chk_valid && chk_ready;
   assign chk_ready = state_q == CHK_IDLE && rst_n;
@@ -61,11 +73,15 @@ module hk_crc_lane #(
     if (!rst_n) begin
       state_q <= CHK_IDLE;
       data_valid_q <= 1'b0;
+      data_first_q <= 1'b0;
+      data_last_q <= 1'b0;
       chk_done <= 1'b0;
       chk_pass <= 1'b0;
     end else begin
       chk_done <= 1'b0;
       data_valid_q <= chk_rd_en;
+      data_first_q <= chk_rd_en && first_read_q;
+      data_last_q <= chk_rd_en && addr_q == last_addr_q;
       case (state_q)
         CHK_IDLE: begin
           if (take) begin
@@ -112,7 +128,9 @@ module hk_crc_lane #(
     end
   end
 
-  // job fields
+  // Job fields. Words run from the one holding F to the one holding K - 1. F and K
+  // are multiples of 8 only, so the first word can start with filler bits and the
+  // last word can end early.
   always_ff @(posedge clk) begin
     if (take) begin
       buf_q <= chk_buf;
@@ -120,28 +138,48 @@ module hk_crc_lane #(
     end
     if (state_q == CHK_CTX_WAIT && ctx_rsp_valid) begin
       no_crc_q <= ctx_crc_sel == CRC_NONE;
-      addr_q <= BYTE_W'(ctx_filler >> 3);
-      last_addr_q <= BYTE_W'((ctx_k >> 3) - 1'b1);
+      addr_q <= BYTE_W'(ctx_filler >> WORD_SHIFT);
+      last_addr_q <= BYTE_W'((ctx_k - 1'b1) >> WORD_SHIFT);
+      lead_bytes_q <= BYTES_W'((ctx_filler & K_W'(CHK_W - 1)) >> 3);
+      tail_bytes_q <= BYTES_W'((((ctx_k - 1'b1) & K_W'(CHK_W - 1)) >> 3) + 1'b1);
+      first_read_q <= 1'b1;
     end else if (chk_rd_en) begin
       addr_q <= addr_q + 1'b1;
+      first_read_q <= 1'b0;
     end
   end
 
   assign crc_load = state_q == CHK_CTX_WAIT && ctx_rsp_valid;
 
-  // positions F to K - 1 in natural order, so bit 0 of a buffer byte goes first
+  // Positions F to K - 1 in natural order, so bit 0 of a buffer word goes first.
+  // Filler bits of the first word are cleared, which leaves the remainder unchanged
+  // because it starts at zero.
   assign chk_rd_en = state_q == CHK_READ && !killed;
   assign chk_rd_addr = addr_q;
-  assign crc_byte = {<<{chk_rd_data}};
 
-  hk_crc_engine u_engine (
+  always_comb begin
+    word_masked = chk_rd_data;
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      if (data_first_q && BYTES_W'(b) < lead_bytes_q) begin
+        word_masked[8*b+:8] = '0;
+      end
+    end
+  end
+
+  assign crc_word   = {<<{word_masked}};
+  assign step_bytes = data_last_q ? tail_bytes_q : BYTES_W'(WORD_BYTES);
+
+  hk_crc_engine #(
+      .DATA_W(CHK_W)
+  ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
       .load(crc_load),
       .crc_sel(ctx_crc_sel),
       .crc_poly(ctx_crc_poly),
-      .byte_valid(data_valid_q),
-      .byte_data(crc_byte),
+      .data_valid(data_valid_q),
+      .data_bytes(step_bytes),
+      .data(crc_word),
       .ready(crc_ready),
       .zero(crc_zero)
   );

@@ -1,6 +1,9 @@
 module hk_crc_out #(
-    parameter int BUF_W  = 2,
-    parameter int BYTE_W = 10
+    parameter  int NUM_MAP = 8,
+    parameter  int RADIX   = 2,
+    parameter  int BUF_W   = 2,
+    parameter  int BYTE_W  = 10,
+    localparam int CHK_W   = hk_pkg::check_w(NUM_MAP, RADIX)
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -60,10 +63,16 @@ module hk_crc_out #(
   logic        [    SLOT_W-1:0] dma_req_tag;
   logic                         unused_ports;
 
+  // the buffers must be read at the width of the check lane
+  if (hd.CHK_W != CHK_W) begin : g_check_width
+    $error("hk_crc_out: the check lane of hd is not CHK_W bits wide");
+  end
+
   // check lane
   hk_crc_lane #(
       .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .BYTE_W(BYTE_W),
+      .CHK_W (CHK_W)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),

@@ -243,8 +243,9 @@ module hk_out_lane #(
       .load(read_q == READ_CTX_WAIT && ctx_rsp_valid),
       .crc_sel(ctx_crc_sel),
       .crc_poly(ctx_crc_poly),
-      .byte_valid(byte_valid),
-      .byte_data(byte_data),
+      .data_valid(byte_valid),
+      .data_bytes(1'b1),
+      .data(byte_data),
       .ready(crc_ready),
       .zero(crc_zero)
   );

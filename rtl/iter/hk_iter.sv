@@ -1,7 +1,8 @@
 module hk_iter #(
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,14 +21,22 @@ module hk_iter #(
   import hk_iter_pkg::*;
 
   localparam int EXT_W = hk_pkg::ext_w(LLR_W);
-  localparam int MET_W = hk_pkg::met_w(LLR_W);
+  localparam int MET_W = hk_pkg::met_w(LLR_W, RADIX);
+  localparam int LANES = hk_pkg::radix_steps(RADIX);
   localparam int L_MAX = hk_iter_pkg::seg_max(KMAX, NUM_MAP);
   localparam int HD_BUFS = hk_pkg::hd_bufs(NUM_MAP);
   localparam int BANK_W = hk_iter_pkg::bank_w(NUM_MAP);
   localparam int OFS_W = $clog2(L_MAX);
+  localparam int CHK_W = hk_pkg::check_w(NUM_MAP, RADIX);
   localparam int BYTE_W = $clog2(KMAX / 8);
   localparam int BUF_W = hk_iter_pkg::buf_w(HD_BUFS);
   localparam int LOAD_WORD_W = hk_iter_pkg::load_word_w(L_MAX);
+
+  // at radix 4 every interleaved memory has an even and an odd half per bank, and the
+  // crossbars connect engine lanes to these bank ports
+  localparam int PORTS = NUM_MAP * LANES;
+  localparam int PORT_W = BANK_W + LANES - 1;
+  localparam int PORT_OFS_W = OFS_W - LANES + 1;
 
   // step data reaches the engines this many cycles after rd_adv
   localparam int READ_STAGES = 5;
@@ -152,7 +161,8 @@ module hk_iter #(
       .L_MAX(L_MAX),
       .KMAX(KMAX),
       .LLR_W(LLR_W),
-      .HD_BUFS(HD_BUFS)
+      .HD_BUFS(HD_BUFS),
+      .RADIX(RADIX)
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
@@ -232,13 +242,14 @@ module hk_iter #(
   );
 
   // read pipeline: capture, crossbar, memories, gather
-  logic                           r1_valid;
-  logic                           r1_first;
-  logic                           r1_dec2;
-  logic                           r1_la_zero;
-  logic [  OFS_W-1:0]             r1_step;
-  logic [NUM_MAP-1:0][BANK_W-1:0] r1_bank;
-  logic [NUM_MAP-1:0][ OFS_W-1:0] r1_ofs;
+  logic                             r1_valid;
+  logic                             r1_first;
+  logic                             r1_dec2;
+  logic                             r1_la_zero;
+  logic [OFS_W-1:0]                 r1_step;
+  logic [PORTS-1:0][    PORT_W-1:0] r1_port;
+  logic [PORTS-1:0][PORT_OFS_W-1:0] r1_ofs;
+  logic [PORTS-1:0]                 port_active;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -251,43 +262,62 @@ module hk_iter #(
   end
 
   for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_rd_capture
-    always_ff @(posedge clk) begin
-      r1_bank[engine] <= BANK_W'(addr.rd_bank[engine]);
-      r1_ofs[engine]  <= OFS_W'(addr.rd_ofs[engine]);
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int PORT = LANES * engine + lane;
+
+      logic [BANK_W-1:0] bank;
+      logic [ OFS_W-1:0] offset;
+      logic [PORT_W-1:0] port;
+
+      assign bank = BANK_W'(addr.rd_bank[engine][lane]);
+      assign offset = OFS_W'(addr.rd_ofs[engine][lane]);
+      assign port_active[PORT] = engine_active[engine];
+
+      // the half is the low offset bit
+      if (LANES == 1) begin : g_bank
+        assign port = PORT_W'(bank);
+      end else begin : g_half
+        assign port = PORT_W'({bank, offset[0]});
+      end
+
+      always_ff @(posedge clk) begin
+        r1_port[PORT] <= port;
+        r1_ofs[PORT]  <= PORT_OFS_W'(offset >> (LANES - 1));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    r1_step <= rd_step;
+    r1_step <= OFS_W'(rd_step << (LANES - 1));
     r1_dec2 <= cfg_dec;
     r1_la_zero <= la_zero;
   end
 
-  logic [NUM_MAP-1:0]            bank_rd_valid;
-  logic [NUM_MAP-1:0][OFS_W-1:0] bank_rd_ofs;
+  logic [PORTS-1:0]                 bank_rd_valid;
+  logic [PORTS-1:0][PORT_OFS_W-1:0] bank_rd_ofs;
 
   hk_iter_xbar #(
-      .NUM_MAP(NUM_MAP),
-      .BANK_W (BANK_W),
-      .DATA_W (OFS_W)
+      .NUM_MAP(PORTS),
+      .BANK_W (PORT_W),
+      .DATA_W (PORT_OFS_W)
   ) u_rd_xbar (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .src_valid({NUM_MAP{r1_valid}} & engine_active),
-      .src_bank(r1_bank),
+      .src_valid({PORTS{r1_valid}} & port_active),
+      .src_bank(r1_port),
       .src_data(r1_ofs),
       .dst_valid(bank_rd_valid),
       .dst_data(bank_rd_ofs)
   );
 
   // stages behind the crossbar
-  logic [  READ_STAGES:2]                          rs_valid;
-  logic [  READ_STAGES:2]                          rs_first;
-  logic [READ_STAGES-1:2]                          rs_la_zero;
-  logic [READ_STAGES-1:2][NUM_MAP-1:0][BANK_W-1:0] rs_bank;
-  logic                                            r2_dec2;
-  logic [      OFS_W-1:0]                          r2_step;
+  logic [  READ_STAGES:2]                        rs_valid;
+  logic [  READ_STAGES:2]                        rs_first;
+  logic [READ_STAGES-1:2]                        rs_la_zero;
+  logic [READ_STAGES-1:2][PORTS-1:0][PORT_W-1:0] rs_port;
+  logic                                          r2_dec2;
+  logic [      OFS_W-1:0]                        r2_step;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -301,18 +331,19 @@ module hk_iter #(
 
   always_ff @(posedge clk) begin
     rs_la_zero <= {rs_la_zero[READ_STAGES-2:2], r1_la_zero};
-    rs_bank <= {rs_bank[READ_STAGES-2:2], r1_bank};
+    rs_port <= {rs_port[READ_STAGES-2:2], r1_port};
     r2_dec2 <= r1_dec2;
     r2_step <= r1_step;
   end
 
-  logic [NUM_MAP-1:0][LLR_W-1:0] sys_llr;
-  logic [NUM_MAP-1:0][LLR_W-1:0] par_llr;
+  logic [  PORTS-1:0][LLR_W-1:0]            sys_llr;
+  logic [NUM_MAP-1:0][LANES-1:0][LLR_W-1:0] par_llr;
 
   hk_iter_chan #(
       .NUM_MAP(NUM_MAP),
       .L_MAX  (L_MAX),
-      .LLR_W  (LLR_W)
+      .LLR_W  (LLR_W),
+      .RADIX  (RADIX)
   ) u_chan (
       .clk(clk),
       .rst_n(rst_n),
@@ -336,33 +367,33 @@ module hk_iter #(
       .par_llr(par_llr)
   );
 
-  // extrinsic memories, decoder 1 reads A and writes B
-  logic [NUM_MAP-1:0][    EXT_W-1:0] ext_rd_data;
-  logic [NUM_MAP-1:0]                ext_single;
-  logic [NUM_MAP-1:0]                ext_double;
-  logic [NUM_MAP-1:0]                bank_wr_valid;
-  logic [NUM_MAP-1:0][OFS_W+EXT_W:0] bank_wr_data;
-  logic [NUM_MAP-1:0][    OFS_W-1:0] bank_wr_ofs;
-  logic [NUM_MAP-1:0][    EXT_W-1:0] bank_wr_le;
-  logic [NUM_MAP-1:0]                bank_wr_hd;
-  logic                              ext_wr_busy;
+  // extrinsic memories, decoder 1 reads A and writes B, one memory per bank port
+  logic [PORTS-1:0][         EXT_W-1:0] ext_rd_data;
+  logic [PORTS-1:0]                     ext_single;
+  logic [PORTS-1:0]                     ext_double;
+  logic [PORTS-1:0]                     bank_wr_valid;
+  logic [PORTS-1:0][PORT_OFS_W+EXT_W:0] bank_wr_data;
+  logic [PORTS-1:0][    PORT_OFS_W-1:0] bank_wr_ofs;
+  logic [PORTS-1:0][         EXT_W-1:0] bank_wr_le;
+  logic [PORTS-1:0]                     bank_wr_hd;
+  logic                                 ext_wr_busy;
 
-  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_bank_wr
-    assign bank_wr_ofs[bank] = bank_wr_data[bank][OFS_W+EXT_W:EXT_W+1];
-    assign bank_wr_le[bank]  = bank_wr_data[bank][EXT_W:1];
-    assign bank_wr_hd[bank]  = bank_wr_data[bank][0];
+  for (genvar port = 0; port < PORTS; port++) begin : g_bank_wr
+    assign bank_wr_ofs[port] = bank_wr_data[port][PORT_OFS_W+EXT_W:EXT_W+1];
+    assign bank_wr_le[port]  = bank_wr_data[port][EXT_W:1];
+    assign bank_wr_hd[port]  = bank_wr_data[port][0];
   end
 
   hk_iter_ext #(
-      .NUM_MAP(NUM_MAP),
-      .L_MAX  (L_MAX),
+      .NUM_MAP(PORTS),
+      .L_MAX  (L_MAX / LANES),
       .EXT_W  (EXT_W)
   ) u_ext (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
       .rd_mem_b(r2_dec2),
-      .rd_valid(bank_rd_valid & {NUM_MAP{!rs_la_zero[2]}}),
+      .rd_valid(bank_rd_valid & {PORTS{!rs_la_zero[2]}}),
       .rd_ofs(bank_rd_ofs),
       .rd_data(ext_rd_data),
       .rd_single(ext_single),
@@ -381,33 +412,34 @@ module hk_iter #(
 
   assign ecc_double_any = |ext_double;
 
-  // gather into engine order
-  logic [NUM_MAP-1:0][LLR_W-1:0] step_ls;
-  logic [NUM_MAP-1:0][EXT_W-1:0] step_la;
-  logic [NUM_MAP-1:0][LLR_W-1:0] step_lp;
-  logic                          la_zero_q;
+  // gather into engine lane order
+  logic [PORTS-1:0][LLR_W-1:0] step_ls;
+  logic [PORTS-1:0][EXT_W-1:0] step_la;
+  logic                        la_zero_q;
 
   hk_iter_gather #(
-      .NUM_MAP(NUM_MAP),
-      .BANK_W (BANK_W),
+      .NUM_MAP(PORTS),
+      .BANK_W (PORT_W),
       .DATA_W (LLR_W)
   ) u_sys_gather (
       .clk(clk),
-      .sel(rs_bank[4]),
+      .sel(rs_port[4]),
       .bank_data(sys_llr),
       .engine_data(step_ls)
   );
 
   hk_iter_gather #(
-      .NUM_MAP(NUM_MAP),
-      .BANK_W (BANK_W),
+      .NUM_MAP(PORTS),
+      .BANK_W (PORT_W),
       .DATA_W (EXT_W)
   ) u_ext_gather (
       .clk(clk),
-      .sel(rs_bank[4]),
+      .sel(rs_port[4]),
       .bank_data(ext_rd_data),
       .engine_data(step_la)
   );
+
+  logic [NUM_MAP-1:0][LANES-1:0][LLR_W-1:0] step_lp;
 
   always_ff @(posedge clk) begin
     step_lp   <= par_llr;
@@ -415,10 +447,10 @@ module hk_iter #(
   end
 
   // write pipeline: capture, crossbar, memories
-  logic                              w1_valid;
-  logic [NUM_MAP-1:0][   BANK_W-1:0] w1_bank;
-  logic [NUM_MAP-1:0][OFS_W+EXT_W:0] w1_data;
-  logic                              wr_adv;
+  logic                                 w1_valid;
+  logic [PORTS-1:0][        PORT_W-1:0] w1_port;
+  logic [PORTS-1:0][PORT_OFS_W+EXT_W:0] w1_data;
+  logic                                 wr_adv;
 
   assign wr_adv = eng[0].out_valid && hi_active;
   assign addr.wr_adv = wr_adv;
@@ -433,22 +465,42 @@ module hk_iter #(
   end
 
   for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_wr_capture
-    always_ff @(posedge clk) begin
-      w1_bank[engine] <= BANK_W'(addr.wr_bank[engine]);
-      w1_data[engine] <= {OFS_W'(addr.wr_ofs[engine]), eng[engine].out_le, eng[engine].out_hd};
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int PORT = LANES * engine + lane;
+
+      logic [BANK_W-1:0] bank;
+      logic [ OFS_W-1:0] offset;
+      logic [PORT_W-1:0] port;
+
+      assign bank   = BANK_W'(addr.wr_bank[engine][lane]);
+      assign offset = OFS_W'(addr.wr_ofs[engine][lane]);
+
+      // the half is the low offset bit
+      if (LANES == 1) begin : g_bank
+        assign port = PORT_W'(bank);
+      end else begin : g_half
+        assign port = PORT_W'({bank, offset[0]});
+      end
+
+      always_ff @(posedge clk) begin
+        w1_port[PORT] <= port;
+        w1_data[PORT] <= {
+          PORT_OFS_W'(offset >> (LANES - 1)), eng[engine].out_le[lane], eng[engine].out_hd[lane]
+        };
+      end
     end
   end
 
   hk_iter_xbar #(
-      .NUM_MAP(NUM_MAP),
-      .BANK_W (BANK_W),
-      .DATA_W (OFS_W + EXT_W + 1)
+      .NUM_MAP(PORTS),
+      .BANK_W (PORT_W),
+      .DATA_W (PORT_OFS_W + EXT_W + 1)
   ) u_wr_xbar (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .src_valid({NUM_MAP{w1_valid}} & engine_active),
-      .src_bank(w1_bank),
+      .src_valid({PORTS{w1_valid}} & port_active),
+      .src_bank(w1_port),
       .src_data(w1_data),
       .dst_valid(bank_wr_valid),
       .dst_data(bank_wr_data)
@@ -463,7 +515,9 @@ module hk_iter #(
       .NUM_MAP(NUM_MAP),
       .L_MAX(L_MAX),
       .KMAX(KMAX),
-      .HD_BUFS(HD_BUFS)
+      .HD_BUFS(HD_BUFS),
+      .RADIX(RADIX),
+      .CHK_W(CHK_W)
   ) u_hd (
       .clk(clk),
       .rst_n(rst_n),
@@ -550,7 +604,7 @@ module hk_iter #(
 
   // events and ecc counts
   hk_iter_evt #(
-      .NUM_MAP(NUM_MAP)
+      .NUM_MAP(PORTS)
   ) u_evt (
       .clk(clk),
       .rst_n(rst_n),
@@ -645,8 +699,8 @@ module hk_iter #(
     assign eng[engine].flush = flush;
     assign eng[engine].xchg = xchg && engine_active[engine];
     assign eng[engine].step_valid = rs_valid[READ_STAGES] && hi_active && engine_active[engine];
-    assign eng[engine].step_ls = step_ls[engine];
-    assign eng[engine].step_la = la_zero_q ? '0 : step_la[engine];
+    assign eng[engine].step_ls = step_ls[LANES*engine+:LANES];
+    assign eng[engine].step_la = la_zero_q ? '0 : step_la[LANES*engine+:LANES];
     assign eng[engine].step_lp = step_lp[engine];
     assign eng[engine].alpha_in = alpha_in_q[engine];
     assign eng[engine].beta_in = beta_in_q[engine];

@@ -3,18 +3,23 @@ module hk_iter_hd #(
     parameter int L_MAX = 1024,
     parameter int KMAX = 8192,
     parameter int HD_BUFS = 2,
+    parameter int RADIX = 2,
+    parameter int CHK_W = 8,
+    localparam int LANES = hk_pkg::radix_steps(RADIX),
+    localparam int PORTS = NUM_MAP * LANES,
     localparam int OFS_W = $clog2(L_MAX),
+    localparam int PORT_OFS_W = OFS_W - LANES + 1,
     localparam int BYTE_W = $clog2(KMAX / 8),
     localparam int BUF_W = hk_iter_pkg::buf_w(HD_BUFS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // hard decision writes, one per bank
-    input logic [  BUF_W-1:0]            wr_buf,
-    input logic [NUM_MAP-1:0]            wr_valid,
-    input logic [NUM_MAP-1:0][OFS_W-1:0] wr_ofs,
-    input logic [NUM_MAP-1:0]            wr_bit,
+    // hard decision writes, one per bank port
+    input logic [BUF_W-1:0]                 wr_buf,
+    input logic [PORTS-1:0]                 wr_valid,
+    input logic [PORTS-1:0][PORT_OFS_W-1:0] wr_ofs,
+    input logic [PORTS-1:0]                 wr_bit,
 
     // stability against the previous buffer
     input  logic             cmp_en,
@@ -31,7 +36,7 @@ module hk_iter_hd #(
     input  logic [ BUF_W-1:0] chk_buf,
     input  logic              chk_rd_en,
     input  logic [BYTE_W-1:0] chk_rd_addr,
-    output logic [       7:0] chk_rd_data,
+    output logic [ CHK_W-1:0] chk_rd_data,
     input  logic [ BUF_W-1:0] out_buf,
     input  logic              out_rd_en,
     input  logic [BYTE_W-1:0] out_rd_addr,
@@ -40,31 +45,44 @@ module hk_iter_hd #(
 
   localparam int BYTES = L_MAX / 8;
   localparam int LOCAL_W = $clog2(BYTES);
+  localparam int CHK_BYTES = CHK_W / 8;
 
   // packed, so that synthesis keeps the buffers in flops and never infers a memory
   logic [HD_BUFS-1:0][NUM_MAP-1:0][L_MAX-1:0] hd_q;
-  logic [NUM_MAP-1:0][BYTE_W:0]               bound_q[HD_BUFS];
+  logic [NUM_MAP-1:0][   BYTE_W:0]            bound_q  [HD_BUFS];
+
+  // the half of a port is the low bit of the segment offset
+  logic [  PORTS-1:0][  OFS_W-1:0]            position;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_position
+    if (LANES == 1) begin : g_whole
+      assign position[port] = wr_ofs[port];
+    end else begin : g_half
+      assign position[port] = {wr_ofs[port], 1'(port % LANES)};
+    end
+  end
 
   // writes
   always_ff @(posedge clk) begin
     for (int buffer = 0; buffer < HD_BUFS; buffer++) begin
-      for (int bank = 0; bank < NUM_MAP; bank++) begin
-        if (wr_valid[bank] && 32'(wr_buf) == buffer) begin
-          hd_q[buffer][bank][wr_ofs[bank]] <= wr_bit[bank];
+      for (int port = 0; port < PORTS; port++) begin
+        if (wr_valid[port] && 32'(wr_buf) == buffer) begin
+          hd_q[buffer][port>>(LANES-1)][position[port]] <= wr_bit[port];
         end
       end
     end
   end
 
   // stability compare
-  logic [NUM_MAP-1:0] diff;
-  logic [NUM_MAP-1:0] diff_q;
-  logic               cmp_valid_q;
+  logic [PORTS-1:0] diff;
+  logic [PORTS-1:0] diff_q;
+  logic             cmp_valid_q;
 
   always_comb begin
     diff = '0;
-    for (int bank = 0; bank < NUM_MAP; bank++) begin
-      diff[bank] = wr_valid[bank] && cmp_en && hd_q[cmp_buf][bank][wr_ofs[bank]] != wr_bit[bank];
+    for (int port = 0; port < PORTS; port++) begin
+      diff[port] = wr_valid[port] && cmp_en
+          && hd_q[cmp_buf][port>>(LANES - 1)][position[port]] != wr_bit[port];
     end
   end
 
@@ -116,9 +134,12 @@ module hk_iter_hd #(
     return bits[8*offset+:8];
   endfunction
 
+  // a check word can span two banks, so each of its bytes finds its own bank
   always_ff @(posedge clk) begin
     if (chk_rd_en) begin
-      chk_rd_data <= read_byte(chk_buf, chk_rd_addr);
+      for (int index = 0; index < CHK_BYTES; index++) begin
+        chk_rd_data[8*index+:8] <= read_byte(chk_buf, BYTE_W'(CHK_BYTES * chk_rd_addr + index));
+      end
     end
     if (out_rd_en) begin
       out_rd_data <= read_byte(out_buf, out_rd_addr);

@@ -4,6 +4,8 @@ module hk_iter_sched #(
     parameter int KMAX = 8192,
     parameter int LLR_W = 6,
     parameter int HD_BUFS = 2,
+    parameter int RADIX = 2,
+    localparam int LANES = hk_pkg::radix_steps(RADIX),
     localparam int OFS_W = $clog2(L_MAX),
     localparam int BYTE_W = $clog2(KMAX / 8),
     localparam int BUF_W = hk_iter_pkg::buf_w(HD_BUFS),
@@ -56,7 +58,7 @@ module hk_iter_sched #(
     output logic [ hk_pkg::MAX_NU-1:0][LLR_W-1:0] cfg_tail_lp,
     input  logic                                  hi_done,
 
-    // read issue
+    // read issue, one step per engine lane
     output logic             rd_adv,
     output logic             rd_first,
     output logic [OFS_W-1:0] rd_step,
@@ -376,7 +378,7 @@ module hk_iter_sched #(
         end
         H_READ: begin
           step_q <= step_q + 1'b1;
-          if (32'(step_q) == 32'(cfg_q.l) - 1) begin
+          if (32'(step_q) == (32'(cfg_q.l) >> (LANES - 1)) - 1) begin
             rd_adv   <= 1'b0;
             hstate_q <= H_WAIT;
           end

@@ -152,9 +152,12 @@ module hk_iter_stop #(
   assign chk_issue = active_q && chk_hit && crc_q[chk_sel] == CRC_WAIT && !(|chk_q) && !job_drop;
   assign chk_skip = active_q && chk_hit && crc_q[chk_sel] != CRC_WAIT;
 
-  // a finished half-iteration needs its crc when it can stop on it or to tell non-convergence
+  // A finished half-iteration needs its crc when it can stop on it or to tell non-convergence.
+  // The last one stops anyway, and the output lane finds CRC_OK itself, so the decision does
+  // not wait for a check there unless NONCONV depends on it.
   function automatic logic need_crc(input logic [ITER_W-1:0] h, input logic stable);
-    return crc_on && !(stop_stab && stable) && (stop_crc || (h == max_half && !stable));
+    return crc_on && !(stop_stab && stable) &&
+        ((stop_crc && h != max_half) || (h == max_half && !stable));
   endfunction
 
   // lanes

@@ -4,16 +4,25 @@ module hk_map
 #(
     parameter  int LLR_W = 6,
     parameter  int L_MAX = 1024,
+    parameter  int RADIX = 2,
     localparam int EXT_W = LLR_W + 1,
-    localparam int MET_W = LLR_W + 4
+    localparam int MET_W = met_w(LLR_W, RADIX)
 ) (
     input logic            clk,
     input logic            rst_n,
           hk_engine_if.map eng
 );
 
+  localparam int STEPS = radix_steps(RADIX);
   localparam int GAMMA_W = LLR_W + 2;
-  localparam int INPUT_BUFFER_W = EXT_W + LLR_W;
+  localparam int PAIR_GAMMA_W = GAMMA_W + 1;
+  localparam int LANE_W = EXT_W + LLR_W;
+  localparam int INPUT_BUFFER_W = STEPS * LANE_W;
+
+  // a window buffer word holds one tick, so the buffers halve at RADIX = 4
+  localparam int WORD_OFFSET_W = OFFSET_W - STEPS + 1;
+  localparam int WORD_ADDR_W = WORD_OFFSET_W + 1;
+  localparam int WORD_DEPTH = BUF_DEPTH / STEPS;
   localparam int VECTOR_W = MAX_STATES * MET_W;
   localparam logic signed [EXT_W:0] APRIORI_MAX = (EXT_W + 1)'((1 << LLR_W) - 1);
 
@@ -40,7 +49,8 @@ module hk_map
   bwd_token_t                               bwd_token;
 
   hk_map_ctrl #(
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -82,24 +92,23 @@ module hk_map
   );
 
   // forward stage 1, step inputs
-  logic                    f1_valid_q;
-  fwd_token_t              f1_token_q;
-  logic signed [LLR_W-1:0] f1_ls_q;
-  logic signed [EXT_W-1:0] f1_la_q;
-  logic signed [LLR_W-1:0] f1_lp_q;
+  logic                              f1_valid_q;
+  fwd_token_t                        f1_token_q;
+  logic       [STEPS-1:0][LLR_W-1:0] f1_ls_q;
+  logic       [STEPS-1:0][EXT_W-1:0] f1_la_q;
+  logic       [STEPS-1:0][LLR_W-1:0] f1_lp_q;
 
   // forward stage 2, clipped Ls + La
-  logic                    f2_valid_q;
-  fwd_token_t              f2_token_q;
-  logic signed [EXT_W-1:0] f2_apriori_q;
-  logic signed [LLR_W-1:0] f2_lp_q;
-  logic signed [  EXT_W:0] f1_sum;
+  logic                              f2_valid_q;
+  fwd_token_t                        f2_token_q;
+  logic       [STEPS-1:0][EXT_W-1:0] f2_apriori_q;
+  logic       [STEPS-1:0][LLR_W-1:0] f2_lp_q;
 
   // forward stages 3 and 4, recursion and alpha_out capture
-  logic                    f3_valid_q;
-  fwd_token_t              f3_token_q;
-  logic                    f4_valid_q;
-  logic                    f4_last_q;
+  logic                              f3_valid_q;
+  fwd_token_t                        f3_token_q;
+  logic                              f4_valid_q;
+  logic                              f4_last_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || eng.flush) begin
@@ -115,8 +124,6 @@ module hk_map
     end
   end
 
-  assign f1_sum = (EXT_W + 1)'(f1_ls_q) + (EXT_W + 1)'(f1_la_q);
-
   always_ff @(posedge clk) begin
     if (eng.en) begin
       f1_token_q <= fwd_token;
@@ -126,70 +133,122 @@ module hk_map
 
       f2_token_q <= f1_token_q;
       f2_lp_q <= f1_lp_q;
-      if (f1_sum > APRIORI_MAX) begin
-        f2_apriori_q <= EXT_W'(APRIORI_MAX);
-      end else if (f1_sum < -APRIORI_MAX) begin
-        f2_apriori_q <= EXT_W'(-APRIORI_MAX);
-      end else begin
-        f2_apriori_q <= EXT_W'(f1_sum);
-      end
 
       f3_token_q <= f2_token_q;
-      f4_last_q  <= f3_token_q.last;
+      f4_last_q <= f3_token_q.last;
+    end
+  end
+
+  for (genvar lane = 0; lane < STEPS; lane++) begin : g_apriori
+    logic signed [EXT_W:0] f1_sum;
+
+    assign f1_sum = (EXT_W + 1)'($signed(f1_ls_q[lane])) + (EXT_W + 1)'($signed(f1_la_q[lane]));
+
+    always_ff @(posedge clk) begin
+      if (eng.en) begin
+        if (f1_sum > APRIORI_MAX) begin
+          f2_apriori_q[lane] <= EXT_W'(APRIORI_MAX);
+        end else if (f1_sum < -APRIORI_MAX) begin
+          f2_apriori_q[lane] <= EXT_W'(-APRIORI_MAX);
+        end else begin
+          f2_apriori_q[lane] <= EXT_W'(f1_sum);
+        end
+      end
     end
   end
 
   // forward branch metrics and recursion
-  logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] fwd_gamma_q;
-  metric_vector_t                                    fwd_metric_q;
-  logic           [MAX_STATES-1:0]                   fwd_reach_q;
-  metric_vector_t                                    fwd_metric_used;
-  logic           [MAX_STATES-1:0]                   fwd_reach_used;
-  metric_vector_t                                    fwd_start_q;
-  logic           [MAX_STATES-1:0]                   fwd_start_reach_q;
+  metric_vector_t                  fwd_metric_q;
+  logic           [MAX_STATES-1:0] fwd_reach_q;
+  metric_vector_t                  fwd_metric_used;
+  logic           [MAX_STATES-1:0] fwd_reach_used;
+  metric_vector_t                  fwd_start_q;
+  logic           [MAX_STATES-1:0] fwd_start_reach_q;
 
-  hk_map_bmu #(
-      .LLR_W  (LLR_W),
-      .EXT_W  (EXT_W),
-      .GAMMA_W(GAMMA_W)
-  ) u_fwd_bmu (
-      .clk        (clk),
-      .advance    (eng.en),
-      .apriori_sum(f2_apriori_q),
-      .parity     (f2_lp_q),
-      .code       (fwd_code_q),
-      .gamma_q    (fwd_gamma_q)
-  );
+  if (RADIX == 4) begin : g_fwd
+    logic [MAX_STATES-1:0][1:0][        1:0][PAIR_GAMMA_W-1:0] gamma_q;
+    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0]                   unused_step_gamma_q;
 
-  hk_map_acs #(
-      .BACKWARD(1'b0),
-      .MET_W   (MET_W),
-      .GAMMA_W (GAMMA_W)
-  ) u_fwd_acs (
-      .clk         (clk),
-      .step        (eng.en && f3_valid_q),
-      .load        (f3_token_q.first),
-      .nu          (nu_q),
-      .start_metric(fwd_start_q),
-      .start_reach (fwd_start_reach_q),
-      .gamma       (fwd_gamma_q),
-      .metric_q    (fwd_metric_q),
-      .reach_q     (fwd_reach_q),
-      .metric_used (fwd_metric_used),
-      .reach_used  (fwd_reach_used)
-  );
+    hk_map_bmu4 #(
+        .BACKWARD(1'b0),
+        .LLR_W   (LLR_W),
+        .EXT_W   (EXT_W),
+        .GAMMA_W (GAMMA_W),
+        .PAIR_W  (PAIR_GAMMA_W)
+    ) u_bmu (
+        .clk         (clk),
+        .advance     (eng.en),
+        .nu          (nu_q),
+        .apriori_sum (f2_apriori_q),
+        .parity      (f2_lp_q),
+        .code        (fwd_code_q),
+        .gamma_q     (gamma_q),
+        .step_gamma_q(unused_step_gamma_q)
+    );
+
+    hk_map_acs4 #(
+        .BACKWARD(1'b0),
+        .MET_W   (MET_W),
+        .GAMMA_W (PAIR_GAMMA_W)
+    ) u_acs (
+        .clk         (clk),
+        .step        (eng.en && f3_valid_q),
+        .load        (f3_token_q.first),
+        .nu          (nu_q),
+        .start_metric(fwd_start_q),
+        .start_reach (fwd_start_reach_q),
+        .gamma       (gamma_q),
+        .metric_q    (fwd_metric_q),
+        .reach_q     (fwd_reach_q),
+        .metric_used (fwd_metric_used),
+        .reach_used  (fwd_reach_used)
+    );
+  end else begin : g_fwd
+    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
+
+    hk_map_bmu #(
+        .LLR_W  (LLR_W),
+        .EXT_W  (EXT_W),
+        .GAMMA_W(GAMMA_W)
+    ) u_bmu (
+        .clk        (clk),
+        .advance    (eng.en),
+        .apriori_sum(f2_apriori_q[0]),
+        .parity     (f2_lp_q[0]),
+        .code       (fwd_code_q),
+        .gamma_q    (gamma_q)
+    );
+
+    hk_map_acs #(
+        .BACKWARD(1'b0),
+        .MET_W   (MET_W),
+        .GAMMA_W (GAMMA_W)
+    ) u_acs (
+        .clk         (clk),
+        .step        (eng.en && f3_valid_q),
+        .load        (f3_token_q.first),
+        .nu          (nu_q),
+        .start_metric(fwd_start_q),
+        .start_reach (fwd_start_reach_q),
+        .gamma       (gamma_q),
+        .metric_q    (fwd_metric_q),
+        .reach_q     (fwd_reach_q),
+        .metric_used (fwd_metric_used),
+        .reach_used  (fwd_reach_used)
+    );
+  end
 
   // reachability of alpha is rebuilt from the step index where the LLR unit needs it
   logic unused_fwd_reach;
   assign unused_fwd_reach = ^{fwd_reach_q, fwd_reach_used};
 
-  // step input window buffer, Ls + La and Lp for the backward unit
+  // step input window buffer, Ls + La and Lp of every lane for the backward unit
   logic                      input_buffer_read;
-  logic [    BUF_ADDR_W-1:0] input_buffer_addr;
+  logic [   WORD_ADDR_W-1:0] input_buffer_addr;
   logic [INPUT_BUFFER_W-1:0] input_buffer_rdata;
 
   hk_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
+      .DEPTH(WORD_DEPTH),
       .WIDTH(INPUT_BUFFER_W)
   ) u_input_buffer (
       .clk  (clk),
@@ -198,17 +257,17 @@ module hk_map
       .raddr(input_buffer_addr),
       .rdata(input_buffer_rdata),
       .we   (rst_n && eng.en && f2_valid_q),
-      .waddr({f2_token_q.bank, f2_token_q.offset}),
+      .waddr({f2_token_q.bank, f2_token_q.offset[WORD_OFFSET_W-1:0]}),
       .wdata({f2_apriori_q, f2_lp_q})
   );
 
   // alpha window buffer
-  logic                  alpha_read;
-  logic [BUF_ADDR_W-1:0] alpha_read_addr;
-  logic [  VECTOR_W-1:0] alpha_rdata;
+  logic                   alpha_read;
+  logic [WORD_ADDR_W-1:0] alpha_read_addr;
+  logic [   VECTOR_W-1:0] alpha_rdata;
 
   hk_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
+      .DEPTH(WORD_DEPTH),
       .WIDTH(VECTOR_W)
   ) u_alpha_buffer (
       .clk  (clk),
@@ -217,80 +276,75 @@ module hk_map
       .raddr(alpha_read_addr),
       .rdata(alpha_rdata),
       .we   (rst_n && eng.en && f3_valid_q),
-      .waddr({f3_token_q.bank, f3_token_q.offset}),
+      .waddr({f3_token_q.bank, f3_token_q.offset[WORD_OFFSET_W-1:0]}),
       .wdata(fwd_metric_used)
   );
 
   // backward stage 0, input buffer and seed store reads
   assign input_buffer_read = eng.en && bwd_valid && !bwd_token.tail;
-  assign input_buffer_addr = {bwd_token.bank, bwd_token.offset};
+  assign input_buffer_addr = {bwd_token.bank, bwd_token.offset[WORD_OFFSET_W-1:0]};
 
   // backward stage 1, branch metrics and alpha read
-  logic                         b1_valid_q;
-  bwd_token_t                   b1_token_q;
-  logic signed [     EXT_W-1:0] b1_apriori;
-  logic signed [     LLR_W-1:0] b1_lp;
-  logic        [MAX_STATES-1:0] b1_alpha_reach;
-  logic        [    MAX_NU-1:0] b1_known_mask;
+  logic                                   b1_valid_q;
+  bwd_token_t                             b1_token_q;
+  logic       [STEPS-1:0][     EXT_W-1:0] b1_apriori;
+  logic       [STEPS-1:0][     LLR_W-1:0] b1_lp;
+  logic       [STEPS-1:0][MAX_STATES-1:0] b1_alpha_reach;
 
-  always_comb begin
-    if (b1_token_q.tail) begin
-      b1_apriori = EXT_W'($signed(tail_ls_q[b1_token_q.tail_index]));
-      b1_lp = tail_lp_q[b1_token_q.tail_index];
-    end else begin
-      b1_apriori = input_buffer_rdata[INPUT_BUFFER_W-1:LLR_W];
-      b1_lp = input_buffer_rdata[LLR_W-1:0];
+  for (genvar lane = 0; lane < STEPS; lane++) begin : g_b1_lane
+    logic [1:0] tail_index;
+    logic [K_W-1:0] step;
+    logic [MAX_NU-1:0] known_mask;
+
+    assign tail_index = b1_token_q.tail_index + 2'(lane);
+    assign step = b1_token_q.step + K_W'(lane);
+
+    always_comb begin
+      if (b1_token_q.tail) begin
+        b1_apriori[lane] = EXT_W'($signed(tail_ls_q[tail_index]));
+        b1_lp[lane] = tail_lp_q[tail_index];
+      end else begin
+        b1_apriori[lane] = input_buffer_rdata[STEPS*LLR_W+lane*EXT_W+:EXT_W];
+        b1_lp[lane] = input_buffer_rdata[lane*LLR_W+:LLR_W];
+      end
+    end
+
+    // engine 0 starts in state 0, so in its first nu steps only states whose low nu - x bits
+    // are zero are reachable
+    always_comb begin
+      known_mask = '0;
+      if (first_q && step < K_W'(nu_q)) begin
+        known_mask = MAX_NU'((1 << (nu_q - 3'(step))) - 1);
+      end
+    end
+
+    for (genvar s = 0; s < MAX_STATES; s++) begin : g_alpha_reach
+      assign b1_alpha_reach[lane][s] = state_mask_q[s] && (MAX_NU'(s) & known_mask) == '0;
     end
   end
 
   assign alpha_read = eng.en && b1_valid_q && !b1_token_q.tail;
-  assign alpha_read_addr = {b1_token_q.bank, b1_token_q.offset};
-
-  // engine 0 starts in state 0, so in its first nu steps only states whose low nu - x bits
-  // are zero are reachable
-  always_comb begin
-    b1_known_mask = '0;
-    if (first_q && b1_token_q.step < K_W'(nu_q)) begin
-      b1_known_mask = MAX_NU'((1 << (nu_q - 3'(b1_token_q.step))) - 1);
-    end
-  end
-
-  for (genvar s = 0; s < MAX_STATES; s++) begin : g_alpha_reach
-    assign b1_alpha_reach[s] = state_mask_q[s] && (MAX_NU'(s) & b1_known_mask) == '0;
-  end
-
-  logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] bwd_gamma_q;
-
-  hk_map_bmu #(
-      .LLR_W  (LLR_W),
-      .EXT_W  (EXT_W),
-      .GAMMA_W(GAMMA_W)
-  ) u_bwd_bmu (
-      .clk        (clk),
-      .advance    (eng.en),
-      .apriori_sum(b1_apriori),
-      .parity     (b1_lp),
-      .code       (branch_code_q),
-      .gamma_q    (bwd_gamma_q)
-  );
+  assign alpha_read_addr = {b1_token_q.bank, b1_token_q.offset[WORD_OFFSET_W-1:0]};
 
   // backward stage 2, recursion and LLR capture
-  logic                         b2_valid_q;
-  logic        [       K_W-1:0] b2_step_q;
-  logic        [  WINDOW_W-1:0] b2_window_q;
-  logic                         b2_first_q;
-  logic                         b2_last_q;
-  logic                         b2_tail_q;
-  logic                         b2_final_q;
-  logic signed [     EXT_W-1:0] b2_apriori_q;
-  logic signed [     LLR_W-1:0] b2_lp_q;
-  logic        [MAX_STATES-1:0] b2_alpha_reach_q;
+  logic                                b2_valid_q;
+  logic [     K_W-1:0]                 b2_step_q;
+  logic [WINDOW_W-1:0]                 b2_window_q;
+  logic                                b2_first_q;
+  logic                                b2_last_q;
+  logic                                b2_tail_q;
+  logic                                b2_single_q;
+  logic                                b2_final_q;
+  logic [   STEPS-1:0][     EXT_W-1:0] b2_apriori_q;
+  logic [   STEPS-1:0][     LLR_W-1:0] b2_lp_q;
+  logic [   STEPS-1:0][MAX_STATES-1:0] b2_alpha_reach_q;
 
   // backward stage 3, window start capture
-  logic                         b3_valid_q;
-  logic                         b3_last_q;
-  logic                         b3_tail_q;
-  logic        [  WINDOW_W-1:0] b3_window_q;
+  logic                                b3_valid_q;
+  logic                                b3_last_q;
+  logic                                b3_tail_q;
+  logic                                b3_single_q;
+  logic [WINDOW_W-1:0]                 b3_window_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || eng.flush) begin
@@ -312,12 +366,14 @@ module hk_map
       b2_first_q <= b1_token_q.first;
       b2_last_q <= b1_token_q.last;
       b2_tail_q <= b1_token_q.tail;
+      b2_single_q <= b1_token_q.single;
       b2_final_q <= b1_token_q.final_step;
       b2_apriori_q <= b1_apriori;
       b2_lp_q <= b1_lp;
       b2_alpha_reach_q <= b1_alpha_reach;
       b3_last_q <= b2_last_q;
       b3_tail_q <= b2_tail_q;
+      b3_single_q <= b2_single_q;
       b3_window_q <= b2_window_q;
     end
   end
@@ -328,24 +384,114 @@ module hk_map
   logic           [MAX_STATES-1:0] bwd_reach_q;
   metric_vector_t                  bwd_metric_used;
   logic           [MAX_STATES-1:0] bwd_reach_used;
+  metric_vector_t                  bwd_capture_metric;
 
-  hk_map_acs #(
-      .BACKWARD(1'b1),
-      .MET_W   (MET_W),
-      .GAMMA_W (GAMMA_W)
-  ) u_bwd_acs (
-      .clk         (clk),
-      .step        (eng.en && b2_valid_q),
-      .load        (b2_first_q),
-      .nu          (nu_q),
-      .start_metric(seed_q),
-      .start_reach (seed_reach_q),
-      .gamma       (bwd_gamma_q),
-      .metric_q    (bwd_metric_q),
-      .reach_q     (bwd_reach_q),
-      .metric_used (bwd_metric_used),
-      .reach_used  (bwd_reach_used)
-  );
+  if (RADIX == 4) begin : g_bwd
+    logic           [MAX_STATES-1:0][1:0][        1:0][PAIR_GAMMA_W-1:0] gamma_q;
+    logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0]                   step_gamma_q;
+    metric_vector_t                                                      single_metric_q;
+    logic           [MAX_STATES-1:0]                                     single_reach_q;
+    metric_vector_t                                                      unused_single_used;
+    logic           [MAX_STATES-1:0]                                     unused_single_reach_used;
+
+    hk_map_bmu4 #(
+        .BACKWARD(1'b1),
+        .LLR_W   (LLR_W),
+        .EXT_W   (EXT_W),
+        .GAMMA_W (GAMMA_W),
+        .PAIR_W  (PAIR_GAMMA_W)
+    ) u_bmu (
+        .clk         (clk),
+        .advance     (eng.en),
+        .nu          (nu_q),
+        .apriori_sum (b1_apriori),
+        .parity      (b1_lp),
+        .code        (branch_code_q),
+        .gamma_q     (gamma_q),
+        .step_gamma_q(step_gamma_q)
+    );
+
+    hk_map_acs4 #(
+        .BACKWARD(1'b1),
+        .MET_W   (MET_W),
+        .GAMMA_W (PAIR_GAMMA_W)
+    ) u_acs (
+        .clk         (clk),
+        .step        (eng.en && b2_valid_q && !b2_single_q),
+        .load        (b2_first_q),
+        .nu          (nu_q),
+        .start_metric(seed_q),
+        .start_reach (seed_reach_q),
+        .gamma       (gamma_q),
+        .metric_q    (bwd_metric_q),
+        .reach_q     (bwd_reach_q),
+        .metric_used (bwd_metric_used),
+        .reach_used  (bwd_reach_used)
+    );
+
+    // an odd tail ends with step 0 alone, taken from the pair result outside the loop
+    hk_map_acs #(
+        .BACKWARD(1'b1),
+        .MET_W   (MET_W),
+        .GAMMA_W (GAMMA_W)
+    ) u_single_acs (
+        .clk         (clk),
+        .step        (eng.en && b2_valid_q && b2_single_q),
+        .load        (1'b1),
+        .nu          (nu_q),
+        .start_metric(bwd_metric_q),
+        .start_reach (bwd_reach_q),
+        .gamma       (step_gamma_q),
+        .metric_q    (single_metric_q),
+        .reach_q     (single_reach_q),
+        .metric_used (unused_single_used),
+        .reach_used  (unused_single_reach_used)
+    );
+
+    // every state is reachable after nu tail steps
+    logic unused_single;
+    assign unused_single = ^{single_reach_q, unused_single_used, unused_single_reach_used};
+
+    assign bwd_capture_metric = b3_single_q ? single_metric_q : bwd_metric_q;
+  end else begin : g_bwd
+    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
+
+    hk_map_bmu #(
+        .LLR_W  (LLR_W),
+        .EXT_W  (EXT_W),
+        .GAMMA_W(GAMMA_W)
+    ) u_bmu (
+        .clk        (clk),
+        .advance    (eng.en),
+        .apriori_sum(b1_apriori[0]),
+        .parity     (b1_lp[0]),
+        .code       (branch_code_q),
+        .gamma_q    (gamma_q)
+    );
+
+    hk_map_acs #(
+        .BACKWARD(1'b1),
+        .MET_W   (MET_W),
+        .GAMMA_W (GAMMA_W)
+    ) u_acs (
+        .clk         (clk),
+        .step        (eng.en && b2_valid_q),
+        .load        (b2_first_q),
+        .nu          (nu_q),
+        .start_metric(seed_q),
+        .start_reach (seed_reach_q),
+        .gamma       (gamma_q),
+        .metric_q    (bwd_metric_q),
+        .reach_q     (bwd_reach_q),
+        .metric_used (bwd_metric_used),
+        .reach_used  (bwd_reach_used)
+    );
+
+    logic unused_single;
+    assign unused_single = b3_single_q;
+
+    assign bwd_capture_metric = bwd_metric_q;
+  end
 
   // beta is fully reachable outside the tail, which produces no output
   logic unused_bwd_reach;
@@ -380,7 +526,7 @@ module hk_map
       .bwd_capture       (eng.en && b3_valid_q && b3_last_q),
       .bwd_capture_tail  (b3_tail_q),
       .bwd_capture_window(b3_window_q),
-      .bwd_metric        (bwd_metric_q),
+      .bwd_metric        (bwd_capture_metric),
       .fwd_capture       (eng.en && f4_valid_q && f4_last_q),
       .fwd_metric        (fwd_metric_q),
       .alpha_out_q       (eng.alpha_out),
@@ -392,9 +538,11 @@ module hk_map
   logic out_final_q;
 
   hk_map_llr #(
-      .LLR_W(LLR_W),
-      .EXT_W(EXT_W),
-      .MET_W(MET_W)
+      .LLR_W  (LLR_W),
+      .EXT_W  (EXT_W),
+      .MET_W  (MET_W),
+      .RADIX  (RADIX),
+      .GAMMA_W(GAMMA_W)
   ) u_llr (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -402,6 +550,7 @@ module hk_map
       .clear         (eng.flush),
       .nu            (nu_q),
       .code          (branch_code_q),
+      .fwd_code      (fwd_code_q),
       .scale         (scale_q),
       .in_valid      (b2_valid_q && !b2_tail_q),
       .in_step       (b2_step_q),

@@ -2,7 +2,8 @@ module hk_map_ctrl
   import hk_pkg::*;
   import hk_map_pkg::*;
 #(
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,18 +58,25 @@ module hk_map_ctrl
     MAP_DONE
   } map_state_e;
 
+  // steps per tick, and the shift from ticks to steps
+  localparam int STEPS = RADIX / 2;
+  localparam int STEP_SHIFT = STEPS - 1;
+
   map_state_e             state_q;
   logic       [  K_W-1:0] seg_len_q;
   logic       [  K_W-1:0] seg_last_q;
   logic       [WIN_W-1:0] win_q;
+  logic       [WIN_W-1:0] win_ticks;
   logic       [  K_W-1:0] bwd_arm_tick_q;
   logic       [  K_W-1:0] tick_q;
   logic       [WIN_W-1:0] win_eff;
 
   // a segment shorter than W is one window, so the periods shrink to L
-  assign win_eff = (K_W'(cfg_win) > cfg_seg_len) ? WIN_W'(cfg_seg_len) : cfg_win;
+  assign win_eff   = (K_W'(cfg_win) > cfg_seg_len) ? WIN_W'(cfg_seg_len) : cfg_win;
 
   // settings
+  assign win_ticks = win_q >> STEP_SHIFT;
+
   always_ff @(posedge clk) begin
     if (hi_start) begin
       nu_q <= cfg_nu;
@@ -81,9 +89,9 @@ module hk_map_ctrl
       tail_ls_q <= cfg_tail_ls;
       tail_lp_q <= cfg_tail_lp;
       seg_len_q <= cfg_seg_len;
-      seg_last_q <= cfg_seg_len - K_W'(1);
+      seg_last_q <= cfg_seg_len - K_W'(STEPS);
       win_q <= win_eff;
-      bwd_arm_tick_q <= K_W'(win_eff) + K_W'(BWD_LAG - 1);
+      bwd_arm_tick_q <= K_W'(win_eff >> STEP_SHIFT) + K_W'(BWD_LAG - 1);
     end
   end
 
@@ -200,8 +208,8 @@ module hk_map_ctrl
       if (fwd_step_q == seg_last_q) begin
         fwd_valid_q <= 1'b0;
       end
-      fwd_step_q <= fwd_step_q + K_W'(1);
-      if (WIN_W'(fwd_offset_q) == win_q - WIN_W'(1)) begin
+      fwd_step_q <= fwd_step_q + K_W'(STEPS);
+      if (WIN_W'(fwd_offset_q) == win_ticks - WIN_W'(1)) begin
         fwd_offset_q <= '0;
         fwd_bank_q   <= !fwd_bank_q;
       end else begin
@@ -221,21 +229,48 @@ module hk_map_ctrl
   // tail steps of the last engine, backward from tick 0
   logic       tail_valid_q;
   logic [1:0] tail_index_q;
+  logic       tail_single_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      tail_valid_q <= 1'b0;
-      tail_index_q <= '0;
-    end else if (hi_start) begin
-      tail_valid_q <= cfg_last && cfg_term;
-      tail_index_q <= 2'(cfg_nu - 3'd1);
-    end else if (en && tail_valid_q) begin
-      if (tail_index_q == '0) begin
-        tail_valid_q <= 1'b0;
-      end else begin
-        tail_index_q <= tail_index_q - 2'd1;
+  if (RADIX == 4) begin : g_tail
+    // pairs from the top, then the single step 0 when nu is odd
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        tail_valid_q  <= 1'b0;
+        tail_index_q  <= '0;
+        tail_single_q <= 1'b0;
+      end else if (hi_start) begin
+        tail_valid_q  <= cfg_last && cfg_term;
+        tail_index_q  <= 2'(cfg_nu - 3'd2);
+        tail_single_q <= 1'b0;
+      end else if (en && tail_valid_q) begin
+        if (tail_index_q == '0) begin
+          tail_valid_q <= 1'b0;
+        end else if (tail_index_q == 2'd1) begin
+          tail_index_q  <= '0;
+          tail_single_q <= 1'b1;
+        end else begin
+          tail_index_q <= tail_index_q - 2'd2;
+        end
       end
     end
+  end else begin : g_tail
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        tail_valid_q <= 1'b0;
+        tail_index_q <= '0;
+      end else if (hi_start) begin
+        tail_valid_q <= cfg_last && cfg_term;
+        tail_index_q <= 2'(cfg_nu - 3'd1);
+      end else if (en && tail_valid_q) begin
+        if (tail_index_q == '0) begin
+          tail_valid_q <= 1'b0;
+        end else begin
+          tail_index_q <= tail_index_q - 2'd1;
+        end
+      end
+    end
+
+    assign tail_single_q = 1'b0;
   end
 
   // windows in reverse, back to back once window 0 is buffered
@@ -262,7 +297,7 @@ module hk_map_ctrl
         if (tick_q == bwd_arm_tick_q) begin
           win_valid_q  <= 1'b1;
           win_index_q  <= '0;
-          win_offset_q <= OFFSET_W'(win_q - WIN_W'(1));
+          win_offset_q <= OFFSET_W'(win_ticks - WIN_W'(1));
           win_first_q  <= 1'b1;
           win_base_q   <= '0;
           win_rest_q   <= seg_len_q - K_W'(win_q);
@@ -274,7 +309,7 @@ module hk_map_ctrl
         win_valid_q <= 1'b0;
       end else begin
         win_index_q  <= win_index_q + WINDOW_W'(1);
-        win_offset_q <= OFFSET_W'(next_len - K_W'(1));
+        win_offset_q <= OFFSET_W'((next_len >> STEP_SHIFT) - K_W'(1));
         win_first_q  <= 1'b1;
         win_base_q   <= win_base_q + K_W'(win_q);
         win_rest_q   <= win_rest_q - next_len;
@@ -296,10 +331,11 @@ module hk_map_ctrl
     if (tail_valid_q) begin
       bwd_token.tail = 1'b1;
       bwd_token.tail_index = tail_index_q;
-      bwd_token.first = tail_index_q == 2'(nu_q - 3'd1);
+      bwd_token.single = tail_single_q;
+      bwd_token.first = tail_index_q == 2'(nu_q - 3'(STEPS)) && !tail_single_q;
       bwd_token.last = tail_index_q == '0;
     end else begin
-      bwd_token.step = win_base_q + K_W'(win_offset_q);
+      bwd_token.step = win_base_q + (K_W'(win_offset_q) << STEP_SHIFT);
       bwd_token.bank = win_index_q[0];
       bwd_token.offset = win_offset_q;
       bwd_token.window = win_index_q;

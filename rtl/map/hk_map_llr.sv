@@ -2,9 +2,12 @@ module hk_map_llr
   import hk_pkg::*;
   import hk_map_pkg::*;
 #(
-    parameter int LLR_W = 6,
-    parameter int EXT_W = LLR_W + 1,
-    parameter int MET_W = LLR_W + 4
+    parameter  int LLR_W   = 6,
+    parameter  int EXT_W   = LLR_W + 1,
+    parameter  int MET_W   = LLR_W + 4,
+    parameter  int RADIX   = 2,
+    parameter  int GAMMA_W = LLR_W + 2,
+    localparam int STEPS   = RADIX / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,45 +17,36 @@ module hk_map_llr
     // settings
     input logic         [           2:0]      nu,
     input branch_code_t [MAX_STATES-1:0][1:0] code,
+    input branch_code_t [MAX_STATES-1:0][1:0] fwd_code,
     input logic         [   SCALE_W-1:0]      scale,
 
-    // one step from the backward unit
-    input logic                                    in_valid,
-    input logic        [       K_W-1:0]            in_step,
-    input logic                                    in_final,
-    input logic        [MAX_STATES-1:0][MET_W-1:0] in_alpha,
-    input logic        [MAX_STATES-1:0]            in_alpha_reach,
-    input logic        [MAX_STATES-1:0][MET_W-1:0] in_beta,
-    input logic signed [     EXT_W-1:0]            in_apriori_sum,
-    input logic signed [     LLR_W-1:0]            in_parity,
+    // one step, or one step pair, from the backward unit
+    input logic                                  in_valid,
+    input logic [       K_W-1:0]                 in_step,
+    input logic                                  in_final,
+    input logic [MAX_STATES-1:0][     MET_W-1:0] in_alpha,
+    input logic [     STEPS-1:0][MAX_STATES-1:0] in_alpha_reach,
+    input logic [MAX_STATES-1:0][     MET_W-1:0] in_beta,
+    input logic [     STEPS-1:0][     EXT_W-1:0] in_apriori_sum,
+    input logic [     STEPS-1:0][     LLR_W-1:0] in_parity,
 
     // extrinsic and hard decision
-    output logic                    out_valid_q,
-    output logic        [  K_W-1:0] out_step_q,
-    output logic                    out_final_q,
-    output logic signed [EXT_W-1:0] out_le_q,
-    output logic                    out_hd_q
+    output logic                        out_valid_q,
+    output logic [  K_W-1:0]            out_step_q,
+    output logic                        out_final_q,
+    output logic [STEPS-1:0][EXT_W-1:0] out_le_q,
+    output logic [STEPS-1:0]            out_hd_q
 );
 
-  // metric sums are kept wider than any reachable value, so the bottom value marks an unreachable state
-  localparam int SUM_W = MET_W + 2;
-  localparam int RAW_W = MET_W + 3;
-  localparam int PRODUCT_W = RAW_W + SCALE_W + 1;
-  localparam int STAGES = 9;
-  localparam logic signed [SUM_W-1:0] SUM_BOTTOM = {1'b1, {(SUM_W - 1) {1'b0}}};
-  localparam logic [EXT_W-1:0] EXT_MAX = {1'b0, {(EXT_W - 1) {1'b1}}};
+  // the middle metrics of a step pair take one stage more
+  localparam int STAGES = RADIX == 4 ? 10 : 9;
 
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  function automatic sum_t sum_max(sum_t left, sum_t right);
-    return (left >= right) ? left : right;
-  endfunction
+  typedef logic [MAX_STATES-1:0][MET_W-1:0] metric_vector_t;
 
   // token through the stages
-  logic [STAGES-1:0]            valid_q;
-  logic [STAGES-1:0][  K_W-1:0] step_q;
-  logic [STAGES-1:0]            final_q;
-  logic [       4:0][EXT_W-1:0] apriori_q;
+  logic [STAGES-1:0]          valid_q;
+  logic [STAGES-1:0][K_W-1:0] step_q;
+  logic [STAGES-1:0]          final_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -64,167 +58,168 @@ module hk_map_llr
 
   always_ff @(posedge clk) begin
     if (en) begin
-      step_q <= {step_q[STAGES-2:0], in_step};
+      step_q  <= {step_q[STAGES-2:0], in_step};
       final_q <= {final_q[STAGES-2:0], in_final};
-      apriori_q <= {apriori_q[3:0], in_apriori_sum};
     end
   end
 
   // stage 0, capture
-  logic [MAX_STATES-1:0][MET_W-1:0] alpha_q;
-  logic [MAX_STATES-1:0][MET_W-1:0] beta_q;
-  logic [MAX_STATES-1:0]            alpha_reach_q;
-  logic [           1:0][LLR_W-1:0] parity_q;
+  metric_vector_t                             alpha_q;
+  metric_vector_t                             beta_q;
+  logic           [STEPS-1:0][MAX_STATES-1:0] alpha_reach_q;
+  logic           [STEPS-1:0][     EXT_W-1:0] apriori_q;
+  logic           [STEPS-1:0][     LLR_W-1:0] parity_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
       alpha_q <= in_alpha;
       beta_q <= in_beta;
       alpha_reach_q <= in_alpha_reach;
-      parity_q <= {parity_q[0], in_parity};
+      apriori_q <= in_apriori_sum;
+      parity_q <= in_parity;
     end
   end
 
-  // stage 1, metrics relative to state 0
-  logic [MAX_STATES-1:0][MET_W-1:0] alpha_rel_q;
-  logic [MAX_STATES-1:0][MET_W-1:0] beta_rel_q;
-  logic [MAX_STATES-1:0]            alpha_reach_rel_q;
+  // metrics around each step of the lanes
+  metric_vector_t [STEPS-1:0]                 lane_alpha;
+  metric_vector_t [STEPS-1:0]                 lane_beta;
+  logic           [STEPS-1:0][MAX_STATES-1:0] lane_alpha_reach;
+  logic           [STEPS-1:0][     EXT_W-1:0] lane_apriori;
+  logic           [STEPS-1:0][     LLR_W-1:0] lane_parity;
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      for (int s = 0; s < MAX_STATES; s++) begin
-        alpha_rel_q[s] <= alpha_q[s] - alpha_q[0];
-        beta_rel_q[s]  <= beta_q[s] - beta_q[0];
-      end
-      alpha_reach_rel_q <= alpha_reach_q;
-    end
-  end
+  if (RADIX == 4) begin : g_middle
+    // alpha after the even step and beta before the odd one, from one radix-2 step each
+    logic           [MAX_STATES-1:0][           1:0][GAMMA_W-1:0] fwd_gamma_q;
+    logic           [MAX_STATES-1:0][           1:0][GAMMA_W-1:0] bwd_gamma_q;
+    metric_vector_t                                               alpha_middle_q;
+    metric_vector_t                                               beta_middle_q;
+    logic           [MAX_STATES-1:0]                              alpha_middle_reach_q;
+    metric_vector_t                                               unused_alpha_used;
+    metric_vector_t                                               unused_beta_used;
+    logic           [MAX_STATES-1:0]                              unused_alpha_reach_used;
+    logic           [MAX_STATES-1:0]                              unused_beta_reach;
+    logic           [MAX_STATES-1:0]                              unused_beta_reach_used;
+    metric_vector_t                                               alpha_delay_q;
+    metric_vector_t                                               beta_delay_q;
+    logic           [     STEPS-1:0][MAX_STATES-1:0]              alpha_reach_delay_q;
+    logic           [     STEPS-1:0][     EXT_W-1:0]              apriori_delay_q;
+    logic           [     STEPS-1:0][     LLR_W-1:0]              parity_delay_q;
 
-  // stage 2, one sum per branch, sorted by u
-  logic [1:0][MAX_STATES-1:0][SUM_W-1:0] branch_sum_q;
+    hk_map_bmu #(
+        .LLR_W  (LLR_W),
+        .EXT_W  (EXT_W),
+        .GAMMA_W(GAMMA_W)
+    ) u_fwd_bmu (
+        .clk        (clk),
+        .advance    (en),
+        .apriori_sum(in_apriori_sum[0]),
+        .parity     (in_parity[0]),
+        .code       (fwd_code),
+        .gamma_q    (fwd_gamma_q)
+    );
 
-  for (genvar s = 0; s < MAX_STATES; s++) begin : g_state
-    sum_t [1:0] branch_sum;
+    hk_map_bmu #(
+        .LLR_W  (LLR_W),
+        .EXT_W  (EXT_W),
+        .GAMMA_W(GAMMA_W)
+    ) u_bwd_bmu (
+        .clk        (clk),
+        .advance    (en),
+        .apriori_sum(in_apriori_sum[1]),
+        .parity     (in_parity[1]),
+        .code       (code),
+        .gamma_q    (bwd_gamma_q)
+    );
 
-    for (genvar a = 0; a < 2; a++) begin : g_branch
-      localparam int NEXT_NU2 = successor(s, a, 2);
-      localparam int NEXT_NU3 = successor(s, a, 3);
-      localparam int NEXT_NU4 = successor(s, a, 4);
+    hk_map_acs #(
+        .BACKWARD(1'b0),
+        .MET_W   (MET_W),
+        .GAMMA_W (GAMMA_W)
+    ) u_fwd_acs (
+        .clk         (clk),
+        .step        (en),
+        .load        (1'b1),
+        .nu          (nu),
+        .start_metric(alpha_q),
+        .start_reach (alpha_reach_q[0]),
+        .gamma       (fwd_gamma_q),
+        .metric_q    (alpha_middle_q),
+        .reach_q     (alpha_middle_reach_q),
+        .metric_used (unused_alpha_used),
+        .reach_used  (unused_alpha_reach_used)
+    );
 
-      logic [MET_W-1:0] beta_next;
-      sum_t             parity_term;
+    // beta is fully reachable outside the tail, which produces no output
+    hk_map_acs #(
+        .BACKWARD(1'b1),
+        .MET_W   (MET_W),
+        .GAMMA_W (GAMMA_W)
+    ) u_bwd_acs (
+        .clk         (clk),
+        .step        (en),
+        .load        (1'b1),
+        .nu          (nu),
+        .start_metric(beta_q),
+        .start_reach ('1),
+        .gamma       (bwd_gamma_q),
+        .metric_q    (beta_middle_q),
+        .reach_q     (unused_beta_reach),
+        .metric_used (unused_beta_used),
+        .reach_used  (unused_beta_reach_used)
+    );
 
-      always_comb begin
-        unique case (nu)
-          3'd2:    beta_next = beta_rel_q[NEXT_NU2];
-          3'd3:    beta_next = beta_rel_q[NEXT_NU3];
-          default: beta_next = beta_rel_q[NEXT_NU4];
-        endcase
-      end
-
-      assign parity_term = code[s][a][0] ? '0 : SUM_W'($signed(parity_q[1]));
-
-      always_comb begin
-        if (alpha_reach_rel_q[s]) begin
-          branch_sum[a] = SUM_W'($signed(alpha_rel_q[s])) + SUM_W'($signed(beta_next)) +
-              parity_term;
-        end else begin
-          branch_sum[a] = SUM_BOTTOM;
-        end
-      end
-    end
-
-    // u of branch a = 0 is the feedback parity of the state
     always_ff @(posedge clk) begin
       if (en) begin
-        branch_sum_q[0][s] <= code[s][0][1] ? branch_sum[1] : branch_sum[0];
-        branch_sum_q[1][s] <= code[s][0][1] ? branch_sum[0] : branch_sum[1];
+        alpha_delay_q <= alpha_q;
+        beta_delay_q <= beta_q;
+        alpha_reach_delay_q <= alpha_reach_q;
+        apriori_delay_q <= apriori_q;
+        parity_delay_q <= parity_q;
       end
     end
+
+    // the rebuilt reachability of the odd step equals the middle one, which is left unused
+    logic unused_middle;
+    assign unused_middle = ^{unused_alpha_used, unused_beta_used, unused_alpha_reach_used,
+                             unused_beta_reach, unused_beta_reach_used, alpha_middle_reach_q};
+
+    assign lane_alpha[0] = alpha_delay_q;
+    assign lane_beta[0] = beta_middle_q;
+    assign lane_alpha[1] = alpha_middle_q;
+    assign lane_beta[1] = beta_delay_q;
+    assign lane_alpha_reach = alpha_reach_delay_q;
+    assign lane_apriori = apriori_delay_q;
+    assign lane_parity = parity_delay_q;
+  end else begin : g_middle
+    logic unused_fwd_code;
+    assign unused_fwd_code = ^fwd_code;
+
+    assign lane_alpha[0] = alpha_q;
+    assign lane_beta[0] = beta_q;
+    assign lane_alpha_reach = alpha_reach_q;
+    assign lane_apriori = apriori_q;
+    assign lane_parity = parity_q;
   end
 
-  // stages 3 and 4, max over states, two levels each
-  logic [1:0][      3:0][SUM_W-1:0] quarter_max_q;
-  logic [1:0][SUM_W-1:0]            max_q;
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      for (int u = 0; u < 2; u++) begin
-        for (int quarter = 0; quarter < 4; quarter++) begin
-          quarter_max_q[u][quarter] <= sum_max(
-              sum_max(
-                  branch_sum_q[u][4*quarter], branch_sum_q[u][4*quarter+1]
-              ),
-              sum_max(
-                  branch_sum_q[u][4*quarter+2], branch_sum_q[u][4*quarter+3])
-          );
-        end
-        max_q[u] <= sum_max(
-            sum_max(
-                quarter_max_q[u][0], quarter_max_q[u][1]
-            ),
-            sum_max(
-                quarter_max_q[u][2], quarter_max_q[u][3])
-        );
-      end
-    end
-  end
-
-  // stage 5, raw extrinsic and hard decision
-  logic signed [RAW_W-1:0] le_raw_q;
-  logic                    hd_q;
-  logic signed [RAW_W-1:0] llr_full;
-
-  assign llr_full = RAW_W'($signed(
-      apriori_q[4]
-  )) + RAW_W'($signed(
-      max_q[0]
-  )) - RAW_W'($signed(
-      max_q[1]
-  ));
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      le_raw_q <= RAW_W'($signed(max_q[0])) - RAW_W'($signed(max_q[1]));
-      hd_q <= llr_full[RAW_W-1];
-    end
-  end
-
-  // stage 6, scale
-  logic signed [PRODUCT_W-1:0] product_q;
-  logic        [          1:0] hd_delay_q;
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      product_q  <= PRODUCT_W'(le_raw_q) * $signed({1'b0, scale});
-      hd_delay_q <= {hd_delay_q[0], hd_q};
-    end
-  end
-
-  // stage 7, round half away from zero
-  logic [PRODUCT_W-1:0] rounding;
-  logic [PRODUCT_W-5:0] rounded_q;
-  logic                 negative_q;
-
-  assign rounding = (product_q < 0) ? ~product_q + PRODUCT_W'(9) : product_q + PRODUCT_W'(8);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      rounded_q  <= (PRODUCT_W - 4)'(rounding >> 4);
-      negative_q <= product_q < 0;
-    end
-  end
-
-  // stage 8, saturate and sign
-  logic [EXT_W-1:0] limited;
-
-  assign limited = (rounded_q > (PRODUCT_W - 4)'(EXT_MAX)) ? EXT_MAX : rounded_q[EXT_W-1:0];
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      out_le_q <= negative_q ? -limited : limited;
-      out_hd_q <= hd_delay_q[1];
-    end
+  for (genvar lane = 0; lane < STEPS; lane++) begin : g_lane
+    hk_map_llr_lane #(
+        .LLR_W(LLR_W),
+        .EXT_W(EXT_W),
+        .MET_W(MET_W)
+    ) u_lane (
+        .clk          (clk),
+        .en           (en),
+        .nu           (nu),
+        .code         (code),
+        .scale        (scale),
+        .alpha_q      (lane_alpha[lane]),
+        .alpha_reach_q(lane_alpha_reach[lane]),
+        .beta_q       (lane_beta[lane]),
+        .apriori_sum_q(lane_apriori[lane]),
+        .parity_q     (lane_parity[lane]),
+        .out_le_q     (out_le_q[lane]),
+        .out_hd_q     (out_hd_q[lane])
+    );
   end
 
   assign out_valid_q = valid_q[STAGES-1];

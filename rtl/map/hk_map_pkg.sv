@@ -7,7 +7,6 @@ package hk_map_pkg;
   localparam int WIN_MIN = 32;
   localparam int OFFSET_W = $clog2(WIN_MAX);
   localparam int BUF_DEPTH = 2 * WIN_MAX;
-  localparam int BUF_ADDR_W = OFFSET_W + 1;
   localparam int WINDOW_W = K_W - $clog2(WIN_MIN) + 1;
 
   // the backward unit reads window w from tick (w + 1) * W + BWD_LAG. Step x is written to the
@@ -40,6 +39,7 @@ package hk_map_pkg;
     logic                last_window;
     logic                tail;
     logic [1:0]          tail_index;
+    logic                single;
     logic                final_step;
   } bwd_token_t;
 
@@ -53,6 +53,12 @@ package hk_map_pkg;
   function automatic int successor(int state, int branch, int nu);
     int half = 1 << (nu - 1);
     return (state >> 1) | (branch * half);
+  endfunction
+
+  // neighbour of a state two steps away, through the branch next to it and then the far one
+  function automatic int neighbour2(bit backward, int state, int near, int far, int nu);
+    if (backward) return successor(successor(state, near, nu), far, nu);
+    return predecessor(predecessor(state, near, nu), far, nu);
   endfunction
 
 endpackage

@@ -2,6 +2,7 @@ module hk_qpp_wrbuf #(
     parameter  int DATA_W  = 64,
     parameter  int COUNT_W = 14,
     parameter  int WIN_MAX = 64,
+    parameter  int SLOTS   = 3,
     localparam int POS_W   = $clog2(WIN_MAX)
 ) (
     input  logic                     clk,
@@ -15,7 +16,6 @@ module hk_qpp_wrbuf #(
     output logic [       DATA_W-1:0] wr_data
 );
 
-  localparam int SLOTS = 3;
   localparam int ADDR_W = POS_W + 2;
 
   logic [COUNT_W-1:0] win_len;
@@ -109,7 +109,8 @@ module hk_qpp_wrbuf #(
     end
   end
 
-  // three window slots: the one being read, the one written back, and the pipeline tail
+  // window slots: the one being read, the one written back, and the pipeline tail, which
+  // spans two windows at RADIX = 4 because a window is then only W/2 cycles
   hk_ram_1r1w #(
       .DEPTH(SLOTS * WIN_MAX),
       .WIDTH(DATA_W)

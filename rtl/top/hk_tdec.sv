@@ -3,7 +3,8 @@ module hk_tdec
 #(
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -84,6 +85,11 @@ module hk_tdec
   localparam int BUF_W = hk_iter_pkg::buf_w(HD_BUFS);
   localparam int BYTE_W = $clog2(KMAX / 8);
   localparam int SB_ADDR_W = $clog2(ncb_max(KMAX) / 8);
+  localparam int CHK_W = check_w(NUM_MAP, RADIX);
+
+  if (RADIX != 2 && RADIX != 4) begin : g_radix_check
+    $error("hk_tdec: RADIX must be 2 or 4");
+  end
 
   // shared job control
   hk_ctx_if ctx[NUM_UNITS] ();
@@ -117,21 +123,27 @@ module hk_tdec
   ) load ();
 
   // decoder core
-  hk_engine_if #(.LLR_W(LLR_W)) eng[NUM_MAP] ();
+  hk_engine_if #(
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
+  ) eng[NUM_MAP] ();
   hk_addr_if #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) addr ();
   hk_hd_if #(
       .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .BYTE_W(BYTE_W),
+      .CHK_W (CHK_W)
   ) hd ();
 
   hk_regs_jobq #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_regs_jobq (
       .clk(clk),
       .rst_n(rst_n),
@@ -260,7 +272,8 @@ module hk_tdec
   hk_qpp #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) u_qpp (
       .clk  (clk),
       .rst_n(rst_n),
@@ -270,7 +283,8 @@ module hk_tdec
   for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_map
     hk_map #(
         .LLR_W(LLR_W),
-        .L_MAX(L_MAX)
+        .L_MAX(L_MAX),
+        .RADIX(RADIX)
     ) u_map (
         .clk  (clk),
         .rst_n(rst_n),
@@ -281,7 +295,8 @@ module hk_tdec
   hk_iter #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_iter (
       .clk  (clk),
       .rst_n(rst_n),
@@ -296,8 +311,10 @@ module hk_tdec
   );
 
   hk_crc_out #(
-      .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .NUM_MAP(NUM_MAP),
+      .RADIX  (RADIX),
+      .BUF_W  (BUF_W),
+      .BYTE_W (BYTE_W)
   ) u_crc_out (
       .clk  (clk),
       .rst_n(rst_n),
