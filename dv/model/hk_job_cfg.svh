@@ -162,6 +162,31 @@ class hk_job_cfg;
     return kmax >> shift;
   endfunction
 
+  // odd prime factors of K, smallest first
+  function void odd_primes(output int primes[$]);
+    int rest;
+    primes = {};
+    rest   = k;
+    while (rest > 0 && rest % 2 == 0) rest /= 2;
+    for (int prime = 3; prime <= rest; prime += 2) begin
+      if (rest % prime == 0) begin
+        primes.push_back(prime);
+        while (rest % prime == 0) rest /= prime;
+      end
+    end
+  endfunction
+
+  // check 10, which holds exactly when π is a permutation
+  function bit qpp_ok();
+    int primes[$];
+    if (f1 % 2 == 0 || f1 >= k || f2 % 2 != 0 || f2 >= k) return 0;
+    odd_primes(primes);
+    foreach (primes[i]) begin
+      if (f1 % primes[i] == 0 || f2 % primes[i] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
   // first failing validation check, 0 when the descriptor is valid
   function int check(int kmax, int num_map);
     bit decode;
@@ -180,7 +205,7 @@ class hk_job_cfg;
       return INV_POLY;
     if (decode && (max_half < 1 || max_half > 63)) return INV_ITER;
     if (decode && crc_sel == 0 && stop_crc != 0) return INV_CRC;
-    if (f1 % 2 == 0 || f1 >= k || f2 % 2 != 0 || f2 >= k) return INV_QPP;
+    if (!qpp_ok()) return INV_QPP;
     if (filler % 8 != 0 || filler + c + 8 > k) return INV_FILLER;
     if (decode && (scale > 16 || frac > 3)) return INV_SCALE;
     if (modulation > 2) return INV_MOD;

@@ -1,4 +1,6 @@
-module hk_crc_out_chk (
+module hk_crc_out_chk #(
+    parameter int BYTE_W = 10
+) (
     input logic                                      clk,
     input logic                                      rst_n,
     input logic             [ hk_pkg::JOB_SLOTS-1:0] kill,
@@ -6,6 +8,7 @@ module hk_crc_out_chk (
     input logic                                      chk_valid,
     input logic                                      chk_ready,
     input logic                                      chk_rd_en,
+    input logic             [            BYTE_W-1:0] chk_rd_addr,
     input logic                                      chk_done,
     input logic                                      out_valid,
     input logic                                      out_ready,
@@ -42,6 +45,8 @@ module hk_crc_out_chk (
   localparam int RELEASE_BOUND = 200;
 
   logic                 check_busy_q;
+  logic                 check_read_q;
+  logic [   BYTE_W-1:0] check_addr_q;
   int                   unreleased_q;
   int                   ctx_open_q;
   logic [JOB_SLOTS-1:0] held_q;
@@ -57,6 +62,8 @@ module hk_crc_out_chk (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_busy_q <= 1'b0;
+      check_read_q <= 1'b0;
+      check_addr_q <= '0;
       unreleased_q <= 0;
       ctx_open_q <= 0;
       writing_q <= 1'b0;
@@ -66,6 +73,12 @@ module hk_crc_out_chk (
         check_busy_q <= 1'b1;
       end else if (chk_done) begin
         check_busy_q <= 1'b0;
+      end
+      if (chk_valid && chk_ready) begin
+        check_read_q <= 1'b0;
+      end else if (chk_rd_en) begin
+        check_read_q <= 1'b1;
+        check_addr_q <= chk_rd_addr;
       end
       unreleased_q <= unreleased_q + int'(take) - int'(out_release);
       ctx_open_q   <= ctx_open_q + int'(ctx_req_valid && ctx_req_ready) - int'(ctx_rsp_valid);
@@ -135,6 +148,10 @@ module hk_crc_out_chk (
   a_check_reads_in_check :
   assert property (@(posedge clk) disable iff (!rst_n) chk_rd_en |-> check_busy_q);
 
+  a_check_reads_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rd_en && check_read_q |-> chk_rd_addr == check_addr_q + 1'b1);
+
   a_one_release_per_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) unreleased_q >= 0 && unreleased_q <= 1);
 
@@ -202,13 +219,16 @@ module hk_crc_out_chk (
 
 endmodule
 
-bind hk_crc_out hk_crc_out_chk u_hk_crc_out_chk (
+bind hk_crc_out hk_crc_out_chk #(
+    .BYTE_W(BYTE_W)
+) u_hk_crc_out_chk (
     .clk(clk),
     .rst_n(rst_n),
     .kill(kill.kill),
     .chk_valid(hd.chk_valid),
     .chk_ready(hd.chk_ready),
     .chk_rd_en(hd.chk_rd_en),
+    .chk_rd_addr(hd.chk_rd_addr),
     .chk_done(hd.chk_done),
     .out_valid(hd.out_valid),
     .out_ready(hd.out_ready),

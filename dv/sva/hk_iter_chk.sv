@@ -3,8 +3,12 @@ module hk_iter_chk #(
     parameter  int L_MAX   = 1024,
     parameter  int EXT_W   = 7,
     parameter  int HD_BUFS = 2,
-    localparam int BANK_W  = hk_iter_pkg::bank_w(NUM_MAP),
-    localparam int OFS_W   = $clog2(L_MAX),
+    parameter  int RADIX   = 2,
+    localparam int LANES   = hk_pkg::radix_steps(RADIX),
+    localparam int PORTS   = NUM_MAP * LANES,
+    localparam int PORT_W  = hk_iter_pkg::bank_w(NUM_MAP) + LANES - 1,
+    localparam int DEPTH   = L_MAX / LANES,
+    localparam int OFS_W   = $clog2(DEPTH),
     localparam int BUF_W   = hk_iter_pkg::buf_w(HD_BUFS)
 ) (
     input logic clk,
@@ -17,16 +21,16 @@ module hk_iter_chk #(
     input logic                          hi_active,
     input logic        [hk_pkg::K_W-1:0] seg_len,
 
-    // crossbars
-    input logic                           rd_valid,
-    input logic [NUM_MAP-1:0][BANK_W-1:0] rd_bank,
-    input logic                           wr_valid,
-    input logic [NUM_MAP-1:0][BANK_W-1:0] wr_bank,
-    input logic                           conflict_seen,
-    input logic                           dec2,
+    // crossbars, by bank port
+    input logic                         rd_valid,
+    input logic [PORTS-1:0][PORT_W-1:0] rd_bank,
+    input logic                         wr_valid,
+    input logic [PORTS-1:0][PORT_W-1:0] wr_bank,
+    input logic                         conflict_seen,
+    input logic                         dec2,
 
     // hard decision buffers
-    input logic [NUM_MAP-1:0] hd_wr_valid,
+    input logic [  PORTS-1:0] hd_wr_valid,
     input logic [  BUF_W-1:0] hd_wr_buf,
     input logic [  BUF_W-1:0] cmp_buf,
     input logic               cmp_en,
@@ -35,22 +39,22 @@ module hk_iter_chk #(
     input logic [HD_BUFS-1:0] buf_out,
 
     // extrinsic memories
-    input logic                              ext_wr_mem_b,
-    input logic     [NUM_MAP-1:0]            ext_wr_valid,
-    input logic     [NUM_MAP-1:0][OFS_W-1:0] ext_wr_ofs,
-    input logic     [NUM_MAP-1:0][EXT_W-1:0] ext_wr_data,
-    input logic                              ext_rd_mem_b,
-    input logic     [NUM_MAP-1:0]            ext_rd_valid,
-    input logic     [NUM_MAP-1:0][OFS_W-1:0] ext_rd_ofs,
-    input logic     [NUM_MAP-1:0][EXT_W-1:0] ext_rd_data,
-    input logic     [NUM_MAP-1:0]            ext_single,
-    input logic     [NUM_MAP-1:0]            ext_double,
-    input logic                              ext_injected,
-    input logic     [NUM_MAP-1:0]            ext_inject_bank,
-    input logic                              ext_inject_write,
-    input logic                              ext_inject_arm,
-    input ecc_mem_e                          ext_inject_mem,
-    input logic                              ext_armed,
+    input logic                            ext_wr_mem_b,
+    input logic     [PORTS-1:0]            ext_wr_valid,
+    input logic     [PORTS-1:0][OFS_W-1:0] ext_wr_ofs,
+    input logic     [PORTS-1:0][EXT_W-1:0] ext_wr_data,
+    input logic                            ext_rd_mem_b,
+    input logic     [PORTS-1:0]            ext_rd_valid,
+    input logic     [PORTS-1:0][OFS_W-1:0] ext_rd_ofs,
+    input logic     [PORTS-1:0][EXT_W-1:0] ext_rd_data,
+    input logic     [PORTS-1:0]            ext_single,
+    input logic     [PORTS-1:0]            ext_double,
+    input logic                            ext_injected,
+    input logic     [PORTS-1:0]            ext_inject_bank,
+    input logic                            ext_inject_write,
+    input logic                            ext_inject_arm,
+    input ecc_mem_e                        ext_inject_mem,
+    input logic                            ext_armed,
 
     // channel sets
     input logic ld_valid,
@@ -99,9 +103,15 @@ module hk_iter_chk #(
     assign xchg[engine] = eng[engine].xchg;
   end
 
-  function automatic logic duplicate(input logic [NUM_MAP-1:0] active,
-                                     input logic [NUM_MAP-1:0][BANK_W-1:0] bank);
-    for (int j = 0; j < NUM_MAP; j++) begin
+  logic [PORTS-1:0] port_active;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    assign port_active[port] = engine_active[port/LANES];
+  end
+
+  function automatic logic duplicate(input logic [PORTS-1:0] active,
+                                     input logic [PORTS-1:0][PORT_W-1:0] bank);
+    for (int j = 0; j < PORTS; j++) begin
       for (int i = 0; i < j; i++) begin
         if (active[i] && active[j] && bank[i] == bank[j]) return 1'b1;
       end
@@ -125,7 +135,7 @@ module hk_iter_chk #(
     assert property (!engine_active[engine] |-> !en[engine] && !hi_start[engine] && !xchg[engine]);
   end
 
-  // each half-iteration gives exactly L steps between hi_start and the next one
+  // each half-iteration gives exactly L / LANES step groups between hi_start and the next one
   int unsigned steps_q;
 
   always_ff @(posedge clk) begin
@@ -139,19 +149,19 @@ module hk_iter_chk #(
   end
 
   a_steps_bound :
-  assert property (step_valid[0] |-> steps_q < 32'(seg_len));
+  assert property (step_valid[0] |-> LANES * steps_q < 32'(seg_len));
   a_steps_all :
-  assert property (hi_done[0] && hi_active |-> steps_q == 32'(seg_len));
+  assert property (hi_done[0] && hi_active |-> LANES * steps_q == 32'(seg_len));
   a_step_in_hi :
   assert property (step_valid[0] |-> hi_active);
 
   // distinct banks every cycle, or the job has its interleaver error
   a_read_banks :
-  assert property (rd_valid && duplicate(engine_active, rd_bank) |-> conflict_seen && dec2);
+  assert property (rd_valid && duplicate(port_active, rd_bank) |-> conflict_seen && dec2);
   a_write_banks :
-  assert property (wr_valid && duplicate(engine_active, wr_bank) |-> conflict_seen && dec2);
+  assert property (wr_valid && duplicate(port_active, wr_bank) |-> conflict_seen && dec2);
   a_natural_banks :
-  assert property (rd_valid && !dec2 |-> !duplicate(engine_active, rd_bank));
+  assert property (rd_valid && !dec2 |-> !duplicate(port_active, rd_bank));
 
   // hard decision buffers
   a_hd_target :
@@ -162,25 +172,25 @@ module hk_iter_chk #(
   assert property (!(buf_dec & buf_out));
 
   // extrinsic read path against a shadow of what was written
-  logic [  EXT_W-1:0]            shadow       [2][NUM_MAP][L_MAX];
-  logic                          written      [2][NUM_MAP][L_MAX];
-  logic                          corrupt      [2][NUM_MAP][L_MAX];
-  logic [NUM_MAP-1:0]            rd_valid_d1;
-  logic [NUM_MAP-1:0]            rd_valid_d2;
-  logic                          rd_mem_d1;
-  logic                          rd_mem_d2;
-  logic [NUM_MAP-1:0][OFS_W-1:0] rd_ofs_d1;
-  logic [NUM_MAP-1:0][OFS_W-1:0] rd_ofs_d2;
-  logic [NUM_MAP-1:0]            wr_valid_d1;
-  logic                          wr_mem_d1;
-  logic [NUM_MAP-1:0][OFS_W-1:0] wr_ofs_d1;
-  logic [NUM_MAP-1:0][EXT_W-1:0] wr_data_d1;
-  logic [NUM_MAP-1:0]            wr_inject_d1;
+  logic [EXT_W-1:0]            shadow       [2][PORTS][DEPTH];
+  logic                        written      [2][PORTS][DEPTH];
+  logic                        corrupt      [2][PORTS][DEPTH];
+  logic [PORTS-1:0]            rd_valid_d1;
+  logic [PORTS-1:0]            rd_valid_d2;
+  logic                        rd_mem_d1;
+  logic                        rd_mem_d2;
+  logic [PORTS-1:0][OFS_W-1:0] rd_ofs_d1;
+  logic [PORTS-1:0][OFS_W-1:0] rd_ofs_d2;
+  logic [PORTS-1:0]            wr_valid_d1;
+  logic                        wr_mem_d1;
+  logic [PORTS-1:0][OFS_W-1:0] wr_ofs_d1;
+  logic [PORTS-1:0][EXT_W-1:0] wr_data_d1;
+  logic [PORTS-1:0]            wr_inject_d1;
 
   initial begin
     for (int mem = 0; mem < 2; mem++) begin
-      for (int bank = 0; bank < NUM_MAP; bank++) begin
-        for (int ofs = 0; ofs < L_MAX; ofs++) begin
+      for (int bank = 0; bank < PORTS; bank++) begin
+        for (int ofs = 0; ofs < DEPTH; ofs++) begin
           written[mem][bank][ofs] = 1'b0;
           corrupt[mem][bank][ofs] = 1'b0;
         end
@@ -189,27 +199,27 @@ module hk_iter_chk #(
   end
 
   always @(posedge clk) begin
-    wr_valid_d1 <= ext_wr_valid & ~{NUM_MAP{flush}};
+    wr_valid_d1 <= ext_wr_valid & ~{PORTS{flush}};
     wr_mem_d1 <= ext_wr_mem_b;
     wr_ofs_d1 <= ext_wr_ofs;
     wr_data_d1 <= ext_wr_data;
     wr_inject_d1 <= ext_inject_bank;
-    for (int bank = 0; bank < NUM_MAP; bank++) begin
+    for (int bank = 0; bank < PORTS; bank++) begin
       if (wr_valid_d1[bank]) begin
         shadow[wr_mem_d1][bank][wr_ofs_d1[bank]]  <= wr_data_d1[bank];
         written[wr_mem_d1][bank][wr_ofs_d1[bank]] <= 1'b1;
         corrupt[wr_mem_d1][bank][wr_ofs_d1[bank]] <= wr_inject_d1[bank];
       end
     end
-    rd_valid_d1 <= ext_rd_valid & ~{NUM_MAP{flush}};
-    rd_valid_d2 <= rd_valid_d1 & ~{NUM_MAP{flush}};
+    rd_valid_d1 <= ext_rd_valid & ~{PORTS{flush}};
+    rd_valid_d2 <= rd_valid_d1 & ~{PORTS{flush}};
     rd_mem_d1   <= ext_rd_mem_b;
     rd_mem_d2   <= rd_mem_d1;
     rd_ofs_d1   <= ext_rd_ofs;
     rd_ofs_d2   <= rd_ofs_d1;
   end
 
-  for (genvar bank = 0; bank < NUM_MAP; bank++) begin : g_ext
+  for (genvar bank = 0; bank < PORTS; bank++) begin : g_ext
     a_read_written :
     assert property (ext_rd_valid[bank] |-> written[ext_rd_mem_b][bank][ext_rd_ofs[bank]]);
     a_read_data :
@@ -316,7 +326,8 @@ bind hk_iter hk_iter_chk #(
     .NUM_MAP(NUM_MAP),
     .L_MAX  (L_MAX),
     .EXT_W  (EXT_W),
-    .HD_BUFS(HD_BUFS)
+    .HD_BUFS(HD_BUFS),
+    .RADIX  (RADIX)
 ) u_hk_iter_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -326,9 +337,9 @@ bind hk_iter hk_iter_chk #(
     .hi_active(hi_active),
     .seg_len(cfg_seg_len),
     .rd_valid(r1_valid),
-    .rd_bank(r1_bank),
+    .rd_bank(r1_port),
     .wr_valid(w1_valid),
-    .wr_bank(w1_bank),
+    .wr_bank(w1_port),
     .conflict_seen(u_sched.conflict_q),
     .dec2(cfg_dec),
     .hd_wr_valid(bank_wr_valid),

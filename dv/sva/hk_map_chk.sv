@@ -2,10 +2,14 @@ module hk_map_chk
   import hk_pkg::*;
   import hk_map_pkg::*;
 #(
-    parameter  int LLR_W   = 6,
-    parameter  int L_MAX   = 1024,
-    localparam int MET_W   = LLR_W + 4,
-    localparam int GAMMA_W = LLR_W + 2
+    parameter  int LLR_W       = 6,
+    parameter  int L_MAX       = 1024,
+    parameter  int RADIX       = 2,
+    localparam int MET_W       = met_w(LLR_W, RADIX),
+    localparam int STEPS       = radix_steps(RADIX),
+    localparam int CANDIDATES  = RADIX,
+    localparam int GAMMA_W     = LLR_W + 1 + STEPS,
+    localparam int WORD_ADDR_W = OFFSET_W + 2 - STEPS
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,22 +38,22 @@ module hk_map_chk
     input logic store_write,
     input logic alpha_read,
     input logic alpha_write,
-    input logic [BUF_ADDR_W-1:0] alpha_read_addr,
-    input logic [BUF_ADDR_W-1:0] alpha_write_addr,
+    input logic [WORD_ADDR_W-1:0] alpha_read_addr,
+    input logic [WORD_ADDR_W-1:0] alpha_write_addr,
     input logic input_read,
     input logic input_write,
-    input logic [BUF_ADDR_W-1:0] input_read_addr,
-    input logic [BUF_ADDR_W-1:0] input_write_addr,
+    input logic [WORD_ADDR_W-1:0] input_read_addr,
+    input logic [WORD_ADDR_W-1:0] input_write_addr,
 
     // recursions, forward in index 0
-    input logic [1:0]                                         acs_step,
-    input logic [1:0]                                         acs_load,
-    input logic [2:0]                                         acs_nu,
-    input logic [1:0][MAX_STATES-1:0][MET_W-1:0]              acs_start,
-    input logic [1:0][MAX_STATES-1:0]                         acs_start_reach,
-    input logic [1:0][MAX_STATES-1:0][      1:0][GAMMA_W-1:0] acs_gamma,
-    input logic [1:0][MAX_STATES-1:0][MET_W-1:0]              acs_metric,
-    input logic [1:0][MAX_STATES-1:0]                         acs_reach
+    input logic [1:0]                                              acs_step,
+    input logic [1:0]                                              acs_load,
+    input logic [2:0]                                              acs_nu,
+    input logic [1:0][MAX_STATES-1:0][     MET_W-1:0]              acs_start,
+    input logic [1:0][MAX_STATES-1:0]                              acs_start_reach,
+    input logic [1:0][MAX_STATES-1:0][CANDIDATES-1:0][GAMMA_W-1:0] acs_gamma,
+    input logic [1:0][MAX_STATES-1:0][     MET_W-1:0]              acs_metric,
+    input logic [1:0][MAX_STATES-1:0]                              acs_reach
 );
 
   localparam longint HALF_RANGE = longint'(1) << (MET_W - 1);
@@ -76,10 +80,14 @@ module hk_map_chk
       count_q <= 0;
       repeat_q <= 1'b0;
     end else begin
-      if (out_valid && 32'(out_step) < L_MAX) begin
-        if (seen_q[out_step]) repeat_q <= 1'b1;
-        seen_q[out_step] <= 1'b1;
-        count_q <= count_q + 1;
+      if (out_valid) begin
+        for (int lane = 0; lane < STEPS; lane++) begin
+          if (32'(out_step) + lane < L_MAX) begin
+            if (seen_q[32'(out_step)+lane]) repeat_q <= 1'b1;
+            seen_q[32'(out_step)+lane] <= 1'b1;
+          end
+        end
+        count_q <= count_q + STEPS;
       end
       if (hi_done) active_q <= 1'b0;
     end
@@ -88,11 +96,14 @@ module hk_map_chk
   a_out_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> active_q && !hi_start);
 
+  // out_step names lane 0, an even step at RADIX = 4
   a_out_step_range :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_step < seg_len_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> 32'(out_step) + STEPS <= 32'(seg_len_q) && 32'(out_step) % STEPS == 0);
 
   a_out_step_once :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !seen_q[out_step]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> !seen_q[out_step] && !seen_q[32'(out_step)+STEPS-1]);
 
   a_no_repeat :
   assert property (@(posedge clk) disable iff (!rst_n) !repeat_q);
@@ -188,23 +199,31 @@ module hk_map_chk
           next[s] = 0;
           next_reach[s] = 1'b0;
           if (s < (1 << nu)) begin
-            longint candidate[2];
-            logic candidate_reach[2];
-            for (int b = 0; b < 2; b++) begin
+            longint candidate[CANDIDATES];
+            logic candidate_reach[CANDIDATES];
+            longint best;
+            longint worst;
+            logic have;
+            have  = 1'b0;
+            best  = 0;
+            worst = 0;
+            for (int c = 0; c < CANDIDATES; c++) begin
               int neighbour;
-              neighbour = (dir == 1) ? successor(s, b, nu) : predecessor(s, b, nu);
-              candidate[b] = used[neighbour] + longint'($signed(acs_gamma[dir][s][b]));
-              candidate_reach[b] = used_reach[neighbour];
+              if (RADIX == 4) neighbour = neighbour2(dir == 1, s, c / 2, c % 2, nu);
+              else neighbour = (dir == 1) ? successor(s, c, nu) : predecessor(s, c, nu);
+              candidate[c] = used[neighbour] + longint'($signed(acs_gamma[dir][s][c]));
+              candidate_reach[c] = used_reach[neighbour];
+              if (candidate_reach[c]) begin
+                if (!have || candidate[c] > best) best = candidate[c];
+                if (!have || candidate[c] < worst) worst = candidate[c];
+                have = 1'b1;
+              end
             end
-            if (candidate_reach[0] && candidate_reach[1]) begin
-              longint gap;
-              gap = candidate[0] - candidate[1];
-              if (gap >= HALF_RANGE || -gap >= HALF_RANGE) gap_ok = 1'b0;
-              next[s] = (candidate[0] >= candidate[1]) ? candidate[0] : candidate[1];
-            end else begin
-              next[s] = candidate_reach[0] ? candidate[0] : candidate[1];
-            end
-            next_reach[s] = candidate_reach[0] || candidate_reach[1];
+
+            // the candidates of one state spread by less than half the metric range
+            if (have && best - worst >= HALF_RANGE) gap_ok = 1'b0;
+            next[s] = best;
+            next_reach[s] = have;
             if (next_reach[s]) begin
               if (!any || next[s] > high) high = next[s];
               if (!any || next[s] < low) low = next[s];
@@ -258,7 +277,8 @@ endmodule
 
 bind hk_map hk_map_chk #(
     .LLR_W(LLR_W),
-    .L_MAX(L_MAX)
+    .L_MAX(L_MAX),
+    .RADIX(RADIX)
 ) u_hk_map_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -289,12 +309,12 @@ bind hk_map hk_map_chk #(
     .input_write(u_input_buffer.we),
     .input_read_addr(u_input_buffer.raddr),
     .input_write_addr(u_input_buffer.waddr),
-    .acs_step({u_bwd_acs.step, u_fwd_acs.step}),
-    .acs_load({u_bwd_acs.load, u_fwd_acs.load}),
+    .acs_step({g_bwd.u_acs.step, g_fwd.u_acs.step}),
+    .acs_load({g_bwd.u_acs.load, g_fwd.u_acs.load}),
     .acs_nu(u_ctrl.nu_q),
-    .acs_start({u_bwd_acs.start_metric, u_fwd_acs.start_metric}),
-    .acs_start_reach({u_bwd_acs.start_reach, u_fwd_acs.start_reach}),
-    .acs_gamma({u_bwd_acs.gamma, u_fwd_acs.gamma}),
-    .acs_metric({u_bwd_acs.metric_q, u_fwd_acs.metric_q}),
-    .acs_reach({u_bwd_acs.reach_q, u_fwd_acs.reach_q})
+    .acs_start({g_bwd.u_acs.start_metric, g_fwd.u_acs.start_metric}),
+    .acs_start_reach({g_bwd.u_acs.start_reach, g_fwd.u_acs.start_reach}),
+    .acs_gamma({g_bwd.u_acs.gamma, g_fwd.u_acs.gamma}),
+    .acs_metric({g_bwd.u_acs.metric_q, g_fwd.u_acs.metric_q}),
+    .acs_reach({g_bwd.u_acs.reach_q, g_fwd.u_acs.reach_q})
 );

@@ -2,34 +2,38 @@ module hk_qpp_chk #(
     parameter  int NUM_MAP = 8,
     parameter  int BANK_W  = 4,
     parameter  int OFS_W   = 13,
+    parameter  int RADIX   = 2,
+    localparam int LANES   = RADIX / 2,
     localparam int COUNT_W = OFS_W + 1 > hk_pkg::WIN_W ? OFS_W + 1 : hk_pkg::WIN_W
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [  hk_pkg::K_W-1:0]             cfg_k,
-    input logic [  hk_pkg::P_W-1:0]             cfg_p,
-    input logic [  hk_pkg::K_W-1:0]             cfg_l,
-    input logic [  hk_pkg::K_W-2:0]             cfg_f1,
-    input logic [  hk_pkg::K_W-2:0]             cfg_f2,
-    input logic [hk_pkg::WIN_W-1:0]             cfg_win,
-    input logic                                 setup,
-    input logic                                 setup_done,
-    input logic                                 restart,
-    input logic                                 interleaved,
-    input logic                                 rd_adv,
-    input logic [      NUM_MAP-1:0][BANK_W-1:0] rd_bank,
-    input logic [      NUM_MAP-1:0][ OFS_W-1:0] rd_ofs,
-    input logic                                 wr_adv,
-    input logic [      NUM_MAP-1:0][BANK_W-1:0] wr_bank,
-    input logic [      NUM_MAP-1:0][ OFS_W-1:0] wr_ofs,
-    input logic                                 conflict,
-    input logic                                 wr_valid,
-    input logic                                 rec_en,
-    input logic [      COUNT_W-1:0]             rec_windows,
-    input logic [      COUNT_W-1:0]             replay_windows
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic [  hk_pkg::K_W-1:0]                        cfg_k,
+    input logic [  hk_pkg::P_W-1:0]                        cfg_p,
+    input logic [  hk_pkg::K_W-1:0]                        cfg_l,
+    input logic [  hk_pkg::K_W-2:0]                        cfg_f1,
+    input logic [  hk_pkg::K_W-2:0]                        cfg_f2,
+    input logic [hk_pkg::WIN_W-1:0]                        cfg_win,
+    input logic                                            setup,
+    input logic                                            setup_done,
+    input logic                                            restart,
+    input logic                                            interleaved,
+    input logic                                            rd_adv,
+    input logic [      NUM_MAP-1:0][LANES-1:0][BANK_W-1:0] rd_bank,
+    input logic [      NUM_MAP-1:0][LANES-1:0][ OFS_W-1:0] rd_ofs,
+    input logic                                            wr_adv,
+    input logic [      NUM_MAP-1:0][LANES-1:0][BANK_W-1:0] wr_bank,
+    input logic [      NUM_MAP-1:0][LANES-1:0][ OFS_W-1:0] wr_ofs,
+    input logic                                            conflict,
+    input logic                                            wr_valid,
+    input logic                                            rec_en,
+    input logic [      COUNT_W-1:0]                        rec_windows,
+    input logic [      COUNT_W-1:0]                        replay_windows
 );
 
-  localparam int SETUP_BOUND = 2 * hk_pkg::K_W + 2 * BANK_W + NUM_MAP + 4;
+  // radix 4 adds the pair setup, one sweep over the engines
+  localparam int SETUP_BOUND = 2 * hk_pkg::K_W + 2 * BANK_W + NUM_MAP + 4
+      + (RADIX == 4 ? NUM_MAP + 4 : 0);
   localparam int SEEN = NUM_MAP << OFS_W;
 
   int   k_q;
@@ -38,7 +42,7 @@ module hk_qpp_chk #(
   int   win_q;
   int   f1_q;
   int   f2_q;
-  int   read_addr_q    [SEEN];
+  int   read_addr_q     [SEEN];
   int   writes_q;
   int   write_step;
   logic off_polynomial;
@@ -46,7 +50,7 @@ module hk_qpp_chk #(
   logic qpp_ok_q;
   logic started_q;
   logic interleaved_q;
-  logic seen_q         [SEEN];
+  logic seen_q          [SEEN];
   int   steps_q;
   int   setup_wait_q;
   logic setup_pending_q;
@@ -56,6 +60,7 @@ module hk_qpp_chk #(
   logic ofs_differ;
   logic read_again;
   logic not_natural;
+  logic conflict_cause;
 
   // valid coefficients: f1 coprime to K, f2 divisible by every prime factor of K
   function automatic logic qpp_valid(input int k, input int f1, input int f2);
@@ -94,7 +99,7 @@ module hk_qpp_chk #(
     end
   end
 
-  // addresses visited in this half-iteration
+  // addresses visited in this half-iteration, LANES steps per cycle
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       steps_q <= 0;
@@ -102,24 +107,26 @@ module hk_qpp_chk #(
         seen_q[n] <= 1'b0;
       end
     end else if (rd_adv) begin
-      steps_q <= steps_q + 1;
+      steps_q <= steps_q + LANES;
       for (int j = 0; j < NUM_MAP; j++) begin
-        if (j < p_q) begin
-          seen_q[int'(rd_bank[j])*l_q+int'(rd_ofs[j])] <= 1'b1;
-          if (steps_q < l_q) begin
-            read_addr_q[j*l_q+steps_q] <= int'(rd_bank[j]) * l_q + int'(rd_ofs[j]);
+        for (int i = 0; i < LANES; i++) begin
+          if (j < p_q) begin
+            seen_q[int'(rd_bank[j][i])*l_q+int'(rd_ofs[j][i])] <= 1'b1;
+            if (steps_q + i < l_q) begin
+              read_addr_q[j*l_q+steps_q+i] <= int'(rd_bank[j][i]) * l_q + int'(rd_ofs[j][i]);
+            end
           end
         end
       end
     end
   end
 
-  // writes come back window by window, each window from its end
+  // writes come back window by window, each window from its end, the lanes of a cycle in order
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       writes_q <= 0;
     end else if (wr_adv) begin
-      writes_q <= writes_q + 1;
+      writes_q <= writes_q + LANES;
     end
   end
 
@@ -128,7 +135,7 @@ module hk_qpp_chk #(
     int window_end;
     window = win_q > 0 ? writes_q / win_q : 0;
     window_end = (window + 1) * win_q < l_q ? (window + 1) * win_q : l_q;
-    write_step = window_end - 1 - (writes_q - window * win_q);
+    write_step = window_end - LANES - (writes_q - window * win_q);
   end
 
   // addresses against the polynomial and against the reads they replay
@@ -136,52 +143,68 @@ module hk_qpp_chk #(
     off_polynomial = 1'b0;
     off_replay = 1'b0;
     for (int j = 0; j < NUM_MAP; j++) begin
-      if (j < p_q) begin
-        longint n;
-        longint expected;
-        n = longint'(j * l_q + steps_q);
-        expected = interleaved_q ? (longint'(f1_q) * n + longint'(f2_q) * n * n) % longint'(k_q) : n;
-        if (longint'(int'(rd_bank[j]) * l_q + int'(rd_ofs[j])) != expected) begin
-          off_polynomial = 1'b1;
-        end
-        if (write_step >= 0 && write_step < l_q &&
-            read_addr_q[j*l_q+write_step] != int'(wr_bank[j]) * l_q + int'(wr_ofs[j])) begin
-          off_replay = 1'b1;
+      for (int i = 0; i < LANES; i++) begin
+        if (j < p_q) begin
+          longint n;
+          longint expected;
+          n = longint'(j * l_q + steps_q + i);
+          expected = interleaved_q ?
+              (longint'(f1_q) * n + longint'(f2_q) * n * n) % longint'(k_q) : n;
+          if (longint'(int'(rd_bank[j][i]) * l_q + int'(rd_ofs[j][i])) != expected) begin
+            off_polynomial = 1'b1;
+          end
+          if (write_step >= 0 && write_step + i < l_q && read_addr_q[j*l_q+write_step+i]
+              != int'(wr_bank[j][i]) * l_q + int'(wr_ofs[j][i])) begin
+            off_replay = 1'b1;
+          end
         end
       end
     end
   end
 
+  // at radix 4 two accesses meet only on one bank and one half, the low offset bit
   always_comb begin
     read_clash  = 1'b0;
     write_clash = 1'b0;
     ofs_differ  = 1'b0;
     read_again  = 1'b0;
     not_natural = 1'b0;
-    for (int j = 0; j < NUM_MAP; j++) begin
+    for (int n = 0; n < NUM_MAP * LANES; n++) begin
+      int j;
+      int i;
+      j = n / LANES;
+      i = n % LANES;
       if (j < p_q) begin
-        if (rd_ofs[j] != rd_ofs[0]) begin
+        if (rd_ofs[j][i] != rd_ofs[0][i]) begin
           ofs_differ = 1'b1;
         end
-        if (int'(rd_bank[j]) != j) begin
+        if (int'(rd_bank[j][i]) != j) begin
           not_natural = 1'b1;
         end
-        if (int'(rd_bank[j]) * l_q + int'(rd_ofs[j]) < SEEN) begin
-          if (seen_q[int'(rd_bank[j])*l_q+int'(rd_ofs[j])]) begin
+        if (int'(rd_bank[j][i]) * l_q + int'(rd_ofs[j][i]) < SEEN) begin
+          if (seen_q[int'(rd_bank[j][i])*l_q+int'(rd_ofs[j][i])]) begin
             read_again = 1'b1;
           end
         end
-        for (int i = 0; i < j; i++) begin
-          if (rd_bank[i] == rd_bank[j]) begin
+        for (int m = 0; m < n; m++) begin
+          if (rd_bank[m/LANES][m%LANES] == rd_bank[j][i]
+              && (RADIX == 2 || rd_ofs[m/LANES][m%LANES][0] == rd_ofs[j][i][0])) begin
             read_clash = 1'b1;
           end
-          if (wr_bank[i] == wr_bank[j]) begin
+          if (rd_bank[m/LANES][m%LANES] == rd_bank[j][i]
+              && rd_ofs[m/LANES][m%LANES] == rd_ofs[j][i]) begin
+            read_again = 1'b1;
+          end
+          if (wr_bank[m/LANES][m%LANES] == wr_bank[j][i]
+              && (RADIX == 2 || wr_ofs[m/LANES][m%LANES][0] == wr_ofs[j][i][0])) begin
             write_clash = 1'b1;
           end
         end
       end
     end
   end
+
+  assign conflict_cause = rd_adv && read_clash || RADIX == 4 && wr_adv && write_clash;
 
   // counts only while a setup is pending, not from reset to the first setup
   always_ff @(posedge clk) begin
@@ -232,7 +255,7 @@ module hk_qpp_chk #(
 
   a_reads_two_windows_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_en |-> int'(rec_windows) <= int'(replay_windows) + 2);
+      rec_en |-> int'(rec_windows) <= int'(replay_windows) + RADIX / 2 + 1);
 
   a_polynomial :
   assert property (@(posedge clk) disable iff (!rst_n) rd_adv && running |-> !off_polynomial);
@@ -263,21 +286,25 @@ module hk_qpp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) running && qpp_ok_q |-> !conflict);
 
   a_conflict_only_on_step :
-  assert property (@(posedge clk) disable iff (!rst_n) conflict |-> rd_adv && read_clash);
+  assert property (@(posedge clk) disable iff (!rst_n) conflict |-> conflict_cause);
+
+  a_conflict_on_every_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) conflict_cause && started_q |-> conflict);
 
   c_conflict :
   cover property (@(posedge clk) disable iff (!rst_n) conflict);
 
   c_two_windows_ahead :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rec_en && int'(rec_windows) == int'(replay_windows) + 2);
+      rec_en && int'(rec_windows) == int'(replay_windows) + RADIX / 2 + 1);
 
 endmodule
 
 bind hk_qpp hk_qpp_chk #(
     .NUM_MAP(NUM_MAP),
     .BANK_W (BANK_W),
-    .OFS_W  (OFS_W)
+    .OFS_W  (OFS_W),
+    .RADIX  (RADIX)
 ) u_hk_qpp_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -85,7 +85,12 @@ module hk_regs_jobq_chk
     // descriptor check
     input logic                       check_parsed,
     input logic                       check_capture,
-    input logic                       check_pop
+    input logic                       check_pop,
+    // ring counts
+    input logic      [    JOBS_W-1:0] ring_jobs      [NUM_RINGS],
+    input logic      [    JOBS_W-1:0] ring_reserved  [NUM_RINGS],
+    input logic      [ NUM_RINGS-1:0] ring_settled,
+    input logic      [ JOB_SLOTS-1:0] reserved
 );
 
   // a posted job expires 1 to 64 cycles after its limit, and a new limit reaches every posted
@@ -417,13 +422,54 @@ module hk_regs_jobq_chk
     a_free_slot_unheld :
     assert property (@(posedge clk) disable iff (!rst_n) !busy[h] |-> shadow_hold[h] == '0);
 
+    // a posted job is held only by the soft buffer, while its prefetch refill runs
     a_phase_one_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-        phase[h] == PHASE_POSTED || phase[h] == PHASE_QUEUED |-> hold[h] == '0);
+        phase[h] == PHASE_POSTED || phase[h] == PHASE_QUEUED
+        |-> (hold[h] & ~(phase[h] == PHASE_POSTED ? NUM_UNITS'(1) << UNIT_SOFTBUF : '0)) == '0);
   end
 
   a_end_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) end_queue_count <= JOBS_W'(JOB_SLOTS));
+
+  // corrected words are counted from the memory units only
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_ecc_unit
+    if (!ECC_UNITS[u]) begin : g_other
+      a_ecc_from_memory_units :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(evt_valid[u] && evt_kind[u] == EVT_ECC_CORR));
+    end
+  end
+
+  // ring counts against a count of the slots, wherever the counts claim to be up to date
+  int jobs_of_ring    [NUM_RINGS];
+  int reserved_of_ring[NUM_RINGS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      jobs_of_ring[r] = 0;
+      reserved_of_ring[r] = 0;
+    end
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      if (busy[h]) begin
+        jobs_of_ring[ring_of[h]] += 1;
+      end
+      if (reserved[h]) begin
+        reserved_of_ring[ring_of[h]] += 1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_count
+    a_reserved_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ring_settled[r] |-> int'(ring_reserved[r]) == reserved_of_ring[r]);
+    a_jobs_count :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(ring_jobs[r]) == jobs_of_ring[r]);
+    a_reserved_settles :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !ring_settled[r] |-> ##[1:JOB_SLOTS] ring_settled[r]);
+  end
 
 endmodule
 
@@ -505,5 +551,9 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .ring_of(ring_of),
     .check_parsed(u_desc_check.a_valid_q),
     .check_capture(u_desc_check.capture_q),
-    .check_pop(u_desc_check.pop)
+    .check_pop(u_desc_check.pop),
+    .ring_jobs(ring_jobs),
+    .ring_reserved(ring_reserved),
+    .ring_settled(ring_settled),
+    .reserved(u_job_table.reserved)
 );

@@ -72,6 +72,8 @@ module hk_softbuf_chk
     input logic    [SLOT_W-1:0] spill_drained_slot,
     input logic                 fill_start,
     input logic    [SLOT_W-1:0] fill_slot,
+    input handle_t              fill_handle,
+    input logic                 fill_bound_order,
     input logic                 fill_end_q,
     input handle_t              refill_req_handle,
     input proc_t                fill_proc,
@@ -118,10 +120,6 @@ module hk_softbuf_chk
       kill_seen <= kill;
     end
   end
-
-  logic killed_refill;
-
-  assign killed_refill = fill_busy && kill_seen[refill_req_handle];
 
   // jobs held through the event port
   logic [JOB_SLOTS-1:0] held;
@@ -193,23 +191,30 @@ module hk_softbuf_chk
       bind_ack_handle
   ));
 
-  // no event for a killed job but its release, or the hold taken by its refill
+  // no event for a killed job but its release
   a_evt_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED || (evt.kind == EVT_TAKE
-      && evt.handle == refill_req_handle && (fill_busy || fill_end_q)));
+      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED);
 
-  // a job is never let go while its refill request or read is outstanding, and the refill of a
-  // killed job holds it from the cycle after the kill is seen
+  // a refill takes its job in the cycle of the order, and a prefetch is ordered only for a job
+  // whose kill is low in that cycle
+  a_refill_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_start |-> evt_valid && evt.kind == EVT_TAKE && evt.handle == fill_handle);
+
+  a_refill_live_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_start && !fill_bound_order |-> !kill[fill_handle]);
+
+  // a job with an open refill read is held, and is never let go while the read is open
+  a_refill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_busy || fill_end_q |-> held[refill_req_handle]);
+
   a_refill_not_released :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && evt.kind inside {EVT_PASS, EVT_RELEASED} && evt.handle == refill_req_handle
       |-> !fill_busy);
-
-  a_refill_killed_held :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_busy && $past(
-      killed_refill
-  ) |-> held[refill_req_handle]);
 
   // requests only for the job that holds the slot
   a_cmb_owner :
@@ -525,6 +530,8 @@ bind hk_softbuf hk_softbuf_chk #(
     .spill_drained_slot(spill_drained_slot),
     .fill_start(fill_start),
     .fill_slot(fill_slot),
+    .fill_handle(fill_handle),
+    .fill_bound_order(u_ctrl.op_bind_fill),
     .fill_end_q(u_ctrl.fill_end_q),
     .refill_req_handle(refill.req_handle),
     .fill_proc(u_ctrl.loc_rd_proc),

@@ -3,3 +3,4 @@ dv/sva/hk_ram_1r1w_chk.sv
 dv/sva/hk_fifo_chk.sv
 dv/sva/hk_skid_chk.sv
 dv/sva/hk_secded_chk.sv
+dv/sva/hk_desc_qpp_chk.sv

@@ -4,6 +4,7 @@ class hk_tb_env;
   int num_map;
   int kmax;
   int llr_w;
+  int radix;
   longint unsigned seed;
 
   virtual hk_tb_ctl_if ctl;
@@ -51,11 +52,12 @@ class hk_tb_env;
 
   function new(int num_map, int kmax, int llr_w, longint unsigned seed, virtual hk_tb_ctl_if ctl,
                virtual hk_tb_apb_if apb_vif, virtual hk_tb_sym_if sym_vif,
-               virtual hk_tb_lbl_if lbl_vif, virtual hk_axi_bus_if bus);
+               virtual hk_tb_lbl_if lbl_vif, virtual hk_axi_bus_if bus, int radix = 2);
     longint unsigned spill_bytes;
     this.num_map = num_map;
     this.kmax = kmax;
     this.llr_w = llr_w;
+    this.radix = radix;
     this.seed = seed;
     this.ctl = ctl;
     this.apb_vif = apb_vif;
@@ -196,6 +198,12 @@ class hk_tb_env;
     dropped_expected = 0;
     foreach (sb.stats[r]) sb.stats[r].clear();
     model = new(llr_w, kmax, num_map);
+  endfunction
+
+  // CONFIG as the build parameters give it
+  function bit [31:0] config_value();
+    return (32'(num_map) << CONFIG_NUM_MAP_LSB) | (32'(llr_w) << CONFIG_LLR_W_LSB) |
+        (32'(kmax / 1024) << CONFIG_KMAX_LSB) | (32'(radix) << CONFIG_RADIX_LSB);
   endfunction
 
   // allocation

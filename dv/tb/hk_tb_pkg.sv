@@ -61,6 +61,12 @@ package hk_tb_pkg;
 
   localparam int REG_VERSION = 'h01C;
 
+  // CONFIG fields
+  localparam int CONFIG_NUM_MAP_LSB = 0;
+  localparam int CONFIG_LLR_W_LSB = 8;
+  localparam int CONFIG_KMAX_LSB = 16;
+  localparam int CONFIG_RADIX_LSB = 24;
+
   typedef class hk_tb_window;
   typedef class hk_tb_axi_monitor;
   typedef class hk_tb_ring;

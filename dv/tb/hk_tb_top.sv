@@ -1,7 +1,8 @@
 module hk_tb_top #(
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 );
 
   import hk_tb_pkg::*;
@@ -33,7 +34,8 @@ module hk_tb_top #(
   hk_tdec #(
       .NUM_MAP(NUM_MAP),
       .KMAX   (KMAX),
-      .LLR_W  (LLR_W)
+      .LLR_W  (LLR_W),
+      .RADIX  (RADIX)
   ) u_tdec (
       .clk          (clk),
       .rst_n        (ctl.rst_n),
@@ -107,10 +109,10 @@ module hk_tb_top #(
     if (!$value$plusargs("TEST=%s", name)) name = "directed";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2_000_000;
-    $display("top test %s seed %0d, NUM_MAP %0d KMAX %0d LLR_W %0d", name, seed, NUM_MAP, KMAX,
-             LLR_W);
+    $display("top test %s seed %0d, NUM_MAP %0d KMAX %0d LLR_W %0d RADIX %0d", name, seed, NUM_MAP,
+             KMAX, LLR_W, RADIX);
 
-    env   = new(NUM_MAP, KMAX, LLR_W, longint'(seed), ctl, apb, sym, lbl, bus);
+    env   = new(NUM_MAP, KMAX, LLR_W, longint'(seed), ctl, apb, sym, lbl, bus, RADIX);
     tests = new(env);
 
     fork

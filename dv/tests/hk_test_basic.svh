@@ -4,12 +4,18 @@ task hk_top_tests::directed();
   hk_tb_job batch[$];
   bit [31:0] value;
   int waited;
+  int k;
+  int nu;
+
+  // the gate-level run takes the tutorial's 4-state code at a small K
+  if (!$value$plusargs("DIRECTED_K=%d", k)) k = 1024;
+  if (!$value$plusargs("DIRECTED_NU=%d", nu)) nu = 3;
 
   env.power_up();
   env.setup_ring(0, 8, 8, CAP_MAX, 3'b001);
 
-  // QPSK, K = 1,024, 8 states, rate 1/3, on one engine where the bank depth allows
-  cfg = env.decode_cfg(1024, fewest_engines(1024), 3, 0, 1.0 / 3.0);
+  // QPSK, rate 1/3, on one engine where the bank depth allows
+  cfg = env.decode_cfg(k, fewest_engines(k), nu, 0, 1.0 / 3.0);
   job = env.decode_job(cfg, env.esn0_for(cfg, 1.5));
   hk_tb_log::note($sformatf(
                   "model: status %0d crc_ok %0d half_iters %0d nonconv %0d",

@@ -435,3 +435,143 @@ task hk_top_tests::job_errors();
   env.wait_cycles(50);
   env.finish();
 endtask
+
+// π of cfg visits every position once, walked here apart from the model
+function bit hk_top_tests::permutes(hk_job_cfg cfg);
+  bit seen[];
+  seen = new[cfg.k];
+  for (int idx = 0; idx < cfg.k; idx++) begin
+    longint target;
+    target = (longint'(cfg.f1) * idx + longint'(cfg.f2) * idx * idx) % longint'(cfg.k);
+    if (seen[target]) return 1'b0;
+    seen[target] = 1'b1;
+  end
+  return 1'b1;
+endfunction
+
+// most or fewest engines that split a block of k bits into whole segments, 0 for none
+function int hk_top_tests::qpp_engines(int k, bit most);
+  int found;
+  found = 0;
+  for (int p = 1; p <= env.num_map; p++) begin
+    if (k % p == 0 && (k / p) % 8 == 0 && k / p <= segment_limit()) begin
+      found = p;
+      if (!most) break;
+    end
+  end
+  return found;
+endfunction
+
+// A random multiple of step below k that the prime q does not divide.
+function int hk_top_tests::multiple_without(int step, int q, int k);
+  int value;
+  do value = step * $urandom_range((k - 1) / step, 1); while (value % q == 0);
+  return value;
+endfunction
+
+// QPP coefficients at blocks with one, two and three odd prime factors.
+// Valid pairs decode as the model gives, at as many engines as divide the
+// block and at the fewest, and encode to the model's labels. Then, for every
+// odd prime of K, an F1 that it divides and an F2 that it does not divide end
+// decode and encode jobs INVALID with check 10.
+task hk_top_tests::qpp_check();
+  int blocks[6] = '{96, 1016, 120, 280, 840, 1848};
+  int factors[6][3] = '{'{3, 0, 0}, '{127, 0, 0}, '{3, 5, 0}, '{5, 7, 0}, '{3, 5, 7}, '{3, 7, 11}};
+  hk_tb_job batch[$];
+  hk_job_cfg cfg;
+
+  env.power_up();
+  env.source.gap_pct = 10;
+  env.sink.ready_pct = 50;
+  env.setup_ring(0, 64, 64);
+  env.setup_ring(1, 64, 64);
+
+  for (int phase = 0; phase < 4; phase++) begin
+    bit encode;
+    bit valid;
+    encode = phase % 2 == 1;
+    valid  = phase < 2;
+    batch  = {};
+
+    // A decode job that should have been refused would stay posted and hold
+    // its ring's cap, so the posting limit is short while none is valid.
+    if (phase == 2) env.apb.write(REG_POST_TIMEOUT, 32'h1);
+    if (phase == 3) env.apb.write(REG_POST_TIMEOUT, 32'(POST_TIMEOUT_DEFAULT));
+
+    foreach (blocks[b]) begin
+      int k;
+      int p;
+      int rad;
+      k = blocks[b];
+      if (k > env.kmax) continue;
+      p = qpp_engines(k, 1'b1);
+      if (p == 0) continue;
+      rad = 2;
+      foreach (factors[b][i]) if (factors[b][i] != 0) rad *= factors[b][i];
+
+      // the smallest F2 and drawn pairs, at the most engines and the fewest
+      for (int form = 0; valid && form < 3; form++) begin
+        hk_tb_job job;
+        byte unsigned payload[$];
+        if (encode && form != 0) continue;
+        cfg = env.decode_cfg(k, form == 2 ? qpp_engines(k, 1'b0) : p, 3, form % 2, 0.5);
+        if (form == 0) cfg.f2 = rad;
+        hk_tb_log::check(permutes(cfg) && cfg.check(env.kmax, env.num_map) == INV_NONE, $sformatf(
+                         "bench: K %0d P %0d f1 %0d f2 %0d is refused", k, cfg.p, cfg.f1, cfg.f2));
+        if (encode) begin
+          cfg.job_type = JOB_ENCODE;
+          env.place(cfg);
+          repeat ((cfg.k - cfg.filler) / 8) payload.push_back(8'($urandom));
+          job = env.encode_job(cfg, payload);
+        end else begin
+          job = env.decode_job(cfg, env.esn0_for(cfg, 2.5));
+        end
+        env.submit(job, batch.size() % 2);
+        batch.push_back(job);
+      end
+
+      // one odd prime of K broken in F1 or in F2
+      foreach (factors[b][i]) begin
+        int q;
+        q = factors[b][i];
+        if (valid || q == 0) continue;
+        for (int form = 0; form < 2; form++) begin
+          hk_tb_job job;
+          cfg = env.decode_cfg(k, p, 3, 0, 0.5);
+          if (encode) cfg.job_type = JOB_ENCODE;
+          env.place(cfg);
+          if (form == 0) cfg.f1 = multiple_without(q, 2, k);
+          else cfg.f2 = multiple_without(rad / q, q, k);
+          hk_tb_log::check(!permutes(cfg), $sformatf(
+                           "bench: K %0d f1 %0d f2 %0d is a permutation", k, cfg.f1, cfg.f2));
+          hk_tb_log::check(cfg.check(env.kmax, env.num_map) == INV_QPP, $sformatf(
+                           "bench: the model gives code %0d for K %0d f1 %0d f2 %0d",
+                           cfg.check(
+                               env.kmax, env.num_map
+                           ),
+                           k,
+                           cfg.f1,
+                           cfg.f2
+                           ));
+          job = env.early_job(cfg, ST_INVALID);
+          env.submit(job, batch.size() % 2);
+          batch.push_back(job);
+          hk_tb_log::note($sformatf(
+                          "%s: K %0d P %0d f1 %0d f2 %0d, %0d divides f1 or does not divide f2",
+                          job.name(),
+                          k,
+                          cfg.p,
+                          cfg.f1,
+                          cfg.f2,
+                          q
+                          ));
+        end
+      end
+    end
+    hk_tb_log::note(
+        $sformatf(
+        "%0d %s %s jobs", batch.size(), valid ? "valid" : "refused", encode ? "encode" : "decode"));
+    env.wait_jobs(batch, 400000, $sformatf("QPP phase %0d", phase));
+  end
+  env.finish();
+endtask

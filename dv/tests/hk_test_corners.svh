@@ -146,6 +146,7 @@ task hk_top_tests::short_blocks();
   real ebn0[$];
   hk_job_cfg cfg;
   int most;
+  int steps;
 
   env.power_up();
   env.source.gap_pct = 10;
@@ -163,8 +164,10 @@ task hk_top_tests::short_blocks();
     ebn0.push_back(3.0);
   end
 
-  // 8 steps on every engine
-  cfg = env.decode_cfg(8 * most, most, 3, 0, 1.0 / 3.0);
+  // 8 steps on every engine, or the fewest that keep K at 64 or more
+  steps = 8;
+  while (steps * most < 64) steps += 8;
+  cfg = env.decode_cfg(steps * most, most, 3, 0, 1.0 / 3.0);
   cfg.crc_sel = 1;
   cfg.crc_poly = 'h8005;
   cfg.stop_stab = 1;

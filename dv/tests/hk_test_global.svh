@@ -25,7 +25,7 @@ task hk_top_tests::global_regs();
 
   reset_value[0] = ID_RESET;
   reset_value[1] = VERSION_RESET;
-  reset_value[2] = 32'(env.num_map) | (32'(env.llr_w) << 8) | (32'(env.kmax / 1024) << 16);
+  reset_value[2] = env.config_value();
 
   env.power_up();
   check_reset_values();

@@ -16,10 +16,8 @@ function bit hk_top_tests::mapped(int addr);
 endfunction
 
 task hk_top_tests::check_reset_values();
-  bit [31:0] config_value;
-  config_value = 32'(env.num_map) | (32'(env.llr_w) << 8) | (32'(env.kmax / 1024) << 16);
   env.apb.read_check(REG_ID, ID_RESET, '1, "ID");
-  env.apb.read_check(REG_CONFIG, config_value, '1, "CONFIG");
+  env.apb.read_check(REG_CONFIG, env.config_value(), '1, "CONFIG");
   env.apb.read_check(REG_STATUS, 32'h4, '1, "STATUS");
   env.apb.read_check(REG_DROPPED, 32'h0, '1, "DROPPED");
   env.apb.read_check(REG_DMA_TIMEOUT, 32'(DMA_TIMEOUT_DEFAULT), '1, "DMA_TIMEOUT");

@@ -584,6 +584,181 @@ class hk_spill_bench;
 
 endclass
 
+// Bus and register port of one refill kill, sampled in one process so that
+// the kill and the refill's read addresses are counted in the same cycles.
+class hk_refill_watch;
+
+  virtual hk_axi_bus_if bus;
+  virtual hk_tb_apb_if apb;
+  hk_spill_area area;
+  longint unsigned desc_base;
+  longint unsigned desc_end_addr;
+  longint unsigned cq_base;
+  longint unsigned cq_end_addr;
+  int ctrl_addr;
+  int dma_timeout;
+
+  longint unsigned cycle;
+
+  // one run, cycles counted here
+  longint unsigned desc_end;
+  longint unsigned first_ar;
+  longint unsigned kill;
+  // a killed job's unissued transfers are dropped within the release time of the specification
+  localparam int RELEASE_LIMIT = 200;
+  longint unsigned record_aw;
+  longint unsigned ended_latest;
+  int record_writes;
+  int refill_issued;
+  int refill_ended;
+  int issued_after_kill;
+  int presented_after_kill;
+
+  local bit armed;
+  local int desc_id;
+  local bit desc_open;
+  local bit ar_held;
+  local bit aw_held;
+  local longint unsigned issue_cycle[int];
+
+  function new(virtual hk_axi_bus_if bus, virtual hk_tb_apb_if apb);
+    this.bus = bus;
+    this.apb = apb;
+  endfunction
+
+  function void arm(hk_spill_area area, hk_tb_ring ring, int timeout);
+    this.area = area;
+    desc_base = ring.base;
+    desc_end_addr = ring.base + longint'(DESC_BYTES * ring.size);
+    cq_base = ring.cq_base;
+    cq_end_addr = ring.cq_base + longint'(CPL_BYTES * ring.cq_size);
+    ctrl_addr = ring.reg_addr(RING_CTRL);
+    dma_timeout = timeout;
+    desc_end = 0;
+    first_ar = 0;
+    kill = 0;
+    record_aw = 0;
+    ended_latest = 0;
+    record_writes = 0;
+    refill_issued = 0;
+    refill_ended = 0;
+    issued_after_kill = 0;
+    presented_after_kill = 0;
+    desc_open = 1'b0;
+    ar_held = 1'b0;
+    aw_held = 1'b0;
+    issue_cycle.delete();
+    armed = 1'b1;
+  endfunction
+
+  function void disarm();
+    armed = 1'b0;
+  endfunction
+
+  function bit refill_open();
+    return issue_cycle.size() != 0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge bus.clk);
+      cycle++;
+      if (armed && bus.rst_n) sample ();
+    end
+  endtask
+
+  local function bit in_area(longint unsigned addr);
+    return area != null && area.holds(addr);
+  endfunction
+
+  // a refill burst has ended with its last beat, or at its time limit
+  local function longint unsigned ended(int id);
+    return issue_cycle[id] + longint'(dma_timeout);
+  endfunction
+
+  local function void sample ();
+    bit ar_refill;
+    bit aw_record;
+
+    // read addresses
+    ar_refill = bus.arvalid && in_area(longint'(bus.araddr));
+    if (ar_refill && !ar_held) begin
+      if (first_ar == 0) first_ar = cycle;
+      if (kill != 0) presented_after_kill++;
+      if (kill != 0 && cycle > kill + RELEASE_LIMIT) begin
+        hk_tb_log::error($sformatf("refill read of %h presented %0d cycles after the abort",
+                                   longint'(bus.araddr), cycle - kill));
+      end
+      if (record_aw != 0) begin
+        hk_tb_log::error(
+            $sformatf(
+            "refill read of %h presented after the record's write address", longint'(bus.araddr)));
+      end
+    end
+    ar_held = ar_refill && !bus.arready;
+    if (bus.arvalid && bus.arready) begin
+      longint unsigned addr;
+      addr = longint'(bus.araddr);
+      if (in_area(addr)) begin
+        issue_cycle[int'(bus.arid)] = cycle;
+        refill_issued++;
+        if (kill != 0) issued_after_kill++;
+      end else if (addr >= desc_base && addr < desc_end_addr) begin
+        desc_id   = int'(bus.arid);
+        desc_open = 1'b1;
+      end
+    end
+
+    // read data
+    if (bus.rvalid && bus.rready && bus.rlast) begin
+      int id;
+      id = int'(bus.rid);
+      if (desc_open && id == desc_id) begin
+        desc_end  = cycle;
+        desc_open = 1'b0;
+      end
+      if (issue_cycle.exists(id)) begin
+        longint unsigned end_cycle;
+        end_cycle = cycle < ended(id) ? cycle : ended(id);
+        if (end_cycle > ended_latest) ended_latest = end_cycle;
+        issue_cycle.delete(id);
+        refill_ended++;
+      end
+    end
+
+    // kill on the register port
+    if (apb.psel && apb.penable && apb.pready && apb.pwrite && int'(apb.paddr) == ctrl_addr &&
+        apb.pwdata[1] && kill == 0)
+      kill = cycle;
+
+    // The record's write address must follow the end of every refill burst
+    // issued, which is its last beat or its time limit, whichever is first.
+    aw_record = bus.awvalid && longint'(bus.awaddr) >= cq_base &&
+        longint'(bus.awaddr) < cq_end_addr;
+    if (aw_record && !aw_held) begin
+      if (record_aw == 0) record_aw = cycle;
+      foreach (issue_cycle[id]) begin
+        if (cycle <= ended(id)) begin
+          hk_tb_log::error($sformatf(
+                           "record address in cycle %0d while refill read ID %0d, issued in cycle %0d, has neither ended nor reached its limit",
+                           cycle,
+                           id,
+                           issue_cycle[id]
+                           ));
+        end
+      end
+      if (ended_latest != 0 && cycle <= ended_latest) begin
+        hk_tb_log::error(
+            $sformatf(
+            "record address in cycle %0d, a refill read ended in cycle %0d", cycle, ended_latest));
+      end
+    end
+    aw_held = aw_record && !bus.awready;
+    if (aw_record && bus.awready) record_writes++;
+  endfunction
+
+endclass
+
 // New data and retransmissions at other redundancy versions, combined into
 // one process each: K = 1,024 over three versions, K = 64, a transmission
 // that wraps the circular buffer, and saturating sums.
@@ -1626,5 +1801,228 @@ task hk_top_tests::refill_expire();
     bench.settle();
   end
   env.slave_cfg.ar_ready_pct = ready_pct;
+  env.finish();
+endtask
+
+// A posted retransmission whose image was spilled is aborted in every cycle
+// from 4 before to 12 after the first read address of its prefetch refill,
+// one job per cycle. The refill is read in time in one pass and runs past its
+// limit in the other. Every job ends ABORTED with one record, whose write
+// address follows the end of every refill burst issued for it, and the image
+// stays whole in memory for the retransmission that decodes at the end.
+task hk_top_tests::refill_window();
+  localparam int FIRST_OFFSET = -4;
+  localparam int LAST_OFFSET = 12;
+  localparam int TRIES = 3;
+  localparam int LATE_TIMEOUT = 150;
+  hk_spill_bench bench;
+  hk_refill_watch watch;
+  hk_codeword words[$];
+  hk_codeword word;
+  hk_tb_job round[$];
+  hk_tb_job killed;
+  hk_tb_job job;
+  hk_job_cfg cfg;
+  hk_axi_region late;
+  hk_spill_area area;
+  int procs[$];
+  int spilled[$];
+  int image[$];
+  int zeros[$];
+  bit state[3];
+  int lead;
+  int port_delay;
+  bit [31:0] value;
+  int waited;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  watch = new(env.bus, env.apb_vif);
+  fork
+    watch.run();
+  join_none
+  for (int r = 0; r < 2; r++) env.setup_ring(r, 8, 8);
+
+  // one image more than the slots, so that one is spilled
+  for (int n = 0; n <= SB_SLOTS; n++) begin
+    cfg = env.decode_cfg(1024, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 300000, "new data");
+  bench.settle();
+  bench.watch.spilled(procs, spilled);
+  if (spilled.size() == 0) begin
+    hk_tb_log::error($sformatf("none of %0d images was spilled", procs.size()));
+    env.finish();
+    return;
+  end
+  area = bench.watch.areas[spilled[0]];
+
+  // new data that passes its CRC frees a slot on chip for the refill
+  foreach (words[n]) begin
+    if (bench.watch.areas[words[n].cfg.proc].writes == 0) word = words[n];
+  end
+  cfg = word.cfg.copy();
+  cfg.tag = env.new_tag();
+  cfg.data_addr = longint'(env.new_buffer((cfg.k - cfg.filler) / 8));
+  job = bench.transmission(word, cfg, env.esn0_for(cfg, 6.0));
+  hk_tb_log::check(job.expected.crc_ok, "the model does not pass the new data that frees a slot");
+  env.submit(job, 1);
+  round = {job};
+  env.wait_jobs(round, 100000, "new data that frees a slot");
+  bench.settle();
+  foreach (words[n]) if (words[n].cfg.proc == area.proc) word = words[n];
+
+  // Cycles from the descriptor's last beat to the first refill address, as
+  // the last kill after it measured, and from the call of the abort write to
+  // its access phase, corrected by the offset each run hits.
+  lead = -1;
+  port_delay = 3;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    bit covered [int];
+    int timeout;
+    int runs;
+    timeout = DMA_TIMEOUT_DEFAULT;
+    if (pass == 1) begin
+      timeout = LATE_TIMEOUT;
+      env.apb.write(REG_DMA_TIMEOUT, 32'(timeout));
+      late = new(area.base, area.size, REGION_LATE, 2 * LATE_TIMEOUT, 3 * LATE_TIMEOUT);
+      env.slave.add_region(late);
+    end
+
+    runs = 0;
+    while (covered.size() < LAST_OFFSET - FIRST_OFFSET + 1 &&
+           runs < TRIES * (LAST_OFFSET - FIRST_OFFSET + 1)) begin
+      int offset;
+      int seen;
+      bit calibrating;
+      longint unsigned launch;
+
+      // the lowest offset not yet hit, or a late one while the lead is unknown
+      offset = FIRST_OFFSET;
+      while (covered.exists(offset)) offset++;
+
+      bench.save(area.proc, image, state);
+      killed = bench.retransmission(word, word.cfg.ncb() / 2, 1800, env.esn0_for(word.cfg, 2.0));
+      bench.restore(area.proc, image, state);
+      killed.auto_burst = 1'b0;
+      killed.expected   = env.model.record(killed.cfg, 0, ST_ABORTED);
+      watch.arm(area, env.rings[0], timeout);
+      env.submit(killed, 0);
+
+      waited = 0;
+      while (watch.desc_end == 0 && waited < 20000) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      calibrating = lead < 0;
+      if (calibrating) begin
+        while (watch.first_ar == 0 && waited < 20000) begin
+          env.wait_cycles(1);
+          waited++;
+        end
+        if (watch.first_ar == 0) begin
+          hk_tb_log::error(
+              $sformatf(
+              "pass %0d: no refill read of process %0d while its job was posted", pass, area.proc));
+          break;
+        end
+        launch = watch.first_ar + longint'(LAST_OFFSET / 2);
+      end else begin
+        launch = watch.desc_end + longint'(lead + offset - port_delay);
+      end
+      while (watch.cycle < launch && waited < 20000) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      env.apb.write(env.rings[0].reg_addr(RING_CTRL), 32'((env.rings[0].cap << 8) | 2));
+
+      round = {killed};
+      env.wait_jobs(round, 20000, "aborted retransmission");
+      waited = 0;
+      do begin
+        env.wait_cycles(20);
+        env.apb.read(env.rings[0].reg_addr(RING_STATUS), value);
+        waited += 20;
+      end while (!value[0] && waited < 4000);
+      hk_tb_log::check(value[0] == 1'b1, $sformatf(
+                       "ring 0 RING_STATUS reads %08h after the abort", value));
+      env.apb.write(env.rings[0].reg_addr(RING_STATUS), 32'h1);
+      waited = 0;
+      while ((watch.refill_open() || watch.record_writes == 0) && waited < 4000) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      env.wait_cycles(50);
+      env.apb.write(env.rings[0].reg_addr(RING_CTRL), env.rings[0].ctrl_value(1'b1));
+
+      // a kill before the first address may move it, so only a later kill measures the lead
+      if (watch.first_ar != 0 && watch.first_ar <= watch.kill)
+        lead = int'(watch.first_ar - watch.desc_end);
+      if (watch.first_ar != 0) begin
+        seen = int'(longint'(watch.kill) - longint'(watch.first_ar));
+      end else begin
+        seen = int'(longint'(watch.kill) - longint'(watch.desc_end) - longint'(lead));
+      end
+      watch.disarm();
+      if (!calibrating) port_delay += seen - offset;
+      if (port_delay < 1) port_delay = 1;
+      hk_tb_log::note($sformatf(
+                      "pass %0d run %0d: kill at %0d from the first refill address (lead %0d), %0d bursts issued, %0d presented and %0d issued after the kill, record %0d cycles after the kill",
+                      pass,
+                      runs,
+                      seen,
+                      lead,
+                      watch.refill_issued,
+                      watch.presented_after_kill,
+                      watch.issued_after_kill,
+                      longint'(watch.record_aw) - longint'(watch.kill)
+                      ));
+      hk_tb_log::check(watch.kill != 0 && watch.record_aw > watch.kill, $sformatf(
+                       "pass %0d run %0d: kill in cycle %0d, record address in cycle %0d",
+                       pass,
+                       runs,
+                       watch.kill,
+                       watch.record_aw
+                       ));
+      hk_tb_log::check(
+          watch.record_writes == 1, $sformatf(
+          "pass %0d run %0d: %0d record writes for the aborted job", pass, runs, watch.record_writes
+          ));
+      hk_tb_log::check(!watch.refill_open() && watch.refill_ended == watch.refill_issued, $sformatf(
+                       "pass %0d run %0d: %0d of %0d refill bursts ended",
+                       pass,
+                       runs,
+                       watch.refill_ended,
+                       watch.refill_issued
+                       ));
+      if (seen >= FIRST_OFFSET && seen <= LAST_OFFSET) covered[seen] = 1'b1;
+      runs++;
+    end
+
+    hk_tb_log::check(covered.size() == LAST_OFFSET - FIRST_OFFSET + 1, $sformatf(
+                     "pass %0d: kills hit %0d of the %0d offsets in %0d runs",
+                     pass,
+                     covered.size(),
+                     LAST_OFFSET - FIRST_OFFSET + 1,
+                     runs
+                     ));
+    bench.settle();
+  end
+  env.slave.regions.delete();
+  env.apb.write(REG_DMA_TIMEOUT, 32'(DMA_TIMEOUT_DEFAULT));
+  bench.settle();
+
+  // the image was never bound, so the retransmission refills it whole
+  repeat (word.cfg.ncb()) zeros.push_back(0);
+  job = bench.unlike_image(word, zeros, env.esn0_for(word.cfg, 1.0));
+  env.submit(job, 1);
+  round = {job};
+  env.wait_jobs(round, 100000, "retransmission after the kills");
   env.finish();
 endtask

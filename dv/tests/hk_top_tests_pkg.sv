@@ -108,6 +108,7 @@ package hk_top_tests_pkg;
         "regs": regs();
         "global_regs": global_regs();
         "invalid": invalid();
+        "qpp": qpp_check();
         "job_errors": job_errors();
         "cq_full": cq_full();
         "abort_reuse": abort_reuse();
@@ -142,12 +143,18 @@ package hk_top_tests_pkg;
         "spill_abort": spill_abort();
         "refill_kill": refill_kill();
         "refill_expire": refill_expire();
+        "refill_window": refill_window();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
         "reset_refill": reset_spill_transfer(1'b1);
         "idle": idle_status();
         "inject": inject_rearm();
+        "stop_rules": stop_rules();
+        "stop_mirror": stop_mirror();
+        "crc_cost": crc_cost();
+        "radix_throughput": radix_throughput();
+        "half_iter": half_iter();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -167,6 +174,7 @@ package hk_top_tests_pkg;
     extern task regs();
     extern task global_regs();
     extern task invalid();
+    extern task qpp_check();
     extern task job_errors();
     extern task cq_full();
     extern task abort_reuse();
@@ -194,6 +202,7 @@ package hk_top_tests_pkg;
     extern task spill_abort();
     extern task refill_kill();
     extern task refill_expire();
+    extern task refill_window();
     extern task rings();
     extern task reset_rings();
     extern task reset_spill_transfer(bit refill);
@@ -201,6 +210,9 @@ package hk_top_tests_pkg;
     extern task first_cycle_read(int addr, bit [31:0] expected, string name);
 
     extern function int invalid_case(hk_job_cfg cfg, int index);
+    extern function bit permutes(hk_job_cfg cfg);
+    extern function int qpp_engines(int k, bit most);
+    extern function int multiple_without(int step, int q, int k);
     extern function bit mapped(int addr);
     extern task check_reset_values();
     extern task ring_registers(int ring);
@@ -261,6 +273,22 @@ package hk_top_tests_pkg;
     extern task inject_double_series();
     extern task inject_rearm();
 
+    // stop rules and decode time across radices
+    extern function int build_radix();
+    extern function hk_tb_burst coded_burst(hk_job_cfg cfg, real ebn0_db);
+    extern function hk_tb_job burst_job(hk_job_cfg cfg, hk_tb_burst symbols);
+    extern function void stop_trace(hk_job_cfg cfg, hk_tb_burst symbols, output bit crc_at[$],
+                                    output bit stable_at[$]);
+    extern function int first_stop(bit crc_at[$], bit stable_at[$]);
+    extern task stop_pairs(hk_job_cfg cfg, hk_tb_burst symbols, int n, bit crc_first);
+    extern task stop_rules();
+    extern task stop_mirror();
+    extern function void steady_bus();
+    extern task timed_job(hk_tb_job job, output longint cycles);
+    extern task crc_cost();
+    extern task radix_throughput();
+    extern task half_iter();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -279,5 +307,6 @@ package hk_top_tests_pkg;
   `include "hk_test_rings.svh"
   `include "hk_test_idle.svh"
   `include "hk_test_inject.svh"
+  `include "hk_test_radix.svh"
 
 endpackage
