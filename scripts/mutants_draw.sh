@@ -1,15 +1,27 @@
 #!/usr/bin/env bash
-# usage: mutants_draw.sh UNIT TEST [CONTROL DATA]
+# usage: mutants_draw.sh UNIT TEST [CONTROL DATA [FILE...]]
 # Draws CONTROL lines of control logic and DATA lines of datapath from rtl/UNIT
 # with shuf, gives each one fault from the fixed operator list, and appends the
-# rows to dv/mutants/mutants.tsv. Rows are only ever added.
+# rows to dv/mutants/mutants.tsv. Rows are only ever added. Files named after
+# DATA (such as hk_map_acs4.sv) restrict the draw to those files of the unit.
 set -euo pipefail
 
 unit=$1
 test=$2
 n_control=${3:-2}
 n_data=${4:-1}
+shift $(($# < 4 ? $# : 4))
 table=dv/mutants/mutants.tsv
+
+sources=()
+if [ $# -gt 0 ]; then
+  for name in "$@"; do
+    [ -f "rtl/$unit/$name" ] || { echo "no file rtl/$unit/$name" >&2; exit 1; }
+    sources+=("rtl/$unit/$name")
+  done
+else
+  sources=(rtl/"$unit"/*.sv)
+fi
 
 # fixed operator list: pattern, replacement (first match on the line)
 ops=(
@@ -34,7 +46,7 @@ ops=(
 
 # code lines only: no comments, declarations, ports, assertions or instances
 candidates() {
-  grep -n -H -E '(==|!=|&&|\|\||<|>|\+| - |1'"'"'b[01]| & | \| | \^ )' rtl/"$unit"/*.sv |
+  grep -n -H -E '(==|!=|&&|\|\||<|>|\+| - |1'"'"'b[01]| & | \| | \^ )' "${sources[@]}" |
     grep -v -E ':[[:space:]]*(//|input|output|logic|localparam|parameter|typedef|import|assert|assume|cover|function|module|for \(|\.)' |
     grep -v -E ':[0-9]+:[[:space:]]*$'
 }
@@ -43,12 +55,13 @@ control_re='(if \(|else|case|_valid|_ready|state|busy|done|kill|start|last|_en\b
 
 emit() {
   local kind=$1 count=$2 pool
+  [ "$count" -gt 0 ] || return 0
   if [ "$kind" = control ]; then
     pool=$(candidates | grep -E "$control_re" || true)
   else
     pool=$(candidates | grep -v -E "$control_re" || true)
   fi
-  [ -n "$pool" ] || { echo "no $kind lines in rtl/$unit" >&2; exit 1; }
+  [ -n "$pool" ] || { echo "no $kind lines in ${sources[*]}" >&2; exit 1; }
   local written=0
   while IFS= read -r hit; do
     [ "$written" -lt "$count" ] || break

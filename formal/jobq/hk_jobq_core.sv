@@ -29,16 +29,12 @@ module hk_jobq_core
     input  logic      [     SLOT_W-1:0] evt_handle       [  NUM_UNITS],
     input  logic      [END_SOURCES-1:0] end_effective,
     input  logic      [     SLOT_W-1:0] end_handle       [END_SOURCES],
-    input  status_e                     end_status       [END_SOURCES],
-    input  logic      [   DETAIL_W-1:0] end_detail       [END_SOURCES],
-    input  logic                        end_crc_ok       [END_SOURCES],
-    input  logic                        end_nonconv      [END_SOURCES],
-    input  logic      [     ITER_W-1:0] end_half_iters   [END_SOURCES],
     input  logic                        abort_kill_valid,
     input  logic      [     SLOT_W-1:0] abort_kill_handle,
     input  logic      [      SLOTS-1:0] wr_pending,
     input  logic                        ordered_valid,
     input  logic      [     SLOT_W-1:0] ordered_handle,
+    input  end_rec_t                    ordered_rec,
     input  logic      [      RINGS-1:0] cq_blocked,
     input  logic      [ AXI_ADDR_W-1:0] cq_addr          [      RINGS],
     input  logic      [      RINGS-1:0] cq_phase,
@@ -66,6 +62,7 @@ module hk_jobq_core
   logic      [      RINGS-1:0] ring_pending;
   logic      [    COUNT_W-1:0] ring_jobs         [RINGS];
   logic      [    COUNT_W-1:0] ring_reserved     [RINGS];
+  logic      [      RINGS-1:0] ring_settled;
   logic                        idle;
   logic      [     SLOT_W-1:0] result_handle;
   status_e                     result_status;
@@ -119,11 +116,9 @@ module hk_jobq_core
       .evt_handle(evt_handle),
       .end_effective(end_effective),
       .end_handle(end_handle),
-      .end_status(end_status),
-      .end_detail(end_detail),
-      .end_crc_ok(end_crc_ok),
-      .end_nonconv(end_nonconv),
-      .end_half_iters(end_half_iters),
+      .ordered_valid(ordered_valid),
+      .ordered_handle(ordered_handle),
+      .ordered_rec(ordered_rec),
       .abort_kill_valid(abort_kill_valid),
       .abort_kill_handle(abort_kill_handle),
       .cpl_done_valid(cpl_done_valid),
@@ -141,6 +136,7 @@ module hk_jobq_core
       .ring_pending(ring_pending),
       .ring_jobs(ring_jobs),
       .ring_reserved(ring_reserved),
+      .ring_settled(ring_settled),
       .idle(idle),
       .result_handle(result_handle),
       .result_status(result_status),
@@ -214,6 +210,7 @@ module hk_jobq_core
     ring_jobs[RINGS-1],
     ring_reserved[0],
     ring_reserved[RINGS-1],
+    ring_settled,
     idle,
     cpl_done_valid,
     cpl_done_handle,

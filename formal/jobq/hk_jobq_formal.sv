@@ -69,11 +69,7 @@ module hk_jobq_formal
   logic      [  NUM_UNITS-1:0] evt_valid;
   logic      [END_SOURCES-1:0] end_valid;
   logic      [     SLOT_W-1:0] end_handle       [END_SOURCES];
-  status_e                     end_status       [END_SOURCES];
-  logic      [   DETAIL_W-1:0] end_detail       [END_SOURCES];
-  logic                        end_crc_ok       [END_SOURCES];
-  logic                        end_nonconv      [END_SOURCES];
-  logic      [     ITER_W-1:0] end_half_iters   [END_SOURCES];
+  end_rec_t                    end_rec          [END_SOURCES];
   logic      [END_SOURCES-1:0] end_effective;
   logic                        abort_kill_valid;
   logic      [     SLOT_W-1:0] cpl_done_handle;
@@ -84,6 +80,7 @@ module hk_jobq_formal
   logic      [      SLOTS-1:0] queued;
   logic                        ordered_valid;
   logic      [     SLOT_W-1:0] ordered_handle;
+  end_rec_t                    ordered_rec;
   logic                        wr_req_valid;
   logic      [     SLOT_W-1:0] wr_req_handle;
   logic      [            3:0] wr_req_tag;
@@ -119,8 +116,10 @@ module hk_jobq_formal
       logic held;
       held = hold_q[evt_handle[u]][u];
       case (evt_kind[u])
+        // the soft buffer also takes a posted job that no unit holds, for its prefetch refill
         EVT_TAKE:
-        evt_valid[u] = rst_n && evt_req[u] && hold_q[evt_handle[u]] != '0 && !kill[evt_handle[u]];
+        evt_valid[u] = rst_n && evt_req[u] && !kill[evt_handle[u]] && (hold_q[evt_handle[u]] != '0 ||
+            (u == int'(UNIT_SOFTBUF) && posted[evt_handle[u]]));
         EVT_RELEASED: evt_valid[u] = rst_n && evt_req[u] && held && kill[evt_handle[u]];
         EVT_PASS, EVT_DONE, EVT_ERROR, EVT_ECC_CORR:
         evt_valid[u] = rst_n && evt_req[u] && held && !kill[evt_handle[u]];
@@ -134,23 +133,20 @@ module hk_jobq_formal
     end_valid = '0;
     for (int i = 0; i < END_SOURCES; i++) begin
       end_handle[i] = '0;
-      end_status[i] = ST_OK;
-      end_detail[i] = '0;
-      end_crc_ok[i] = 1'b0;
-      end_nonconv[i] = 1'b0;
-      end_half_iters[i] = '0;
+      end_rec[i] = '0;
+      end_rec[i].status = ST_OK;
     end
-    end_valid[END_CHECK]  = final_valid && final_outcome == OUTCOME_END;
+    end_valid[END_CHECK] = final_valid && final_outcome == OUTCOME_END;
     end_handle[END_CHECK] = final_handle;
-    end_status[END_CHECK] = final_status;
+    end_rec[END_CHECK].status = final_status;
     for (int u = 0; u < NUM_UNITS; u++) begin
       end_valid[END_UNIT+u] = evt_valid[u] && (evt_kind[u] == EVT_ERROR || evt_kind[u] == EVT_DONE);
       end_handle[END_UNIT+u] = evt_handle[u];
-      end_status[END_UNIT+u] = evt_kind[u] == EVT_DONE ? ST_OK : evt_status[u];
+      end_rec[END_UNIT+u].status = evt_kind[u] == EVT_DONE ? ST_OK : evt_status[u];
     end
-    end_valid[END_SWEEP]  = rst_n && sweep_req && busy[sweep_handle];
+    end_valid[END_SWEEP] = rst_n && sweep_req && busy[sweep_handle];
     end_handle[END_SWEEP] = sweep_handle;
-    end_status[END_SWEEP] = sweep_abort ? ST_ABORTED : ST_NO_BURST;
+    end_rec[END_SWEEP].status = sweep_abort ? ST_ABORTED : ST_NO_BURST;
   end
 
   assign abort_kill_valid = end_valid[END_SWEEP] && sweep_abort;
@@ -167,11 +163,13 @@ module hk_jobq_formal
       .rst_n(rst_n),
       .src_valid(end_valid),
       .src_handle(end_handle),
+      .src_rec(end_rec),
       .busy(busy),
       .ended(ended),
       .effective(end_effective),
       .ordered_valid(ordered_valid),
-      .ordered_handle(ordered_handle)
+      .ordered_handle(ordered_handle),
+      .ordered_rec(ordered_rec)
   );
 
   always_comb begin
@@ -204,16 +202,12 @@ module hk_jobq_formal
       .evt_handle(evt_handle_flat),
       .end_effective(end_effective),
       .end_handle(end_handle),
-      .end_status(end_status),
-      .end_detail(end_detail),
-      .end_crc_ok(end_crc_ok),
-      .end_nonconv(end_nonconv),
-      .end_half_iters(end_half_iters),
       .abort_kill_valid(abort_kill_valid),
       .abort_kill_handle(sweep_handle),
       .wr_pending(wr_pending),
       .ordered_valid(ordered_valid),
       .ordered_handle(ordered_handle),
+      .ordered_rec(ordered_rec),
       .cq_blocked(cq_blocked),
       .cq_addr(cq_addr),
       .cq_phase('0),
@@ -334,6 +328,9 @@ module hk_jobq_formal
       c_record_and_release :
       cover (wr_done_valid && cpl_done_handle == '0 && busy_q[1] && !busy[1]);
       c_reuse : cover (alloc_valid && free_handle == '0 && cpl_seen_q[0]);
+      c_prefetch_hold :
+      cover (evt_valid[UNIT_SOFTBUF] && evt_kind[UNIT_SOFTBUF] == EVT_TAKE
+          && posted[evt_handle[UNIT_SOFTBUF]] && hold_q[evt_handle[UNIT_SOFTBUF]] == '0);
     end
   end
 

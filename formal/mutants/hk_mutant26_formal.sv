@@ -27,11 +27,7 @@ module hk_mutant26_formal
     input logic [SLOT_W-1:0] evt_handle[NUM_UNITS],
     input logic [END_SOURCES-1:0] end_valid,
     input logic [SLOT_W-1:0] end_handle[END_SOURCES],
-    input status_e end_status[END_SOURCES],
-    input logic [DETAIL_W-1:0] end_detail[END_SOURCES],
-    input logic end_crc_ok[END_SOURCES],
-    input logic end_nonconv[END_SOURCES],
-    input logic [ITER_W-1:0] end_half_iters[END_SOURCES],
+    input end_rec_t end_rec[END_SOURCES],
     input logic abort_kill_valid,
     input logic [SLOT_W-1:0] abort_kill_handle,
     input logic [SLOTS-1:0] wr_pending,
@@ -58,52 +54,87 @@ module hk_mutant26_formal
 
   // validation ends a job only with an error status, as a_check_end_not_ok proves in hk_desc_check
   always_comb begin
-    assume (!end_valid[END_CHECK] || end_status[END_CHECK] != ST_OK);
+    assume (!end_valid[END_CHECK] || end_rec[END_CHECK].status != ST_OK);
   end
 
-  // end order, shared by both sides while their slot states agree
-  logic [      SLOTS-1:0] busy_gold;
-  logic [      SLOTS-1:0] ended_gold;
-  logic [      SLOTS-1:0] busy_mutant;
-  logic [      SLOTS-1:0] ended_mutant;
-  logic [END_SOURCES-1:0] end_effective;
-  logic                   ordered_valid;
-  logic [     SLOT_W-1:0] ordered_handle;
-  logic [         2047:0] seen_gold;
-  logic [         2047:0] seen_mutant;
+  // a result with CRC_OK dropped where the status is not OK, where the two sides may differ
+  function automatic end_rec_t seen_rec(input end_rec_t rec);
+    seen_rec = rec;
+    if (rec.status != ST_OK) begin
+      seen_rec.crc_ok = 1'b0;
+    end
+  endfunction
+
+  // the END_CHECK row of the end sources as the row's old and new text set it
+  end_rec_t rec_gold  [END_SOURCES];
+  end_rec_t rec_mutant[END_SOURCES];
+
+  always_comb begin
+    for (int i = 0; i < END_SOURCES; i++) begin
+      rec_gold[i]   = end_rec[i];
+      rec_mutant[i] = end_rec[i];
+    end
+    rec_gold[END_CHECK].crc_ok   = 1'b0;
+    rec_mutant[END_CHECK].crc_ok = 1'b1;
+  end
+
+  // end order, job table and completion writer, once with each CRC_OK of a validation end
+  logic     [      SLOTS-1:0] busy_gold;
+  logic     [      SLOTS-1:0] ended_gold;
+  logic     [      SLOTS-1:0] busy_mutant;
+  logic     [      SLOTS-1:0] ended_mutant;
+  logic     [END_SOURCES-1:0] effective_gold;
+  logic     [END_SOURCES-1:0] effective_mutant;
+  logic                       ordered_valid_gold;
+  logic                       ordered_valid_mutant;
+  logic     [     SLOT_W-1:0] ordered_handle_gold;
+  logic     [     SLOT_W-1:0] ordered_handle_mutant;
+  end_rec_t                   ordered_rec_gold;
+  end_rec_t                   ordered_rec_mutant;
+  logic     [         2047:0] seen_gold;
+  logic     [         2047:0] seen_mutant;
 
   hk_job_end #(
       .SLOTS(SLOTS)
-  ) u_job_end (
+  ) u_end_gold (
       .clk(clk),
       .rst_n(rst_n),
       .src_valid(end_valid),
       .src_handle(end_handle),
+      .src_rec(rec_gold),
       .busy(busy_gold),
       .ended(ended_gold),
-      .effective(end_effective),
-      .ordered_valid(ordered_valid),
-      .ordered_handle(ordered_handle)
+      .effective(effective_gold),
+      .ordered_valid(ordered_valid_gold),
+      .ordered_handle(ordered_handle_gold),
+      .ordered_rec(ordered_rec_gold)
   );
 
-  // the END_CHECK row of the end sources as the row's old and new text set it
-  logic crc_ok_gold  [END_SOURCES];
-  logic crc_ok_mutant[END_SOURCES];
+  hk_job_end #(
+      .SLOTS(SLOTS)
+  ) u_end_mutant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .src_valid(end_valid),
+      .src_handle(end_handle),
+      .src_rec(rec_mutant),
+      .busy(busy_mutant),
+      .ended(ended_mutant),
+      .effective(effective_mutant),
+      .ordered_valid(ordered_valid_mutant),
+      .ordered_handle(ordered_handle_mutant),
+      .ordered_rec(ordered_rec_mutant)
+  );
 
-  always_comb begin
-    for (int i = 0; i < END_SOURCES; i++) begin
-      crc_ok_gold[i]   = i == END_CHECK ? 1'b0 : end_crc_ok[i];
-      crc_ok_mutant[i] = i == END_CHECK ? 1'b1 : end_crc_ok[i];
-    end
-  end
-
-  // job table and completion writer, once with each CRC_OK of a validation end
   hk_jobq_core #(
       .SLOTS(SLOTS),
       .RINGS(RINGS)
   ) u_gold (
       .*,
-      .end_crc_ok(crc_ok_gold),
+      .end_effective(effective_gold),
+      .ordered_valid(ordered_valid_gold),
+      .ordered_handle(ordered_handle_gold),
+      .ordered_rec(ordered_rec_gold),
       .busy(busy_gold),
       .ended(ended_gold),
       .seen(seen_gold)
@@ -114,15 +145,27 @@ module hk_mutant26_formal
       .RINGS(RINGS)
   ) u_mutant (
       .*,
-      .end_crc_ok(crc_ok_mutant),
+      .end_effective(effective_mutant),
+      .ordered_valid(ordered_valid_mutant),
+      .ordered_handle(ordered_handle_mutant),
+      .ordered_rec(ordered_rec_mutant),
       .busy(busy_mutant),
       .ended(ended_mutant),
       .seen(seen_mutant)
   );
 
+  localparam int BANKS = SLOTS < 8 ? SLOTS : 8;
+  localparam int ROWS = SLOTS / BANKS;
+
   // both sides power up in the same state, then take the reset together
   always_comb begin
     if (first_q) begin
+      assume (u_end_gold.entry_q == u_end_mutant.entry_q);
+      assume (u_end_gold.head_q == u_end_mutant.head_q);
+      assume (u_end_gold.tail_q == u_end_mutant.tail_q);
+      assume (u_end_gold.count_q == u_end_mutant.count_q);
+      assume (u_end_gold.ordered_valid_q == u_end_mutant.ordered_valid_q);
+      assume (u_end_gold.ordered_q == u_end_mutant.ordered_q);
       assume (u_gold.u_job_table.busy_q == u_mutant.u_job_table.busy_q);
       assume (u_gold.u_job_table.ended_q == u_mutant.u_job_table.ended_q);
       assume (u_gold.u_job_table.kill_q == u_mutant.u_job_table.kill_q);
@@ -134,12 +177,10 @@ module hk_mutant26_formal
       assume (u_gold.u_job_table.hold_q == u_mutant.u_job_table.hold_q);
       assume (u_gold.u_job_table.ring_q == u_mutant.u_job_table.ring_q);
       assume (u_gold.u_job_table.proc_q == u_mutant.u_job_table.proc_q);
-      assume (u_gold.u_job_table.status_q == u_mutant.u_job_table.status_q);
-      assume (u_gold.u_job_table.detail_q == u_mutant.u_job_table.detail_q);
-      assume (u_gold.u_job_table.crc_ok_q == u_mutant.u_job_table.crc_ok_q);
-      assume (u_gold.u_job_table.nonconv_q == u_mutant.u_job_table.nonconv_q);
-      assume (u_gold.u_job_table.half_iters_q == u_mutant.u_job_table.half_iters_q);
+      assume (u_gold.u_job_table.rec_q == u_mutant.u_job_table.rec_q);
       assume (u_gold.u_job_table.ecc_q == u_mutant.u_job_table.ecc_q);
+      assume (u_gold.u_job_table.ring_pending_q == u_mutant.u_job_table.ring_pending_q);
+      assume (u_gold.u_job_table.reserved_counted_q == u_mutant.u_job_table.reserved_counted_q);
       assume (u_gold.u_job_table.ring_jobs_q == u_mutant.u_job_table.ring_jobs_q);
       assume (u_gold.u_job_table.ring_reserved_q == u_mutant.u_job_table.ring_reserved_q);
       assume (u_gold.u_cpl_writer.listed_q == u_mutant.u_cpl_writer.listed_q);
@@ -168,10 +209,17 @@ module hk_mutant26_formal
     end
   end
 
-  // Induction strengthening, proved with the rest: the two sides differ only in the stored
-  // CRC_OK of a slot whose status is not OK.
+  // Induction strengthening, proved with the rest: the two sides differ only in the CRC_OK of a
+  // result whose status is not OK, in the end queue and in the job table.
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      a_same_end_head_q : assert (u_end_gold.head_q == u_end_mutant.head_q);
+      a_same_end_tail_q : assert (u_end_gold.tail_q == u_end_mutant.tail_q);
+      a_same_end_count_q : assert (u_end_gold.count_q == u_end_mutant.count_q);
+      a_same_end_valid_q : assert (u_end_gold.ordered_valid_q == u_end_mutant.ordered_valid_q);
+      a_same_end_handle_q : assert (u_end_gold.ordered_q.handle == u_end_mutant.ordered_q.handle);
+      a_same_end_rec_q :
+      assert (seen_rec(u_end_gold.ordered_q.rec) == seen_rec(u_end_mutant.ordered_q.rec));
       a_same_table_busy_q : assert (u_gold.u_job_table.busy_q == u_mutant.u_job_table.busy_q);
       a_same_table_ended_q : assert (u_gold.u_job_table.ended_q == u_mutant.u_job_table.ended_q);
       a_same_table_kill_q : assert (u_gold.u_job_table.kill_q == u_mutant.u_job_table.kill_q);
@@ -187,13 +235,11 @@ module hk_mutant26_formal
       a_same_table_hold_q : assert (u_gold.u_job_table.hold_q == u_mutant.u_job_table.hold_q);
       a_same_table_ring_q : assert (u_gold.u_job_table.ring_q == u_mutant.u_job_table.ring_q);
       a_same_table_proc_q : assert (u_gold.u_job_table.proc_q == u_mutant.u_job_table.proc_q);
-      a_same_table_status_q : assert (u_gold.u_job_table.status_q == u_mutant.u_job_table.status_q);
-      a_same_table_detail_q : assert (u_gold.u_job_table.detail_q == u_mutant.u_job_table.detail_q);
-      a_same_table_nonconv_q :
-      assert (u_gold.u_job_table.nonconv_q == u_mutant.u_job_table.nonconv_q);
-      a_same_table_half_iters_q :
-      assert (u_gold.u_job_table.half_iters_q == u_mutant.u_job_table.half_iters_q);
       a_same_table_ecc_q : assert (u_gold.u_job_table.ecc_q == u_mutant.u_job_table.ecc_q);
+      a_same_table_ring_pending_q :
+      assert (u_gold.u_job_table.ring_pending_q == u_mutant.u_job_table.ring_pending_q);
+      a_same_table_reserved_counted_q :
+      assert (u_gold.u_job_table.reserved_counted_q == u_mutant.u_job_table.reserved_counted_q);
       a_same_table_ring_jobs_q :
       assert (u_gold.u_job_table.ring_jobs_q == u_mutant.u_job_table.ring_jobs_q);
       a_same_table_ring_reserved_q :
@@ -225,9 +271,25 @@ module hk_mutant26_formal
   for (genvar h = 0; h < SLOTS; h++) begin : g_slot
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_crc_ok_unseen :
-        assert (u_gold.u_job_table.crc_ok_q[h] == u_mutant.u_job_table.crc_ok_q[h]
-            || u_gold.u_job_table.status_q[h] != ST_OK);
+        a_result_unseen :
+        assert (seen_rec(u_gold.u_job_table.rec_q[h]) == seen_rec(u_mutant.u_job_table.rec_q[h]));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          a_entry_handle :
+          assert (u_end_gold.entry_q[b][r].handle == u_end_mutant.entry_q[b][r].handle);
+          a_entry_unseen :
+          assert (seen_rec(
+              u_end_gold.entry_q[b][r].rec
+          ) == seen_rec(
+              u_end_mutant.entry_q[b][r].rec
+          ));
+        end
       end
     end
   end
@@ -238,7 +300,7 @@ module hk_mutant26_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_ended_q <= 1'b0;
-    end else if (end_effective[END_CHECK]) begin
+    end else if (effective_gold[END_CHECK]) begin
       check_ended_q <= 1'b1;
     end
   end

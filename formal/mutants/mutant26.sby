@@ -22,8 +22,8 @@ miter_prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-check: read_slang --top hk_mutant26_check_formal hk_pkg.sv hk_jobq_pkg.sv hk_desc_check.sv hk_mutant26_check_formal.sv
-miter: read_slang --top hk_mutant26_formal hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_popcount.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_mutant26_formal.sv
+check: read_slang --top hk_mutant26_check_formal hk_pkg.sv hk_jobq_pkg.sv hk_prime_table.sv hk_desc_qpp.sv hk_desc_check.sv hk_mutant26_check_formal.sv
+miter: read_slang --top hk_mutant26_formal hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_mutant26_formal.sv
 check: prep -top hk_mutant26_check_formal
 miter: prep -top hk_mutant26_formal
 memory_map
@@ -35,7 +35,8 @@ rtl/common/hk_ram_macro_pkg.sv
 rtl/common/hk_ram_1r1w_macro.sv
 rtl/common/hk_ram_1r1w.sv
 rtl/regs_jobq/hk_jobq_pkg.sv
-rtl/regs_jobq/hk_popcount.sv
+rtl/regs_jobq/hk_prime_table.sv
+rtl/regs_jobq/hk_desc_qpp.sv
 rtl/regs_jobq/hk_desc_check.sv
 rtl/regs_jobq/hk_job_table.sv
 rtl/regs_jobq/hk_job_end.sv

@@ -2,7 +2,9 @@ module hk_qpp_formal #(
     parameter int NUM_MAP   = 2,
     parameter int SEG       = 32,
     parameter bit CHECK_REF = 1'b1,
-    parameter bit ANY_PACE  = 1'b1
+    parameter bit ANY_PACE  = 1'b1,
+    parameter int RADIX     = 2,
+    parameter bit WRITES    = 1'b0
 ) (
     input logic       clk,
     input logic [7:0] f1_in,
@@ -10,7 +12,8 @@ module hk_qpp_formal #(
     input logic [7:0] pick_a_in,
     input logic [7:0] pick_b_in,
     input logic       interleaved_in,
-    input logic       rd_adv_in
+    input logic       rd_adv_in,
+    input logic       wr_adv_in
 );
 
   import hk_pkg::*;
@@ -18,48 +21,62 @@ module hk_qpp_formal #(
   localparam int BANK_W = NUM_MAP > 1 ? $clog2(NUM_MAP) : 1;
   localparam int OFS_W = $clog2(SEG);
   localparam int WIN = 32;
+  localparam int LANES = RADIX / 2;
+  // reads and writes per half-iteration, one cycle covering LANES steps
+  localparam logic [7:0] CYCLES = 8'(SEG / LANES);
+  // a write waits this long after the last read of its window for the replay buffer
+  localparam int REPLAY_WAIT = 3;
   localparam logic [7:0] L = 8'(SEG);
   localparam logic [7:0] K = 8'(NUM_MAP * SEG);
 
-  logic [        7:0]      cycle_q = '0;
-  logic                    rst_n;
-  logic                    setup;
-  logic                    restart;
-  logic                    rd_adv;
+  logic [        7:0]                 cycle_q = '0;
+  logic                               rst_n;
+  logic                               setup;
+  logic                               restart;
+  logic                               rd_adv;
+  logic                               wr_adv;
 
   // job, fixed at setup
-  logic [        7:0]      f1_q;
-  logic [        7:0]      f2_q;
-  logic [        7:0]      pick_a_q;
-  logic [        7:0]      pick_b_q;
-  logic                    interleaved_q;
+  logic [        7:0]                 f1_q;
+  logic [        7:0]                 f2_q;
+  logic [        7:0]                 pick_a_q;
+  logic [        7:0]                 pick_b_q;
+  logic                               interleaved_q;
 
   // schedule
-  logic                    started_q;
-  logic [        7:0]      steps_q;
-  logic                    running;
+  logic                               started_q;
+  logic [        7:0]                 steps_q;
+  logic                               running;
 
   // captured addresses
-  logic                    have_a_q;
-  logic                    have_b_q;
-  logic [        7:0]      addr_a_q;
-  logic [        7:0]      addr_b_q;
+  logic                               have_a_q;
+  logic                               have_b_q;
+  logic [        7:0]                 addr_a_q;
+  logic [        7:0]                 addr_b_q;
 
-  logic                    read_clash;
-  logic [NUM_MAP-1:0][7:0] read_addr;
-  logic [NUM_MAP-1:0][7:0] read_index;
+  logic                               read_clash;
+  logic                               write_clash;
+  logic [NUM_MAP-1:0][LANES-1:0][7:0] read_addr;
+  logic [NUM_MAP-1:0][LANES-1:0][7:0] read_index;
+
+  // writes
+  logic [        7:0]                 writes_q;
+  logic [        2:0]                 since_reads_q;
+  logic                               writing;
 
   hk_addr_if #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) addr ();
 
   hk_qpp #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
       .OFS_W  (OFS_W),
-      .WIN_MAX(WIN)
+      .WIN_MAX(WIN),
+      .RADIX  (RADIX)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -110,15 +127,32 @@ module hk_qpp_formal #(
   assign addr.cfg_f2 = (K_W - 1)'(f2_in);
   assign addr.setup = setup;
 
-  // one half-iteration, reads at any spacing
+  // one half-iteration, reads at any spacing, then the writes of its one window
   assign restart = addr.setup_done && !started_q && cycle_q > 8'd1;
-  assign running = started_q && steps_q < L;
+  assign running = started_q && steps_q < CYCLES;
   assign rd_adv = running && (rd_adv_in || !ANY_PACE);
+  assign writing = WRITES && started_q && steps_q == CYCLES && since_reads_q >= 3'(REPLAY_WAIT)
+      && writes_q < CYCLES;
+  assign wr_adv = writing && (wr_adv_in || !ANY_PACE);
 
   assign addr.restart = restart;
   assign addr.interleaved = interleaved_in;
   assign addr.rd_adv = rd_adv;
-  assign addr.wr_adv = 1'b0;
+  assign addr.wr_adv = wr_adv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_q <= '0;
+      since_reads_q <= '0;
+    end else begin
+      if (wr_adv) begin
+        writes_q <= writes_q + 1'b1;
+      end
+      if (started_q && !running && since_reads_q != 3'(REPLAY_WAIT)) begin
+        since_reads_q <= since_reads_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -136,15 +170,25 @@ module hk_qpp_formal #(
     end
   end
 
-  // addresses as plain numbers
+  // addresses as plain numbers, and at radix 4 two accesses meet only on one bank and one half,
+  // the low offset bit
   always_comb begin
-    read_clash = 1'b0;
-    for (int j = 0; j < NUM_MAP; j++) begin
-      read_addr[j]  = 8'(addr.rd_bank[j]) * L + 8'(addr.rd_ofs[j]);
-      read_index[j] = 8'(j) * L + steps_q;
-      for (int i = 0; i < j; i++) begin
-        if (addr.rd_bank[i] == addr.rd_bank[j]) begin
+    read_clash  = 1'b0;
+    write_clash = 1'b0;
+    for (int n = 0; n < NUM_MAP * LANES; n++) begin
+      read_addr[n/LANES][n%LANES] = 8'(addr.rd_bank[n/LANES][n%LANES]) * L
+          + 8'(addr.rd_ofs[n/LANES][n%LANES]);
+      read_index[n/LANES][n%LANES] = 8'(n / LANES) * L + steps_q * 8'(LANES) + 8'(n % LANES);
+      for (int m = 0; m < n; m++) begin
+        if (addr.rd_bank[m/LANES][m%LANES] == addr.rd_bank[n/LANES][n%LANES]
+            && (RADIX == 2 || addr.rd_ofs[m/LANES][m%LANES][0] == addr.rd_ofs[n/LANES][n%LANES][0]))
+            begin
           read_clash = 1'b1;
+        end
+        if (addr.wr_bank[m/LANES][m%LANES] == addr.wr_bank[n/LANES][n%LANES]
+            && (RADIX == 2 || addr.wr_ofs[m/LANES][m%LANES][0] == addr.wr_ofs[n/LANES][n%LANES][0]))
+            begin
+          write_clash = 1'b1;
         end
       end
     end
@@ -155,14 +199,14 @@ module hk_qpp_formal #(
       have_a_q <= 1'b0;
       have_b_q <= 1'b0;
     end else if (rd_adv && interleaved_q) begin
-      for (int j = 0; j < NUM_MAP; j++) begin
-        if (read_index[j] == pick_a_q) begin
+      for (int n = 0; n < NUM_MAP * LANES; n++) begin
+        if (read_index[n/LANES][n%LANES] == pick_a_q) begin
           have_a_q <= 1'b1;
-          addr_a_q <= read_addr[j];
+          addr_a_q <= read_addr[n/LANES][n%LANES];
         end
-        if (read_index[j] == pick_b_q) begin
+        if (read_index[n/LANES][n%LANES] == pick_b_q) begin
           have_b_q <= 1'b1;
-          addr_b_q <= read_addr[j];
+          addr_b_q <= read_addr[n/LANES][n%LANES];
         end
       end
     end
@@ -180,19 +224,22 @@ module hk_qpp_formal #(
     if (rst_n && running) begin
       a_distinct_read_banks : assert (!read_clash);
     end
+    if (rst_n && wr_adv) begin
+      a_distinct_write_banks : assert (!write_clash);
+    end
     if (rst_n) begin
       a_no_conflict : assert (!addr.conflict);
     end
   end
 
   // every address against the polynomial, left out of the longer runs for solver time
-  for (genvar j = 0; j < (CHECK_REF ? NUM_MAP : 0); j++) begin : g_engine
+  for (genvar n = 0; n < (CHECK_REF ? NUM_MAP * LANES : 0); n++) begin : g_access
     always_ff @(posedge clk) begin
       if (rst_n && rd_adv) begin
         a_read_address :
-        assert (read_addr[j] == (interleaved_q ? pi_ref(
-            read_index[j], f1_q, f2_q
-        ) : read_index[j]));
+        assert (read_addr[n/LANES][n%LANES] == (interleaved_q ? pi_ref(
+            read_index[n/LANES][n%LANES], f1_q, f2_q
+        ) : read_index[n/LANES][n%LANES]));
       end
     end
   end
@@ -200,7 +247,8 @@ module hk_qpp_formal #(
   // the pass is reachable within the depth
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      c_reads_done : cover (started_q && steps_q == L && interleaved_q);
+      c_reads_done : cover (started_q && steps_q == CYCLES && interleaved_q);
+      c_writes_done : cover (!WRITES || writes_q == CYCLES && interleaved_q);
     end
   end
 

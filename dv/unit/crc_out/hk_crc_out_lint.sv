@@ -1,8 +1,11 @@
 module hk_crc_out_lint
   import hk_pkg::*;
 #(
-    parameter int BUF_W  = 2,
-    parameter int BYTE_W = 10
+    parameter  int NUM_MAP = 8,
+    parameter  int RADIX   = 2,
+    parameter  int BUF_W   = 2,
+    parameter  int BYTE_W  = 10,
+    localparam int CHK_W   = check_w(NUM_MAP, RADIX)
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -14,7 +17,7 @@ module hk_crc_out_lint
     input  handle_t                   chk_handle,
     output logic                      chk_rd_en,
     output logic     [    BYTE_W-1:0] chk_rd_addr,
-    input  logic     [           7:0] chk_rd_data,
+    input  logic     [     CHK_W-1:0] chk_rd_data,
     output logic                      chk_done,
     output logic     [     BUF_W-1:0] chk_done_buf,
     output logic                      chk_pass,
@@ -77,7 +80,8 @@ module hk_crc_out_lint
 
   hk_hd_if #(
       .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .BYTE_W(BYTE_W),
+      .CHK_W (CHK_W)
   ) hd ();
   hk_ctx_if ctx ();
   hk_evt_if evt_port ();
@@ -154,8 +158,10 @@ module hk_crc_out_lint
   assign stat.clear_ring = stat_clear_ring;
 
   hk_crc_out #(
-      .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .NUM_MAP(NUM_MAP),
+      .RADIX  (RADIX),
+      .BUF_W  (BUF_W),
+      .BYTE_W (BYTE_W)
   ) u_crc_out (
       .clk(clk),
       .rst_n(rst_n),

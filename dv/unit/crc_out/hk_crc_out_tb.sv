@@ -1,10 +1,14 @@
 module hk_crc_out_tb #(
+    parameter int NUM_MAP    = 8,
+    parameter int RADIX      = 2,
     parameter int OUT_JOBS   = 120,
     parameter int CHECKS     = 120,
     parameter int SAT_ROUNDS = 1
 );
 
   import hk_pkg::*;
+
+  localparam int CHK_W = check_w(NUM_MAP, RADIX);
 
   localparam int BUF_W = 2;
   localparam int BYTE_W = 10;
@@ -13,13 +17,17 @@ module hk_crc_out_tb #(
   localparam int RELEASE_BOUND = 200;
   localparam int WATCHDOG = 3_000_000;
   localparam int CHECK_HANDLE_BASE = 32;
+  // cycles of a check beyond one per word, from the context response to done, as the
+  // 8-bit lane takes them
+  localparam int CHECK_OVERHEAD = 12;
 
   logic clk;
   logic rst_n;
 
   hk_hd_if #(
       .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .BYTE_W(BYTE_W),
+      .CHK_W (CHK_W)
   ) hd ();
   hk_ctx_if ctx ();
   hk_evt_if evt ();
@@ -28,8 +36,10 @@ module hk_crc_out_tb #(
   hk_stat_if stat ();
 
   hk_crc_out #(
-      .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .NUM_MAP(NUM_MAP),
+      .RADIX  (RADIX),
+      .BUF_W  (BUF_W),
+      .BYTE_W (BYTE_W)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -115,14 +125,28 @@ module hk_crc_out_tb #(
   } block_t;
 
   task automatic make_block(output block_t b, input int handle, input logic [AXI_ADDR_W-1:0] addr);
+    crc_sel_e sel;
+    int k;
+    int filler;
+    sel = crc_sel_e'($urandom_range(3));
+    do begin
+      k = 8 * $urandom_range(8, ($urandom_range(3) == 0 ? KMAX : 1024) / 8);
+      filler = 8 * $urandom_range(0, ($urandom_range(1) ? 0 : k / 16));
+    end while (filler + crc_width(
+        sel
+    ) + 8 > k);
+    make_shaped_block(b, handle, addr, sel, k, filler);
+  endtask
+
+  task automatic make_shaped_block(output block_t b, input int handle,
+                                   input logic [AXI_ADDR_W-1:0] addr, input crc_sel_e sel,
+                                   input int k, input int filler);
     int width;
     longint remainder;
-    b.sel = crc_sel_e'($urandom_range(3));
+    b.sel = sel;
+    b.k = k;
+    b.filler = filler;
     width = crc_width(b.sel);
-    do begin
-      b.k = 8 * $urandom_range(8, ($urandom_range(3) == 0 ? KMAX : 1024) / 8);
-      b.filler = 8 * $urandom_range(0, ($urandom_range(1) ? 0 : b.k / 16));
-    end while (b.filler + width + 8 > b.k);
     b.poly = longint'({$urandom, $urandom}) & ((longint'(1) << 32) - 1);
     if (width > 0) b.poly = b.poly | 1;
     b.block = new[b.k];
@@ -151,6 +175,25 @@ module hk_crc_out_tb #(
     logic [7:0] value;
     for (int b = 0; b < 8; b++) value[b] = 8 * addr + b < block.size() ? block[8*addr+b] : 1'b0;
     return value;
+  endfunction
+
+  // a half-iteration buffer holds decisions at the filler positions and stale bits past
+  // K, neither of which the check may use
+  function automatic logic [CHK_W-1:0] buffer_word(input block_t b, input int addr);
+    logic [CHK_W-1:0] value;
+    for (int i = 0; i < CHK_W; i++) begin
+      int n = CHK_W * addr + i;
+      value[i] = n >= b.filler && n < b.k ? b.block[n] : 1'($urandom_range(1));
+    end
+    return value;
+  endfunction
+
+  function automatic int check_first_word(input block_t b);
+    return b.filler / CHK_W;
+  endfunction
+
+  function automatic int check_end_word(input block_t b);
+    return (b.k + CHK_W - 1) / CHK_W;
   endfunction
 
   // context port of the job table
@@ -201,6 +244,9 @@ module hk_crc_out_tb #(
   int checks_done;
   int checks_passed;
   int checks_killed;
+  int check_rsp_cycle;
+  int check_cycles;
+  int short_steps;
 
   // dma model
   typedef struct {
@@ -243,7 +289,7 @@ module hk_crc_out_tb #(
       end
 
       // buffer reads, one cycle after the request
-      hd.chk_rd_data <= chk_rd_q ? buffer_byte(check_block.block, chk_rd_addr_q) : 8'hxx;
+      hd.chk_rd_data <= chk_rd_q ? buffer_word(check_block, chk_rd_addr_q) : 'x;
       hd.out_rd_data <= out_rd_q && read_order.size() > 0 ? buffer_byte(
           jobs[read_order[0]].b.block, out_rd_addr_q
       ) : 8'hxx;
@@ -300,7 +346,10 @@ module hk_crc_out_tb #(
       ctx_last_due = due;
       ctx_queue.push_back('{handle: int'(ctx.req_handle), due: due});
     end
-    if (ctx.rsp_valid) void'(ctx_queue.pop_front());
+    if (ctx.rsp_valid) begin
+      if (ctx_queue[0].handle >= CHECK_HANDLE_BASE) check_rsp_cycle = cycle;
+      void'(ctx_queue.pop_front());
+    end
   endtask
 
   task automatic monitor_check();
@@ -308,13 +357,13 @@ module hk_crc_out_tb #(
     chk_rd_addr_q = int'(hd.chk_rd_addr);
     if (hd.chk_valid && hd.chk_ready) begin
       check_taken = 1'b1;
-      check_next_addr = check_block.filler / 8;
+      check_next_addr = check_first_word(check_block);
     end
     if (hd.chk_rd_en) begin
       expect_that(check_taken && !check_done_seen, "check read outside a check");
       expect_that(int'(hd.chk_rd_addr) == check_next_addr, $sformatf(
                   "check read address %0d, expected %0d", hd.chk_rd_addr, check_next_addr));
-      expect_that(int'(hd.chk_rd_addr) < check_block.k / 8, "check read past the block");
+      expect_that(int'(hd.chk_rd_addr) < check_end_word(check_block), "check read past the block");
       check_next_addr++;
     end
     if (hd.chk_done) begin
@@ -337,9 +386,12 @@ module hk_crc_out_tb #(
                     )
                     ));
         if (crc_width(check_block.sel) > 0) begin
-          expect_that(check_next_addr == check_block.k / 8, "check ended before the last byte");
+          expect_that(check_next_addr == check_end_word(check_block),
+                      "check ended before the last word");
+          if (check_block.k % CHK_W != 0) short_steps++;
         end
       end
+      check_cycles = cycle - check_rsp_cycle;
       check_done_seen = 1'b1;
     end
   endtask
@@ -536,19 +588,23 @@ module hk_crc_out_tb #(
   endtask
 
   // checks of finished half-iterations
+  task automatic offer_check();
+    check_taken = 1'b0;
+    check_done_seen = 1'b0;
+    check_killed = 1'b0;
+    hd.chk_valid = 1'b1;
+    hd.chk_buf = BUF_W'(check_handle % BUFS);
+    hd.chk_handle = handle_t'(check_handle);
+    do @(negedge clk); while (!check_taken && !traffic_stop);
+    hd.chk_valid = 1'b0;
+  endtask
+
   task automatic run_checks(input int count);
     for (int n = 0; n < count && !traffic_stop; n++) begin
       check_handle = CHECK_HANDLE_BASE + n % CHECK_HANDLE_BASE;
       make_block(check_block, check_handle, '0);
-      check_taken = 1'b0;
-      check_done_seen = 1'b0;
-      check_killed = 1'b0;
       repeat ($urandom_range(3)) @(negedge clk);
-      hd.chk_valid = 1'b1;
-      hd.chk_buf = BUF_W'(check_handle % BUFS);
-      hd.chk_handle = handle_t'(check_handle);
-      do @(negedge clk); while (!check_taken && !traffic_stop);
-      hd.chk_valid = 1'b0;
+      offer_check();
       if ($urandom_range(7) == 0) begin
         repeat ($urandom_range(check_block.k / 8)) @(negedge clk);
         if (!check_done_seen) begin
@@ -562,6 +618,31 @@ module hk_crc_out_tb #(
       while (!check_done_seen && !traffic_stop) @(negedge clk);
       kill_q[check_handle] = 1'b0;
       kill.kill[check_handle] = 1'b0;
+      checks_done++;
+      if (check_block.pass) checks_passed++;
+    end
+  endtask
+
+  // Largest blocks alone on the lane, timed from the context response. Every shape of
+  // the first and last word is taken, and a check may take no more cycles than
+  // the 8-bit lane would for the same block.
+  task automatic run_check_timing();
+    int shapes[4][2] = '{'{KMAX, 0}, '{KMAX - 8, 8}, '{KMAX - 16, 24}, '{KMAX - 24, 40}};
+    for (int s = 0; s < 4; s++) begin
+      int words;
+      int limit;
+      check_handle = CHECK_HANDLE_BASE + s;
+      make_shaped_block(check_block, check_handle, '0, crc_sel_e'(1 + s % 3), shapes[s][0],
+                        shapes[s][1]);
+      words = check_end_word(check_block) - check_first_word(check_block);
+      limit = (check_block.k - check_block.filler) / 8 + CHECK_OVERHEAD;
+      offer_check();
+      while (!check_done_seen) @(negedge clk);
+      $display("crc_out: check of K=%0d F=%0d C=%0d at %0d bits per cycle, %0d words, %0d cycles",
+               check_block.k, check_block.filler, crc_width(check_block.sel), CHK_W, words,
+               check_cycles);
+      expect_that(check_cycles <= words + CHECK_OVERHEAD && check_cycles <= limit, $sformatf(
+                  "check took %0d cycles", check_cycles));
       checks_done++;
       if (check_block.pass) checks_passed++;
     end
@@ -758,6 +839,7 @@ module hk_crc_out_tb #(
     @(negedge clk);
     rst_n = 1'b1;
 
+    run_check_timing();
     run_traffic(OUT_JOBS, CHECKS, 20000);
 
     // reset in the middle of traffic, then traffic from the first cycle after it
@@ -785,11 +867,13 @@ module hk_crc_out_tb #(
     $display(
         "crc_out: %0d output jobs ended (%0d done, %0d released after a kill, %0d write errors)",
         out_finished, out_done, out_killed, out_errors);
-    $display("crc_out: %0d checks (%0d passing CRC, %0d killed), %0d statistics reads",
-             checks_done, checks_passed, checks_killed, stat_reads);
+    $display("crc_out: %0d checks (%0d passing CRC, %0d killed, %0d with a short last step)",
+             checks_done, checks_passed, checks_killed, short_steps);
+    $display("crc_out: %0d statistics reads", stat_reads);
     $display("crc_out: %0d checks, %0d errors", checks, errors);
     expect_that(out_killed > 0 && out_errors > 0 && out_done > 0 && checks_killed > 0,
                 "a traffic case never happened");
+    expect_that(CHK_W == 8 || short_steps > 0, "no check ended with a short step");
     if (errors == 0) begin
       $display("crc_out: PASS");
       $finish;

@@ -4,6 +4,7 @@ module hk_dec_tb
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
     parameter int LLR_W = 6,
+    parameter int RADIX = 2,
     // the real output unit, or behavioural check and output lanes in its place
     parameter bit REAL_OUT = 1'b1
 );
@@ -16,6 +17,9 @@ module hk_dec_tb
   localparam int HD_BUFS = hd_bufs(NUM_MAP);
   localparam int BUF_W = hk_iter_pkg::buf_w(HD_BUFS);
   localparam int BYTE_W = $clog2(KMAX / 8);
+  localparam int STEPS = radix_steps(RADIX);
+  localparam int PORTS = NUM_MAP * STEPS;
+  localparam int CHK_W = check_w(NUM_MAP, RADIX);
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
   localparam int RELEASE_LIMIT = 200;
 
@@ -29,15 +33,20 @@ module hk_dec_tb
       .BANK_W(BANK_W),
       .WORD_W(WORD_W)
   ) load ();
-  hk_engine_if #(.LLR_W(LLR_W)) eng[NUM_MAP] ();
+  hk_engine_if #(
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
+  ) eng[NUM_MAP] ();
   hk_addr_if #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) addr ();
   hk_hd_if #(
       .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .BYTE_W(BYTE_W),
+      .CHK_W (CHK_W)
   ) hd ();
   hk_ctx_if ctx_port ();
   hk_evt_if evt_port ();
@@ -51,7 +60,8 @@ module hk_dec_tb
   hk_iter #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_iter (
       .clk  (clk),
       .rst_n(rst_n),
@@ -68,7 +78,8 @@ module hk_dec_tb
   for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_map
     hk_map #(
         .LLR_W(LLR_W),
-        .L_MAX(L_MAX)
+        .L_MAX(L_MAX),
+        .RADIX(RADIX)
     ) u_map (
         .clk  (clk),
         .rst_n(rst_n),
@@ -79,7 +90,8 @@ module hk_dec_tb
   hk_qpp #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) u_qpp (
       .clk  (clk),
       .rst_n(rst_n),
@@ -88,8 +100,10 @@ module hk_dec_tb
 
   if (REAL_OUT) begin : g_crc_out
     hk_crc_out #(
-        .BUF_W (BUF_W),
-        .BYTE_W(BYTE_W)
+        .NUM_MAP(NUM_MAP),
+        .RADIX  (RADIX),
+        .BUF_W  (BUF_W),
+        .BYTE_W (BYTE_W)
     ) u_crc_out (
         .clk  (clk),
         .rst_n(rst_n),
@@ -192,6 +206,8 @@ module hk_dec_tb
   int                     noise_sigma;
   int                     load_idle_percent;
   int                     noise_amp;
+  int                     chk_delay_min;
+  int                     chk_delay_max;
 
   function automatic void fail(string message);
     errors++;
@@ -265,16 +281,21 @@ module hk_dec_tb
     return job;
   endfunction
 
-  // an interleaver that names one bank twice in some step
+  // an interleaver that names one bank port twice in some cycle; at radix 4 a cycle holds
+  // the steps of a pair, and the port is the bank and the parity of the offset
   function automatic bit has_conflict(cfg_t cfg);
-    for (int x = 0; x < cfg.l; x++) begin
-      bit seen[16];
+    for (int x = 0; x < cfg.l; x += STEPS) begin
+      bit seen[2*16];
       foreach (seen[b]) seen[b] = 1'b0;
       for (int j = 0; j < cfg.p; j++) begin
-        int bank;
-        bank = cfg.pi(j * cfg.l + x) / cfg.l;
-        if (seen[bank]) return 1'b1;
-        seen[bank] = 1'b1;
+        for (int lane = 0; lane < STEPS; lane++) begin
+          int position;
+          int port;
+          position = cfg.pi(j * cfg.l + x + lane);
+          port = STEPS * (position / cfg.l) + (STEPS == 2 ? (position % cfg.l) % 2 : 0);
+          if (seen[port]) return 1'b1;
+          seen[port] = 1'b1;
+        end
       end
     end
     return 1'b0;
@@ -674,19 +695,26 @@ module hk_dec_tb
         job = by_handle[handle];
         drive_point();
         hd.chk_ready = 1'b0;
-        for (int byte_index = job.cfg.filler / 8; byte_index <= job.cfg.k / 8; byte_index++) begin
-          if (byte_index > job.cfg.filler / 8) begin
-            logic [7:0] data;
+        // words of CHK_W bits, the first and last ones cut to positions F to K - 1
+        for (
+            int word = job.cfg.filler / CHK_W; word <= (job.cfg.k + CHK_W - 1) / CHK_W; word++
+        ) begin
+          if (word > job.cfg.filler / CHK_W) begin
+            logic [CHK_W-1:0] data;
             data = hd.chk_rd_data;
-            for (int b = 0; b < 8; b++) bits.push_back(data[b]);
+            for (int b = 0; b < CHK_W; b++) begin
+              int n;
+              n = CHK_W * (word - 1) + b;
+              if (n >= job.cfg.filler && n < job.cfg.k) bits.push_back(data[b]);
+            end
           end
-          hd.chk_rd_en   = byte_index < job.cfg.k / 8;
-          hd.chk_rd_addr = BYTE_W'(byte_index);
+          hd.chk_rd_en   = word < (job.cfg.k + CHK_W - 1) / CHK_W;
+          hd.chk_rd_addr = BYTE_W'(word);
           drive_point();
         end
         hd.chk_rd_en = 1'b0;
         pass = hk_model_pkg::hk_crc_model::pass(job.cfg.crc_poly, job.cfg.crc_len(), bits);
-        repeat (pick(0, 6)) drive_point();
+        repeat (pick(chk_delay_min, chk_delay_max)) drive_point();
         hd.chk_done = 1'b1;
         hd.chk_done_buf = buffer;
         hd.chk_pass = pass;
@@ -962,13 +990,13 @@ module hk_dec_tb
         );
       if (job != null && h > 0) begin
         if (h > job.trace_halves) job.trace_halves = h;
-        for (int bank = 0; bank < NUM_MAP; bank++) begin
-          if (u_iter.bank_wr_valid[bank]) begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (u_iter.bank_wr_valid[port]) begin
             int n;
-            n = bank * job.cfg.l + int'(u_iter.bank_wr_ofs[bank]);
+            n = (port / STEPS) * job.cfg.l + STEPS * int'(u_iter.bank_wr_ofs[port]) + port % STEPS;
             if (n < job.cfg.k) begin
-              job.trace_le[h*KMAX+n] = int'($signed(u_iter.bank_wr_le[bank]));
-              job.trace_hd[h*KMAX+n] = int'(u_iter.bank_wr_hd[bank]);
+              job.trace_le[h*KMAX+n] = int'($signed(u_iter.bank_wr_le[port]));
+              job.trace_hd[h*KMAX+n] = int'(u_iter.bank_wr_hd[port]);
             end
           end
         end
@@ -976,10 +1004,11 @@ module hk_dec_tb
     end
   end
 
-  // half-iteration length beyond the engine schedule of (ceil(L/W) + 1) W cycles
+  // half-iteration length beyond the engine schedule of (ceil(L/W) + 1) W / STEPS cycles
   longint hi_begin_cycle;
   int     hi_overhead_max;
   int     hi_count;
+  int     hi_cycles_max;
 
   always @(posedge clk) begin
     if (rst_n && u_iter.hi_begin) hi_begin_cycle <= cycle;
@@ -990,9 +1019,11 @@ module hk_dec_tb
       job = by_handle[u_iter.u_sched.handle_q];
       if (job != null) begin
         win = (job.cfg.win < job.cfg.l) ? job.cfg.win : job.cfg.l;
-        schedule = ((job.cfg.l + win - 1) / win + 1) * win;
+        schedule = ((job.cfg.l + win - 1) / win + 1) * win / STEPS;
         if (int'(cycle - hi_begin_cycle) - schedule > hi_overhead_max)
           hi_overhead_max = int'(cycle - hi_begin_cycle) - schedule;
+        if (int'(cycle - hi_begin_cycle) > hi_cycles_max)
+          hi_cycles_max = int'(cycle - hi_begin_cycle);
         hi_count++;
       end
     end
@@ -1043,8 +1074,11 @@ module hk_dec_tb
     always @(posedge clk) begin
       if (eng[engine].hi_start) step_q <= 0;
       else if (eng[engine].step_valid && eng[engine].en) begin
-        check_step(engine, step_q, int'($signed(eng[engine].step_ls)), int'($signed(
-                   eng[engine].step_la)), int'($signed(eng[engine].step_lp)));
+        for (int lane = 0; lane < STEPS; lane++) begin
+          check_step(engine, STEPS * step_q + lane, int'($signed(eng[engine].step_ls[lane])),
+                     int'($signed(eng[engine].step_la[lane])), int'($signed(
+                     eng[engine].step_lp[lane])));
+        end
         step_q <= step_q + 1;
       end
     end
@@ -1208,6 +1242,50 @@ module hk_dec_tb
     end
     noise_sigma = saved_sigma;
     wait_idle(600000);
+  endtask
+
+  // stops decided on a CRC result that arrives after the next half-iteration has ended stable;
+  // the record must still be that of the first half-iteration at which a rule holds
+  int late_stops;
+
+  always @(posedge clk) begin
+    if (rst_n && u_iter.u_stop.stop && u_iter.u_stop.crc_pass) begin
+      for (int buffer = 0; buffer < HD_BUFS; buffer++) begin
+        if (u_iter.u_stop.dec_q[buffer] && u_iter.u_stop.fin_q[buffer]
+            && u_iter.u_stop.stable_q[buffer]
+            && u_iter.u_stop.h_q[buffer] == u_iter.u_stop.h_dec_q + 1'b1)
+          late_stops++;
+      end
+    end
+  end
+
+  task automatic mode_stop_late(int count);
+    int saved_sigma;
+    saved_sigma   = noise_sigma;
+    chk_delay_min = 2 * (L_MAX + 64) / STEPS + 200;
+    chk_delay_max = chk_delay_min + 400;
+    for (int trial = 0; trial < count; trial++) begin
+      cfg_t cfg;
+      int   p;
+      int   k;
+      p = 1;
+      while (2 * p <= NUM_MAP) p = 2 * p;
+      do k = 8 * p * pick(2, L_MAX / 8); while (k < 64);
+      cfg = shaped_cfg(k, p, 3, pick(0, 1), 12);
+      cfg.crc_sel = 1 + trial % 3;
+      cfg.crc_poly = (trial % 3 == 0) ? 'h1021 : ((trial % 3 == 1) ? 'h864CFB : 'h04C11DB7);
+      cfg.stop_crc = 1;
+      cfg.stop_stab = 1;
+      noise_sigma = pick(0, 20);
+      submit(make_job(cfg));
+      while (load_queue.size() > 1) @(negedge clk);
+    end
+    wait_idle(200000 + count * 100000);
+    noise_sigma   = saved_sigma;
+    chk_delay_min = 0;
+    chk_delay_max = 6;
+    $display("%0d CRC stops decided after a later stable half-iteration", late_stops);
+    check(late_stops > 0, "no CRC stop was decided after a later stable half-iteration");
   endtask
 
   // short jobs back to back with the output lane held off
@@ -1460,6 +1538,48 @@ module hk_dec_tb
     load_idle_percent = saved_idle;
   endtask
 
+  // half-iteration length at K = 6144, P = 8, W = 64, from hi_begin to hi_end; the radix-4
+  // bound is 55 % of the radix-2 engine schedule alone, below 55 % of any radix-2 count
+  task automatic mode_half_cycles();
+    cfg_t   cfg;
+    dec_job job;
+    int     schedule;
+    if (NUM_MAP < 8 || KMAX < 6144 || 6144 / 8 > L_MAX) return;
+    cfg = shaped_cfg(6144, 8, 3, 1, 4);
+    cfg.win = 64;
+    cfg.stop_crc = 0;
+    cfg.stop_stab = 0;
+    job = make_job(cfg);
+    hi_cycles_max = 0;
+    submit(job);
+    wait_idle(100000);
+    schedule = (6144 / 8 / 64 + 1) * 64;
+    $display("half-iteration: K = 6144, P = 8, W = 64, RADIX = %0d, %0d cycles", RADIX,
+             hi_cycles_max);
+    if (RADIX == 4)
+      check(real'(hi_cycles_max) <= 0.55 * real'(schedule), $sformatf(
+            "radix-4 half-iteration of %0d cycles above 55 %% of the radix-2 schedule of %0d",
+            hi_cycles_max,
+            schedule
+            ));
+  endtask
+
+  // +test takes one mode, a comma-separated list of modes, or all
+  function automatic bit selected(string name);
+    string list;
+    int start;
+    if (mode == "all") return 1'b1;
+    list  = {mode, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] == ",") begin
+        if (list.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic reset_dut();
     rst_n = 1'b0;
     repeat (4) drive_point();
@@ -1482,6 +1602,8 @@ module hk_dec_tb
     noise_amp = 5;
     load_idle_percent = 20;
     noise_sigma = 12;
+    chk_delay_min = 0;
+    chk_delay_max = 6;
     csr.ecc_inject_mem = ECC_MEM_SOFTBUF;
     csr.ecc_inject_double = 1'b0;
     csr.ecc_inject_arm = 1'b0;
@@ -1497,27 +1619,36 @@ module hk_dec_tb
     dma_hold_max = 20;
     fork
       serve_context(ctx_port);
-      serve_context(ctx_out);
-      run_dma();
     join_none
+    if (REAL_OUT) begin
+      fork
+        serve_context(ctx_out);
+        run_dma();
+      join_none
+    end
     reset_dut();
     fork
       run_loader();
     join_none
 
-    if (mode == "basic" || mode == "all") mode_basic();
-    if (mode == "stop" || mode == "all") mode_stop(KMAX >= 2048 ? 2048 : KMAX);
-    if (mode == "random" || mode == "all") mode_random(count, KMAX, 10);
-    if (mode == "b2b" || mode == "all") mode_back_to_back(count);
-    if (mode == "kill" || mode == "all") mode_kill(count);
-    if (mode == "ecc" || mode == "all") begin
+    if (selected("basic")) mode_basic();
+    if (selected("stop")) mode_stop(KMAX >= 2048 ? 2048 : KMAX);
+    if (selected("random")) mode_random(count, KMAX, 10);
+    if (selected("b2b")) mode_back_to_back(count);
+    if (selected("kill")) mode_kill(count);
+    if (selected("ecc")) begin
       mode_ecc();
       mode_ecc_spacing();
     end
-    if (mode == "ilv" || mode == "all") mode_interleaver();
-    if (mode == "big" || mode == "all") mode_big();
-    if (mode == "rate" || mode == "all") mode_rate();
-    if (mode == "outkill") mode_output_kill(count);
+    if (selected("ilv")) mode_interleaver();
+    if (selected("big")) mode_big();
+    if (selected("rate")) mode_rate();
+    if (selected("halfcycles")) mode_half_cycles();
+    if (selected("outkill") && mode != "all") mode_output_kill(count);
+    if (selected("stoplate") && mode != "all") begin
+      if (REAL_OUT) fail("the stoplate test needs the behavioural check lane");
+      else mode_stop_late(count);
+    end
 
     repeat (50) @(negedge clk);
     if (mode != "ilv") check(jobs_done > 0, "no job was decoded");

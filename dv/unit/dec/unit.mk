@@ -11,12 +11,85 @@ TESTS += dec_$(1)
 $(eval $(call vl_test,dec_$(1),hk_dec_tb,$(DEC_FILES),$(DEC_SOURCES),$(2),$(3)))
 endef
 
-$(eval $(call dec_test,m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6,+test=all +count=24 +seed=8))
 $(eval $(call dec_test,m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5,+test=all +count=16 +seed=1))
 $(eval $(call dec_test,m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6,+test=all +count=16 +seed=2))
-$(eval $(call dec_test,m4_llr8,-GNUM_MAP=4 -GKMAX=4096 -GLLR_W=8,+test=all +count=16 +seed=4))
-$(eval $(call dec_test,m12,-GNUM_MAP=12 -GKMAX=8192 -GLLR_W=6,+test=all +count=12 +seed=12))
-$(eval $(call dec_test,m16,-GNUM_MAP=16 -GKMAX=8192 -GLLR_W=6,+test=all +count=12 +seed=16))
+
+# Shared builds, each built once and run by one or more tests
+DEC_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.svh \
+  dv/coverage/*/*.sv $(DEC_TB)/*.sv)
+
+# $(call dec_build,build,parameters)
+define dec_build
+SHARED_SIMS += $(BUILD_DIR)/dec_$(1)/obj/sim
+$(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
+	@mkdir -p $(BUILD_DIR)/dec_$(1)
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(2) --top-module hk_dec_tb \
+	  --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
+	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
+	  $(call cover_files,$(DEC_FILES))
+endef
+
+# $(call dec_run,test,build,run arguments)
+define dec_run
+TESTS += dec_$(1)
+.PHONY: run-dec_$(1)
+run-dec_$(1): $(BUILD_DIR)/dec_$(2)/obj/sim
+	@mkdir -p $(BUILD_DIR)/dec_$(1)
+	@rm -f $(BUILD_DIR)/dec_$(1)/coverage_*.dat
+	$(BUILD_DIR)/dec_$(2)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,dec_$(1),1) $(3)
+endef
+
+# The largest builds are made with the shared builds, ahead of every run, because
+# their compile takes far longer than their simulation.
+$(eval $(call dec_build,m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6))
+$(eval $(call dec_run,m8,m8,+test=all +count=24 +seed=8))
+$(eval $(call dec_build,m4_llr8,-GNUM_MAP=4 -GKMAX=4096 -GLLR_W=8))
+$(eval $(call dec_run,m4_llr8,m4_llr8,+test=all +count=16 +seed=4))
+$(eval $(call dec_build,m12,-GNUM_MAP=12 -GKMAX=8192 -GLLR_W=6))
+$(eval $(call dec_run,m12,m12,+test=all +count=12 +seed=12))
+$(eval $(call dec_build,m16,-GNUM_MAP=16 -GKMAX=8192 -GLLR_W=6))
+$(eval $(call dec_run,m16,m16,+test=all +count=12 +seed=16))
+
+# CRC results held back past the next half-iteration, against the stop rule by index
+$(eval $(call dec_test,m2_late,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GREAL_OUT=0,+test=stoplate +count=12 +seed=5))
 
 # kills inside the output unit, while it reads the hard decisions and writes the block
 $(eval $(call dec_test,m2_outkill,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6,+test=outkill +count=40 +seed=3))
+
+# Radix-4 builds, whose modes run as separate tests so that no single run is long
+DEC_R4_BASIC := +test=basic,stop,big,rate,halfcycles
+DEC_R4_RANDOM := +test=random,b2b
+DEC_R4_ERRORS := +test=kill,ecc,ilv
+
+$(eval $(call dec_build,r4_m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6 -GRADIX=4))
+$(eval $(call dec_run,r4_m8_basic,r4_m8,$(DEC_R4_BASIC) +count=12 +seed=48))
+$(eval $(call dec_run,r4_m8_random,r4_m8,$(DEC_R4_RANDOM) +count=12 +seed=49))
+$(eval $(call dec_run,r4_m8_errors,r4_m8,$(DEC_R4_ERRORS) +count=12 +seed=50))
+
+$(eval $(call dec_build,r4_m4_llr8,-GNUM_MAP=4 -GKMAX=4096 -GLLR_W=8 -GRADIX=4))
+$(eval $(call dec_run,r4_m4_llr8,r4_m4_llr8,+test=all +count=16 +seed=44))
+
+$(eval $(call dec_build,r4_m16_llr8,-GNUM_MAP=16 -GKMAX=8192 -GLLR_W=8 -GRADIX=4))
+$(eval $(call dec_run,r4_m16_llr8_basic,r4_m16_llr8,$(DEC_R4_BASIC) +count=8 +seed=416))
+$(eval $(call dec_run,r4_m16_llr8_random,r4_m16_llr8,$(DEC_R4_RANDOM) +count=8 +seed=417))
+$(eval $(call dec_run,r4_m16_llr8_errors,r4_m16_llr8,$(DEC_R4_ERRORS) +count=8 +seed=418))
+
+$(eval $(call dec_build,r4_m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4))
+$(eval $(call dec_run,r4_m1_llr5,r4_m1_llr5,+test=all +count=16 +seed=41))
+
+$(eval $(call dec_build,r4_m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4))
+$(eval $(call dec_run,r4_m2,r4_m2,+test=all +count=16 +seed=42))
+
+# CRC results held back past the next half-iteration at radix 4
+$(eval $(call dec_test,r4_m2_late,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4 -GREAL_OUT=0,+test=stoplate +count=12 +seed=6))
+
+# the whole block at the radix-4 decoder-core sizes
+DEC_R4_LINT := r4_m8 r4_m4_llr8 r4_m16_llr8 r4_m1_llr5 r4_m2
+LINT_CFGS += $(addprefix tdec_,$(DEC_R4_LINT))
+$(foreach config,$(DEC_R4_LINT),$(eval LINT_TOP_tdec_$(config) := hk_tdec))
+$(foreach config,$(DEC_R4_LINT),$(eval LINT_FILES_tdec_$(config) := rtl/hk_tdec.f))
+LINT_PARAMS_tdec_r4_m8 := -GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6 -GRADIX=4
+LINT_PARAMS_tdec_r4_m4_llr8 := -GNUM_MAP=4 -GKMAX=4096 -GLLR_W=8 -GRADIX=4
+LINT_PARAMS_tdec_r4_m16_llr8 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=8 -GRADIX=4
+LINT_PARAMS_tdec_r4_m1_llr5 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4
+LINT_PARAMS_tdec_r4_m2 := -GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4

@@ -2,7 +2,7 @@ DMA_TB := dv/unit/dma
 DMA_TESTS := random errors timeout exhaust limits kill reset hung
 DMA_SEEDS ?= 1 2 3
 DMA_SIM := $(BUILD_DIR)/dma/obj/sim
-DMA_SOURCES := $(shell cat rtl/dma/dma.f dv/tb/axi/axi.f) $(wildcard $(DMA_TB)/*.sv) dv/sva/hk_dma_chk.sv \
+DMA_SOURCES := $(shell cat rtl/dma/dma.f dv/tb/axi/axi.f) $(wildcard $(DMA_TB)/*.sv) dv/sva/hk_dma_chk.sv dv/sva/hk_dma_intake_chk.sv \
   $(wildcard dv/coverage/dma/*.sv)
 
 TESTS += $(addprefix dma_,$(DMA_TESTS))

@@ -4,14 +4,17 @@ module hk_iter_lint
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
     parameter int LLR_W = 6,
+    parameter int RADIX = 2,
+    localparam int STEPS = radix_steps(RADIX),
     localparam int EXT_W = LLR_W + 1,
-    localparam int MET_W = LLR_W + 4,
+    localparam int MET_W = met_w(LLR_W, RADIX),
     localparam int L_MAX = hk_iter_pkg::seg_max(KMAX, NUM_MAP),
     localparam int BANK_W = hk_iter_pkg::bank_w(NUM_MAP),
     localparam int OFS_W = $clog2(L_MAX),
     localparam int WORD_W = hk_iter_pkg::load_word_w(L_MAX),
     localparam int BUF_W = hk_iter_pkg::buf_w(hd_bufs(NUM_MAP)),
-    localparam int BYTE_W = $clog2(KMAX / 8)
+    localparam int BYTE_W = $clog2(KMAX / 8),
+    localparam int CHK_W = check_w(NUM_MAP, RADIX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,13 +52,13 @@ module hk_iter_lint
     output logic [NUM_MAP-1:0]                            flush,
     output logic [NUM_MAP-1:0]                            xchg,
     output logic [NUM_MAP-1:0]                            step_valid,
-    output logic [NUM_MAP-1:0][     LLR_W-1:0]            step_ls,
-    output logic [NUM_MAP-1:0][     EXT_W-1:0]            step_la,
-    output logic [NUM_MAP-1:0][     LLR_W-1:0]            step_lp,
+    output logic [NUM_MAP-1:0][     STEPS-1:0][LLR_W-1:0] step_ls,
+    output logic [NUM_MAP-1:0][     STEPS-1:0][EXT_W-1:0] step_la,
+    output logic [NUM_MAP-1:0][     STEPS-1:0][LLR_W-1:0] step_lp,
     input  logic [NUM_MAP-1:0]                            out_valid,
     input  logic [NUM_MAP-1:0][       K_W-1:0]            out_step,
-    input  logic [NUM_MAP-1:0][     EXT_W-1:0]            out_le,
-    input  logic [NUM_MAP-1:0]                            out_hd,
+    input  logic [NUM_MAP-1:0][     STEPS-1:0][EXT_W-1:0] out_le,
+    input  logic [NUM_MAP-1:0][     STEPS-1:0]            out_hd,
     input  logic [NUM_MAP-1:0]                            hi_done,
     input  logic [NUM_MAP-1:0][MAX_STATES-1:0][MET_W-1:0] alpha_out,
     input  logic [NUM_MAP-1:0][MAX_STATES-1:0][MET_W-1:0] beta_out,
@@ -63,23 +66,23 @@ module hk_iter_lint
     output logic [NUM_MAP-1:0][MAX_STATES-1:0][MET_W-1:0] beta_in,
 
     // interleaver
-    output logic [    K_W-1:0]             qpp_cfg_k,
-    output logic [    P_W-1:0]             qpp_cfg_p,
-    output logic [    K_W-1:0]             qpp_cfg_l,
-    output logic [  WIN_W-1:0]             qpp_cfg_win,
-    output logic [    K_W-2:0]             qpp_cfg_f1,
-    output logic [    K_W-2:0]             qpp_cfg_f2,
-    output logic                           qpp_setup,
-    input  logic                           qpp_setup_done,
-    output logic                           qpp_restart,
-    output logic                           qpp_interleaved,
-    output logic                           qpp_rd_adv,
-    input  logic [NUM_MAP-1:0][BANK_W-1:0] qpp_rd_bank,
-    input  logic [NUM_MAP-1:0][ OFS_W-1:0] qpp_rd_ofs,
-    output logic                           qpp_wr_adv,
-    input  logic [NUM_MAP-1:0][BANK_W-1:0] qpp_wr_bank,
-    input  logic [NUM_MAP-1:0][ OFS_W-1:0] qpp_wr_ofs,
-    input  logic                           qpp_conflict,
+    output logic [    K_W-1:0]                        qpp_cfg_k,
+    output logic [    P_W-1:0]                        qpp_cfg_p,
+    output logic [    K_W-1:0]                        qpp_cfg_l,
+    output logic [  WIN_W-1:0]                        qpp_cfg_win,
+    output logic [    K_W-2:0]                        qpp_cfg_f1,
+    output logic [    K_W-2:0]                        qpp_cfg_f2,
+    output logic                                      qpp_setup,
+    input  logic                                      qpp_setup_done,
+    output logic                                      qpp_restart,
+    output logic                                      qpp_interleaved,
+    output logic                                      qpp_rd_adv,
+    input  logic [NUM_MAP-1:0][STEPS-1:0][BANK_W-1:0] qpp_rd_bank,
+    input  logic [NUM_MAP-1:0][STEPS-1:0][ OFS_W-1:0] qpp_rd_ofs,
+    output logic                                      qpp_wr_adv,
+    input  logic [NUM_MAP-1:0][STEPS-1:0][BANK_W-1:0] qpp_wr_bank,
+    input  logic [NUM_MAP-1:0][STEPS-1:0][ OFS_W-1:0] qpp_wr_ofs,
+    input  logic                                      qpp_conflict,
 
     // hard decision lanes
     output logic                 chk_valid,
@@ -88,7 +91,7 @@ module hk_iter_lint
     output handle_t              chk_handle,
     input  logic                 chk_rd_en,
     input  logic    [BYTE_W-1:0] chk_rd_addr,
-    output logic    [       7:0] chk_rd_data,
+    output logic    [ CHK_W-1:0] chk_rd_data,
     input  logic                 chk_done,
     input  logic    [ BUF_W-1:0] chk_done_buf,
     input  logic                 chk_pass,
@@ -128,15 +131,20 @@ module hk_iter_lint
       .BANK_W(BANK_W),
       .WORD_W(WORD_W)
   ) load ();
-  hk_engine_if #(.LLR_W(LLR_W)) eng[NUM_MAP] ();
+  hk_engine_if #(
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
+  ) eng[NUM_MAP] ();
   hk_addr_if #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) addr ();
   hk_hd_if #(
       .BUF_W (BUF_W),
-      .BYTE_W(BYTE_W)
+      .BYTE_W(BYTE_W),
+      .CHK_W (CHK_W)
   ) hd ();
   hk_ctx_if ctx ();
   hk_evt_if evt_port ();
@@ -264,7 +272,8 @@ module hk_iter_lint
   hk_iter #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_iter (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,8 +3,10 @@ module hk_map_lint
 #(
     parameter  int LLR_W = 6,
     parameter  int L_MAX = 1024,
+    parameter  int RADIX = 2,
     localparam int EXT_W = LLR_W + 1,
-    localparam int MET_W = LLR_W + 4
+    localparam int MET_W = met_w(LLR_W, RADIX),
+    localparam int STEPS = radix_steps(RADIX)
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -26,13 +28,13 @@ module hk_map_lint
     input  logic                             flush,
     input  logic                             xchg,
     input  logic                             step_valid,
-    input  logic [     LLR_W-1:0]            step_ls,
-    input  logic [     EXT_W-1:0]            step_la,
-    input  logic [     LLR_W-1:0]            step_lp,
+    input  logic [     STEPS-1:0][LLR_W-1:0] step_ls,
+    input  logic [     STEPS-1:0][EXT_W-1:0] step_la,
+    input  logic [     STEPS-1:0][LLR_W-1:0] step_lp,
     output logic                             out_valid,
     output logic [       K_W-1:0]            out_step,
-    output logic [     EXT_W-1:0]            out_le,
-    output logic                             out_hd,
+    output logic [     STEPS-1:0][EXT_W-1:0] out_le,
+    output logic [     STEPS-1:0]            out_hd,
     output logic                             hi_done,
     output logic [MAX_STATES-1:0][MET_W-1:0] alpha_out,
     output logic [MAX_STATES-1:0][MET_W-1:0] beta_out,
@@ -40,7 +42,10 @@ module hk_map_lint
     input  logic [MAX_STATES-1:0][MET_W-1:0] beta_in
 );
 
-  hk_engine_if #(.LLR_W(LLR_W)) eng ();
+  hk_engine_if #(
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
+  ) eng ();
 
   assign eng.cfg_nu = cfg_nu;
   assign eng.cfg_fb = cfg_fb;
@@ -75,7 +80,8 @@ module hk_map_lint
 
   hk_map #(
       .LLR_W(LLR_W),
-      .L_MAX(L_MAX)
+      .L_MAX(L_MAX),
+      .RADIX(RADIX)
   ) u_map (
       .clk  (clk),
       .rst_n(rst_n),

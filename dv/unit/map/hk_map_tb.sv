@@ -2,25 +2,34 @@ module hk_map_tb
   import hk_model_pkg::*;
 #(
     parameter int LLR_W = 6,
-    parameter int L_MAX = 1024
+    parameter int L_MAX = 1024,
+    parameter int RADIX = 2
 );
 
   localparam int EXT_W = LLR_W + 1;
-  localparam int MET_W = LLR_W + 4;
+  localparam int MET_W = hk_pkg::met_w(LLR_W, RADIX);
+  localparam int STEPS = hk_pkg::radix_steps(RADIX);
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
   localparam int EXT_MAX = (1 << LLR_W) - 1;
   localparam int PIPELINE = 16;
+
+  // first output after the first window is in, in enabled cycles after hi_start
+  localparam int OUTPUT_LAG = RADIX == 4 ? 14 : 13;
 
   typedef logic [MAX_STATES-1:0][MET_W-1:0] vector_t;
 
   logic clk;
   logic rst_n;
 
-  hk_engine_if #(.LLR_W(LLR_W)) eng ();
+  hk_engine_if #(
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
+  ) eng ();
 
   hk_map #(
       .LLR_W(LLR_W),
-      .L_MAX(L_MAX)
+      .L_MAX(L_MAX),
+      .RADIX(RADIX)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -32,21 +41,32 @@ module hk_map_tb
 
   // output monitor
   logic collecting;
-  int   got_step      [$];
-  int   got_le        [$];
-  int   got_hd        [$];
+  int   got_step       [$];
+  int   got_le         [$];
+  int   got_hd         [$];
   int   done_count;
   int   enabled_ticks;
+  int   first_out_tick;
+  int   last_out_tick;
+  int   done_tick;
 
   always @(posedge clk) begin
     if (collecting) begin
       if (eng.en) enabled_ticks++;
+      // the lanes of a pair leave in reverse step order, like the steps of a window
       if (eng.out_valid) begin
-        got_step.push_back(int'(eng.out_step));
-        got_le.push_back(int'($signed(eng.out_le)));
-        got_hd.push_back(int'(eng.out_hd));
+        if (first_out_tick < 0) first_out_tick = enabled_ticks - 1;
+        last_out_tick = enabled_ticks - 1;
+        for (int lane = STEPS - 1; lane >= 0; lane--) begin
+          got_step.push_back(int'(eng.out_step) + lane);
+          got_le.push_back(int'($signed(eng.out_le[lane])));
+          got_hd.push_back(int'(eng.out_hd[lane]));
+        end
       end
-      if (eng.hi_done) done_count++;
+      if (eng.hi_done) begin
+        done_count++;
+        done_tick = enabled_ticks - 1;
+      end
     end
   end
 
@@ -120,6 +140,8 @@ module hk_map_tb
       "last engine",
       "middle engine",
       "terminated",
+      "unterminated",
+      "odd tail",
       "seeded",
       "decoder 2",
       "scale 0",
@@ -187,9 +209,11 @@ module hk_map_tb
       eng.flush = 1'b0;
       eng.xchg = 1'b0;
       eng.step_valid = 1'b0;
-      eng.step_ls = LLR_W'(rng.below(255));
-      eng.step_la = EXT_W'(rng.below(255));
-      eng.step_lp = LLR_W'(rng.below(255));
+      for (int lane = 0; lane < STEPS; lane++) begin
+        eng.step_ls[lane] = LLR_W'(rng.below(255));
+        eng.step_la[lane] = EXT_W'(rng.below(255));
+        eng.step_lp[lane] = LLR_W'(rng.below(255));
+      end
       if (scramble) begin
         eng.cfg_nu = 3'(rng.below(7));
         eng.cfg_fb = 5'(rng.below(31));
@@ -232,6 +256,7 @@ module hk_map_tb
       int sent;
       int cycles;
       int limit;
+      int window;
 
       length = job.ls.size();
       got_step = {};
@@ -239,6 +264,9 @@ module hk_map_tb
       got_hd = {};
       done_count = 0;
       enabled_ticks = 0;
+      first_out_tick = -1;
+      last_out_tick = -1;
+      done_tick = -1;
       finished = 1'b0;
 
       // right after a reset the start goes out in the first cycle
@@ -279,18 +307,22 @@ module hk_map_tb
         end
         if (eng.en && sent < length && !eng.flush) begin
           eng.step_valid = 1'b1;
-          eng.step_ls = LLR_W'(job.ls[sent]);
-          eng.step_la = EXT_W'(job.la[sent]);
-          eng.step_lp = LLR_W'(job.lp[sent]);
-          sent++;
+          for (int lane = 0; lane < STEPS; lane++) begin
+            eng.step_ls[lane] = LLR_W'(job.ls[sent]);
+            eng.step_la[lane] = EXT_W'(job.la[sent]);
+            eng.step_lp[lane] = LLR_W'(job.lp[sent]);
+            sent++;
+          end
         end
         @(negedge clk);
         cycles++;
         if (eng.flush) begin
-          // nothing may come out after the kill
+          // nothing may come out after the kill, though outputs and hi_done of the flush
+          // cycle itself are allowed
           drive_idle(1'b0);
-          eng.en   = 1'b1;
+          eng.en = 1'b1;
           got_step = {};
+          done_count = 0;
           repeat (64) @(negedge clk);
           check(got_step.size() == 0 && done_count == 0, "output after flush");
           collecting = 1'b0;
@@ -303,9 +335,24 @@ module hk_map_tb
 
       check(done_count == 1, $sformatf("hi_done count %0d after %0d cycles", done_count, cycles));
       check(
-          enabled_ticks <= ((length + job.cfg.win - 1) / job.cfg.win + 1) * job.cfg.win + PIPELINE,
+          enabled_ticks <= ((length + job.cfg.win - 1) / job.cfg.win + 1) * job.cfg.win / STEPS
+            + PIPELINE,
           $sformatf(
           "half-iteration of L %0d W %0d took %0d ticks", length, job.cfg.win, enabled_ticks));
+
+      // port timing as the architecture gives it, outputs in a row and hi_done right after
+      window = (job.cfg.win < length) ? job.cfg.win : length;
+      check(
+          first_out_tick == window / STEPS + OUTPUT_LAG && last_out_tick == first_out_tick +
+            length / STEPS - 1 && done_tick == last_out_tick + 1,
+          $sformatf(
+          "L %0d W %0d: outputs at ticks %0d to %0d, hi_done at %0d",
+          length,
+          job.cfg.win,
+          first_out_tick,
+          last_out_tick,
+          done_tick
+          ));
       finished = 1'b1;
     endtask
 
@@ -336,6 +383,8 @@ module hk_map_tb
       else if (job.last) covered["last engine"]++;
       else covered["middle engine"]++;
       if (job.last && job.cfg.term != 0) covered["terminated"]++;
+      if (job.last && job.cfg.term == 0) covered["unterminated"]++;
+      if (job.last && job.cfg.term != 0 && job.cfg.nu % 2 == 1) covered["odd tail"]++;
       if (!job.uniform) covered["seeded"]++;
       if (job.dec == 2) covered["decoder 2"]++;
       if (job.cfg.scale == 0) covered["scale 0"]++;
@@ -608,11 +657,19 @@ module hk_map_tb
       return (length / 8) * 8;
     endfunction
 
-    function half_job random_job(bit sixteen_states);
+    // corner 1 is a terminated 8-state last engine with a short last window, corner 2 a
+    // segment of L_MAX steps
+    function half_job random_job(bit sixteen_states, int corner = 0);
       half_job job;
       int      length;
       job = new();
       random_code(job.cfg, sixteen_states);
+      if (corner == 1) begin
+        job.cfg.nu   = 3;
+        job.cfg.fb   = 'b1000 | 1 | (int'(rng.below(7)) & ~1);
+        job.cfg.ff   = int'(rng.below(15));
+        job.cfg.term = 1;
+      end
       job.cfg.win = 8 * pick(4, 8);
       unique case (rng.below(
           9
@@ -623,6 +680,8 @@ module hk_map_tb
         default: job.cfg.scale = pick(10, 16);
       endcase
       length = random_length(job.cfg.win);
+      if (corner == 1) length = job.cfg.win * pick(1, 3) + 8 * pick(1, job.cfg.win / 8 - 1);
+      if (corner == 2) length = L_MAX;
       job.cfg.l = length;
       for (int x = 0; x < length; x++) begin
         job.ls.push_back(0);
@@ -645,6 +704,7 @@ module hk_map_tb
           job.last  = 1'b0;
         end
       endcase
+      if (corner == 1) job.last = 1'b1;
       unique case (rng.below(
           3
       ))
@@ -662,7 +722,8 @@ module hk_map_tb
         half_job     base;
         input_mode_e mode;
         int          rounds;
-        base = random_job(sixteen_states);
+        // the random test opens with its two corner jobs
+        base = random_job(sixteen_states, (!sixteen_states && !flushes && n < 2) ? n + 1 : 0);
         mode = fixed_mode;
         if (any_mode) mode = input_mode_e'(rng.below(2));
         rounds = pick(1, 5);
@@ -679,7 +740,8 @@ module hk_map_tb
           job.ls = base.ls;
           job.la = base.la;
           job.lp = base.lp;
-          if (flushes && chance(15)) job.flush_at = pick(0, job.ls.size() + job.cfg.win + 12);
+          if (flushes && chance(15))
+            job.flush_at = pick(0, (job.ls.size() + job.cfg.win) / STEPS + 12);
           engine_half(job, mode, finished);
           if (!finished) break;
         end
@@ -834,8 +896,8 @@ module hk_map_tb
         bit      finished;
         job = random_job(1'b0);
         job.dec = 1;
-        if (chance(50)) job.flush_at = pick(0, job.ls.size() + job.cfg.win + 12);
-        else job.reset_at = pick(0, job.ls.size() + job.cfg.win + 12);
+        if (chance(50)) job.flush_at = pick(0, (job.ls.size() + job.cfg.win) / STEPS + 12);
+        else job.reset_at = pick(0, (job.ls.size() + job.cfg.win) / STEPS + 12);
         new_job();
         engine_half(job, INPUT_CODED, finished);
         if (finished) continue;
@@ -901,15 +963,15 @@ module hk_map_tb
 
       repeat (20) @(negedge clk);
       foreach (covered[name]) $display("  %-24s %0d", name, covered[name]);
-      $display("map %s LLR_W %0d: %0d half-iterations, %0d checks, %0d errors", test_name, LLR_W,
-               halves - first_half, checks - first_check, errors - first_error);
+      $display("map %s LLR_W %0d RADIX %0d: %0d half-iterations, %0d checks, %0d errors", test_name,
+               LLR_W, RADIX, halves - first_half, checks - first_check, errors - first_error);
       if (test_name == "flush") $display("%0d flushes, %0d resets", flushes, resets);
-      $display("largest ACS candidate gap %0d, metric spread %0d, half range %0d", worst_gap,
+      $display("largest radix-2 candidate gap %0d, metric spread %0d, half range %0d", worst_gap,
                worst_spread, 1 << (MET_W - 1));
       if (errors != first_error || halves == first_half) begin
-        $display("FAIL map %s LLR_W %0d", test_name, LLR_W);
+        $display("FAIL map %s LLR_W %0d RADIX %0d", test_name, LLR_W, RADIX);
       end else begin
-        $display("PASS map %s LLR_W %0d", test_name, LLR_W);
+        $display("PASS map %s LLR_W %0d RADIX %0d", test_name, LLR_W, RADIX);
       end
     endtask
 

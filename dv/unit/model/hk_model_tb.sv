@@ -275,6 +275,107 @@ module hk_model_tb;
     close_case("validation");
   endfunction
 
+  // π of cfg visits every position once
+  function automatic bit is_permutation(hk_job_cfg cfg);
+    bit seen[];
+    seen = new[cfg.k];
+    for (int idx = 0; idx < cfg.k; idx++) begin
+      int target;
+      target = cfg.pi(idx);
+      if (seen[target]) return 0;
+      seen[target] = 1;
+    end
+    return 1;
+  endfunction
+
+  // Check 10 against a walk through π, and against hand-factored blocks with
+  // one, two and three odd primes. K of 1016 has the odd prime 127 alone.
+  function automatic void test_qpp_check();
+    int blocks[7] = '{96, 120, 840, 1016, 1560, 3696, 6720};
+    int factors[7][3] = '{
+        '{3, 0, 0},
+        '{3, 5, 0},
+        '{3, 5, 7},
+        '{127, 0, 0},
+        '{3, 5, 13},
+        '{3, 7, 11},
+        '{3, 5, 7}
+    };
+    hk_job_cfg cfg = new();
+    int accepted;
+    int refused;
+
+    foreach (blocks[b]) begin
+      int rad;
+      int primes[$];
+      int want  [$];
+      cfg.k = blocks[b];
+      cfg.odd_primes(primes);
+      foreach (factors[b][i]) if (factors[b][i] != 0) want.push_back(factors[b][i]);
+      expect_true(primes == want, $sformatf("K %0d: odd primes %p", cfg.k, primes));
+      rad = 2;
+      foreach (want[i]) rad *= want[i];
+
+      // valid pair, then each odd prime broken alone in F1 and in F2
+      cfg.f1 = 1;
+      cfg.f2 = rad;
+      expect_true(cfg.qpp_ok() && is_permutation(cfg), $sformatf(
+                  "K %0d f1 1 f2 %0d refused", cfg.k, rad));
+      foreach (want[i]) begin
+        cfg.f1 = want[i];
+        cfg.f2 = rad;
+        expect_true(!cfg.qpp_ok() && !is_permutation(cfg), $sformatf(
+                    "K %0d f1 %0d shares %0d with K", cfg.k, cfg.f1, want[i]));
+        cfg.f1 = 1;
+        cfg.f2 = rad / want[i];
+        expect_true(!cfg.qpp_ok() && !is_permutation(cfg), $sformatf(
+                    "K %0d f2 %0d lacks %0d", cfg.k, cfg.f2, want[i]));
+      end
+    end
+
+    // Odd F1 and even F2 below K are accepted exactly when π is a permutation.
+    // Every second pair is a drawn valid one, because few free pairs are.
+    accepted = 0;
+    refused  = 0;
+    for (int trial = 0; trial < 600; trial++) begin
+      bit valid;
+      cfg.k = (trial % 3 == 0) ? blocks[$urandom_range(6)] : 8 * $urandom_range(1024, 8);
+      if (trial % 2 == 0) cfg.random_qpp();
+      else begin
+        cfg.f1 = 2 * $urandom_range(cfg.k / 2 - 1) + 1;
+        cfg.f2 = 2 * $urandom_range(cfg.k / 2 - 1);
+      end
+      valid = cfg.qpp_ok();
+      if (valid) accepted++;
+      else refused++;
+      expect_true(valid == is_permutation(cfg), $sformatf(
+                  "K %0d f1 %0d f2 %0d: check 10 gives %0d", cfg.k, cfg.f1, cfg.f2, valid));
+    end
+    expect_true(accepted >= 300 && refused > 100, $sformatf(
+                "%0d pairs accepted and %0d refused", accepted, refused));
+
+    // checks before and after 10 still come first and last
+    cfg = new();
+    cfg.k = 120;
+    cfg.p = 1;
+    cfg.l = 120;
+    cfg.e = 360;
+    cfg.f1 = 3;
+    cfg.f2 = 30;
+    expect_true(cfg.check(4096, 8) == INV_QPP, "K 120 f1 3");
+    cfg.f1 = 7;
+    cfg.f2 = 20;
+    expect_true(cfg.check(4096, 8) == INV_QPP, "K 120 f2 20");
+    cfg.job_type = JOB_ENCODE;
+    expect_true(cfg.check(4096, 8) == INV_QPP, "encode K 120 f2 20");
+    cfg.f2 = 30;
+    expect_true(cfg.check(4096, 8) == INV_NONE, "encode K 120 f1 7 f2 30");
+    cfg.filler = 4;
+    cfg.f2 = 20;
+    expect_true(cfg.check(4096, 8) == INV_QPP, "QPP before FILLER");
+    close_case("qpp_check");
+  endfunction
+
   function automatic void test_rate_matching();
     hk_job_cfg cfg = new();
     hk_code_model code = new();
@@ -930,6 +1031,7 @@ module hk_model_tb;
       test_crc();
       test_interleaver();
       test_validation();
+      test_qpp_check();
       test_rate_matching();
       test_softbuf_saturation();
       test_demap();

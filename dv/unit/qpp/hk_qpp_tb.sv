@@ -1,6 +1,7 @@
 module hk_qpp_tb #(
     parameter int NUM_MAP = 8,
     parameter int KMAX    = 8192,
+    parameter int RADIX   = 2,
     parameter int JOBS    = 60
 );
 
@@ -10,6 +11,7 @@ module hk_qpp_tb #(
   localparam int BANK_W = NUM_MAP > 1 ? $clog2(NUM_MAP) : 1;
   localparam int OFS_W = $clog2(L_MAX);
   localparam int WATCHDOG = 4_000_000;
+  localparam int LANES = RADIX / 2;
 
   logic clk;
   logic rst_n;
@@ -17,13 +19,15 @@ module hk_qpp_tb #(
   hk_addr_if #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) addr ();
 
   hk_qpp #(
       .NUM_MAP(NUM_MAP),
       .BANK_W (BANK_W),
-      .OFS_W  (OFS_W)
+      .OFS_W  (OFS_W),
+      .RADIX  (RADIX)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -150,15 +154,30 @@ module hk_qpp_tb #(
     f2  = rad * $urandom_range((k - 1) / rad);
   endtask
 
+  // address of lane i of engine j in cycle c: position jL + c*LANES + i, or its interleaved one
+  function automatic int address(input int j, input int c, input int i, input bit inter);
+    int n = j * l + c * LANES + i;
+    return inter ? pi_ref(n) : n;
+  endfunction
+
+  // two reads of one cycle on one bank, and at radix 4 on one half of it (the low offset bit,
+  // because L is even)
+  function automatic bit clash_at(input int c, input bit inter);
+    for (int n = 1; n < p * LANES; n++) begin
+      for (int m = 0; m < n; m++) begin
+        int a = address(n / LANES, c, n % LANES, inter);
+        int b = address(m / LANES, c, m % LANES, inter);
+        if (a / l == b / l && (RADIX == 2 || (a % l) % 2 == (b % l) % 2)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // banks of engines i and j differ by (j - i)(f1 + f2((i + j)L + 2x)) mod P, so with odd f1 and
   // even f2 two engines can only meet when P has an odd factor
   function automatic bit has_clash();
-    for (int x = 0; x < l; x++) begin
-      for (int j = 1; j < p; j++) begin
-        for (int i = 0; i < j; i++) begin
-          if (pi_ref(j * l + x) / l == pi_ref(i * l + x) / l) return 1'b1;
-        end
-      end
+    for (int c = 0; c < l / LANES; c++) begin
+      if (clash_at(c, 1'b1)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -248,9 +267,11 @@ module hk_qpp_tb #(
     end
   endtask
 
-  // one half-iteration with random read and write spacing
+  // one half-iteration with random read and write spacing, a cycle covering LANES steps
   task automatic run_half(input bit inter, input bit expect_clash, input int abort_at);
-    int rd_step;
+    int cycles;
+    int win_cycles;
+    int rd_cycle;
     int wr_idx;
     int num_win;
     int win_last_read[];
@@ -264,11 +285,15 @@ module hk_qpp_tb #(
     int local_cycle;
     int clash_steps;
 
-    num_win = (l + win - 1) / win;
+    cycles = l / LANES;
+    win_cycles = win / LANES;
+    num_win = (cycles + win_cycles - 1) / win_cycles;
     win_last_read = new[num_win];
     for (int w = 0; w < num_win; w++) begin
       win_last_read[w] = -1;
-      for (int x = min_int((w + 1) * win, l) - 1; x >= w * win; x--) order.push_back(x);
+      for (int c = min_int((w + 1) * win_cycles, cycles) - 1; c >= w * win_cycles; c--) begin
+        order.push_back(c);
+      end
     end
     rd_density = $urandom_range(30, 100);
     wr_density = $urandom_range(30, 100);
@@ -279,16 +304,15 @@ module hk_qpp_tb #(
     @(negedge clk);
     addr.restart = 1'b0;
 
-    rd_step = 0;
+    rd_cycle = 0;
     wr_idx = 0;
     written_windows = 0;
     written_in_window = 0;
     local_cycle = 0;
     clash_steps = 0;
-    while (rd_step < l || wr_idx < l) begin
+    while (rd_cycle < cycles || wr_idx < cycles) begin
       int w;
-      int expect_bank;
-      int expect_ofs;
+      int expect_addr;
       bit clash;
 
       if (abort_at >= 0 && local_cycle == abort_at) begin
@@ -299,65 +323,77 @@ module hk_qpp_tb #(
 
       do_rd = 1'b0;
       do_wr = 1'b0;
-      if (rd_step < l && $urandom_range(99) < rd_density) begin
-        w = rd_step / win;
+      if (rd_cycle < cycles && $urandom_range(99) < rd_density) begin
+        w = rd_cycle / win_cycles;
         do_rd = w < 3 || written_windows >= w - 2;
       end
-      if (wr_idx < l && $urandom_range(99) < wr_density) begin
-        w = order[wr_idx] / win;
+      if (wr_idx < cycles && $urandom_range(99) < wr_density) begin
+        w = order[wr_idx] / win_cycles;
         do_wr = win_last_read[w] >= 0 && local_cycle >= win_last_read[w] + 3;
       end
       addr.rd_adv = do_rd;
       addr.wr_adv = do_wr;
       #1;
 
+      // radix 4 also checks the writes of a cycle
+      clash = 1'b0;
       if (do_rd) begin
-        clash = 1'b0;
-        for (int j = 0; j < p; j++) begin
-          expect_bank = inter ? pi_ref(j * l + rd_step) / l : j;
-          expect_ofs  = inter ? pi_ref(j * l + rd_step) % l : rd_step;
-          for (int i = 0; i < j; i++) begin
-            if (inter && pi_ref(i * l + rd_step) / l == expect_bank) clash = 1'b1;
-          end
-          checks++;
-          if (int'(addr.rd_bank[j]) != expect_bank || int'(addr.rd_ofs[j]) != expect_ofs) begin
-            fail($sformatf(
-                 "read step %0d engine %0d: got (%0d,%0d) expected (%0d,%0d)",
-                 rd_step,
-                 j,
-                 addr.rd_bank[j],
-                 addr.rd_ofs[j],
-                 expect_bank,
-                 expect_ofs
-                 ));
-          end
-        end
-        checks++;
-        if (addr.conflict != clash) begin
-          fail($sformatf("conflict %0d at step %0d, expected %0d", addr.conflict, rd_step, clash));
-        end
+        clash = clash_at(rd_cycle, inter);
         if (clash) clash_steps++;
-      end else begin
-        checks++;
-        if (addr.conflict) fail("conflict without rd_adv");
+        for (int j = 0; j < p; j++) begin
+          for (int i = 0; i < LANES; i++) begin
+            expect_addr = address(j, rd_cycle, i, inter);
+            checks++;
+            if (int'(addr.rd_bank[j][i]) != expect_addr / l ||
+                int'(addr.rd_ofs[j][i]) != expect_addr % l) begin
+              fail($sformatf(
+                   "read cycle %0d engine %0d lane %0d: got (%0d,%0d) expected (%0d,%0d)",
+                   rd_cycle,
+                   j,
+                   i,
+                   addr.rd_bank[j][i],
+                   addr.rd_ofs[j][i],
+                   expect_addr / l,
+                   expect_addr % l
+                   ));
+            end
+          end
+        end
+      end
+      if (do_wr && RADIX == 4) begin
+        clash = clash || clash_at(order[wr_idx], inter);
+      end
+      checks++;
+      if (addr.conflict != clash) begin
+        fail($sformatf(
+             "conflict %0d at read cycle %0d (rd_adv %0d, wr_adv %0d), expected %0d",
+             addr.conflict,
+             rd_cycle,
+             do_rd,
+             do_wr,
+             clash
+             ));
       end
 
       if (do_wr) begin
         for (int j = 0; j < p; j++) begin
-          expect_bank = inter ? pi_ref(j * l + order[wr_idx]) / l : j;
-          expect_ofs  = inter ? pi_ref(j * l + order[wr_idx]) % l : order[wr_idx];
-          checks++;
-          if (int'(addr.wr_bank[j]) != expect_bank || int'(addr.wr_ofs[j]) != expect_ofs) begin
-            fail($sformatf(
-                 "write %0d (step %0d) engine %0d: got (%0d,%0d) expected (%0d,%0d)",
-                 wr_idx,
-                 order[wr_idx],
-                 j,
-                 addr.wr_bank[j],
-                 addr.wr_ofs[j],
-                 expect_bank,
-                 expect_ofs
-                 ));
+          for (int i = 0; i < LANES; i++) begin
+            expect_addr = address(j, order[wr_idx], i, inter);
+            checks++;
+            if (int'(addr.wr_bank[j][i]) != expect_addr / l ||
+                int'(addr.wr_ofs[j][i]) != expect_addr % l) begin
+              fail($sformatf(
+                   "write %0d (cycle %0d) engine %0d lane %0d: got (%0d,%0d) expected (%0d,%0d)",
+                   wr_idx,
+                   order[wr_idx],
+                   j,
+                   i,
+                   addr.wr_bank[j][i],
+                   addr.wr_ofs[j][i],
+                   expect_addr / l,
+                   expect_addr % l
+                   ));
+            end
           end
         end
       end
@@ -365,16 +401,16 @@ module hk_qpp_tb #(
       @(negedge clk);
       local_cycle++;
       if (do_rd) begin
-        if (rd_step == min_int((rd_step / win + 1) * win, l) - 1) begin
-          win_last_read[rd_step/win] = local_cycle - 1;
+        if (rd_cycle == min_int((rd_cycle / win_cycles + 1) * win_cycles, cycles) - 1) begin
+          win_last_read[rd_cycle/win_cycles] = local_cycle - 1;
         end
-        rd_step++;
+        rd_cycle++;
       end
       if (do_wr) begin
         wr_idx++;
         written_in_window++;
-        w = order[wr_idx-1] / win;
-        if (written_in_window == min_int((w + 1) * win, l) - w * win) begin
+        w = order[wr_idx-1] / win_cycles;
+        if (written_in_window == min_int((w + 1) * win_cycles, cycles) - w * win_cycles) begin
           written_windows++;
           written_in_window = 0;
         end
@@ -468,6 +504,20 @@ module hk_qpp_tb #(
       run_job(1'b1);
     end
 
+    // K = 64, f1 = 7, f2 = 16, where a three-operand pair step leaves the range
+    for (p = 1; p <= NUM_MAP && p <= 8; p *= 2) begin
+      k = 64;
+      l = k / p;
+      if (l > L_MAX) continue;
+      win = 32;
+      f1  = 7;
+      f2  = 16;
+      do_setup();
+      run_half(1'b1, 1'b0, -1);
+      run_half(1'b0, 1'b0, -1);
+      run_half(1'b1, 1'b0, -1);
+    end
+
     // coefficients that break the bank split
     if (NUM_MAP > 1) begin
       for (int job = 0; job < 4; job++) begin
@@ -493,8 +543,8 @@ module hk_qpp_tb #(
       run_lane();
     end
 
-    $display("qpp: NUM_MAP=%0d KMAX=%0d setup takes at most %0d cycles (P=%0d K=%0d)", NUM_MAP,
-             KMAX, setup_max, setup_max_p, setup_max_k);
+    $display("qpp: NUM_MAP=%0d KMAX=%0d RADIX=%0d setup takes at most %0d cycles (P=%0d K=%0d)",
+             NUM_MAP, KMAX, RADIX, setup_max, setup_max_p, setup_max_k);
     $display("qpp: %0d conflict steps flagged for invalid coefficients", conflicts_seen);
     $display("qpp: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin

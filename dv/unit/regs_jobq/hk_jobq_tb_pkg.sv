@@ -125,6 +125,35 @@ package hk_jobq_tb_pkg;
       return 96 * rows_of(d);
     endfunction
 
+    // product of the distinct prime factors, by trial division
+    static function automatic int radical(int value);
+      int product = 1;
+      for (int prime = 2; prime <= value; prime++) begin
+        if (value % prime == 0) begin
+          product *= prime;
+          while (value % prime == 0) value /= prime;
+        end
+      end
+      return product;
+    endfunction
+
+    static function automatic int gcd(int a, int b);
+      while (b != 0) begin
+        int rest = a % b;
+        a = b;
+        b = rest;
+      end
+      return a;
+    endfunction
+
+    // the smallest odd prime factor, 0 when there is none
+    static function automatic int odd_prime(int value);
+      for (int prime = 3; prime <= value; prime += 2) begin
+        if (value % prime == 0) return prime;
+      end
+      return 0;
+    endfunction
+
     // first failing check in the order the specification gives, 0 when valid
     static function automatic int check_code(desc_t d, int num_map, int kmax);
       bit decode;
@@ -147,7 +176,7 @@ package hk_jobq_tb_pkg;
         return 7;
       if (decode && (d.max_half < 1 || d.max_half > 63)) return 8;
       if (decode && d.crc == 0 && d.stop_crc) return 9;
-      if (d.f1 % 2 != 1 || d.f1 >= d.k || d.f2 % 2 != 0 || d.f2 >= d.k) return 10;
+      if (d.f1 >= d.k || d.f2 >= d.k || gcd(d.f1, d.k) != 1 || d.f2 % radical(d.k) != 0) return 10;
       if (d.filler % 8 != 0 || d.filler + crc_bits(d) + 8 > d.k) return 11;
       if (decode && (d.scale > 16 || d.frac > 3)) return 12;
       if (d.modulation > 2) return 15;
@@ -253,8 +282,8 @@ package hk_jobq_tb_pkg;
       d.stop_stab = 1'($urandom);
       d.max_half = urange(1, 63);
       d.crc_poly = $urandom;
-      d.f1 = 2 * urange(0, (d.k - 2) / 2) + 1;
-      d.f2 = 2 * urange(0, (d.k - 1) / 2);
+      do d.f1 = 2 * urange(0, (d.k - 2) / 2) + 1; while (gcd(d.f1, d.k) != 1);
+      d.f2 = radical(d.k) * urange(0, (d.k - 1) / radical(d.k));
       c = crc_bits(d);
       d.filler = 8 * urange(0, (d.k - c - 8) / 8);
       d.scale = urange(0, 16);
@@ -345,12 +374,20 @@ package hk_jobq_tb_pkg;
         end
         10:
         case (urange(
-            0, 3
+            0, 5
         ))
           0: d.f1 = d.f1 & ~1;
           1: d.f1 = d.k + 1 <= 8191 ? d.k + 1 : 8191;
           2: d.f2 = d.f2 | 1;
-          default: d.f2 = d.k <= 8190 ? d.k : 8190;
+          3: d.f2 = d.k <= 8190 ? d.k : 8190;
+          // an odd prime of K shared by F1 or missing from F2, or F2 odd without one
+          4:
+          if (odd_prime(d.k) != 0)
+            d.f1 = odd_prime(d.k) * (2 * urange(0, (d.k / odd_prime(d.k) - 1) / 2) + 1);
+          else d.f1 = d.f1 & ~1;
+          default:
+          if (odd_prime(d.k) != 0) d.f2 = (d.f2 + 2 * urange(1, odd_prime(d.k) - 1)) % d.k;
+          else d.f2 = d.f2 | 1;
         endcase
         11:
         case (urange(

@@ -117,7 +117,8 @@ task automatic test_regs();
 
   // global reset values
   table_g.push_back('{REG_ID, 32'h484B5444, 32'h0});
-  table_g.push_back('{REG_CONFIG, {12'h0, 4'(KMAX / 1024), 4'h0, 4'(LLR_W), 3'h0, 5'(NUM_MAP)},
+  table_g.push_back('{REG_CONFIG, {4'h0, 4'(RADIX), 4'h0, 4'(KMAX / 1024), 4'h0, 4'(LLR_W), 3'h0,
+                                  5'(NUM_MAP)},
                     32'h0});
   table_g.push_back('{REG_STATUS, 32'h4, 32'h0});
   table_g.push_back('{REG_DROPPED, 32'h0, 32'h0});

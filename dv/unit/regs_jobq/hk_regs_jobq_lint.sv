@@ -3,7 +3,8 @@ module hk_regs_jobq_lint
 #(
     parameter int NUM_MAP = 8,
     parameter int KMAX = 8192,
-    parameter int LLR_W = 6
+    parameter int LLR_W = 6,
+    parameter int RADIX = 2
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -133,7 +134,8 @@ module hk_regs_jobq_lint
   hk_regs_jobq #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_regs_jobq (
       .clk(clk),
       .rst_n(rst_n),

@@ -6,6 +6,7 @@ module hk_regs_jobq_tb;
   localparam int NUM_MAP = 8;
   localparam int KMAX = 8192;
   localparam int LLR_W = 6;
+  localparam int RADIX = 2;
   localparam int DECODE_STAGES = 5;
   localparam int ENC_STAGE = 5;
   localparam int RELEASE_LIMIT = 200;
@@ -85,7 +86,8 @@ module hk_regs_jobq_tb;
   hk_regs_jobq #(
       .NUM_MAP(NUM_MAP),
       .KMAX(KMAX),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .RADIX(RADIX)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -539,6 +541,21 @@ module hk_regs_jobq_tb;
 
   // ------------------------------------------------------------------
   // scoreboard of completion records
+
+  // Descriptors are validated in fetch order, so a descriptor waits for the reads of those
+  // fetched before it. Its validation end is at least 12 cycles after the last of them.
+  function automatic longint validation_end(hk_jobq_tb_job job);
+    longint ready;
+    ready = job.read_done_at;
+    foreach (all_jobs[i]) begin
+      if (all_jobs[i].fetched && all_jobs[i].fetch_seq < job.fetch_seq && all_jobs[i].read_done
+          && all_jobs[i].read_done_at > ready) begin
+        ready = all_jobs[i].read_done_at;
+      end
+    end
+    return ready + 12;
+  endfunction
+
   function automatic bit status_allowed(hk_jobq_tb_job job, status_e status);
     status_e normal;
     bit normal_known;
@@ -547,13 +564,13 @@ module hk_regs_jobq_tb;
     ended = -1;
     if (job.fetch_fault == FAULT_DATA || job.fetch_fault == FAULT_TIMEOUT) begin
       normal = ST_FETCH_ERR;
-      ended  = job.read_done_at + 12;
+      ended  = validation_end(job);
     end else if (job.code != 0) begin
       normal = ST_INVALID;
-      ended  = job.read_done_at + 12;
+      ended  = validation_end(job);
     end else if (job.has_override) begin
       normal = job.override_status;
-      ended  = job.end_known ? job.ended_at : job.read_done_at + 12;
+      ended  = job.end_known ? job.ended_at : validation_end(job);
     end else if (job.end_known) begin
       normal = job.end_status;
       ended  = job.ended_at;

@@ -37,3 +37,5 @@ LINT_CFGS += regs_jobq
 LINT_TOP_regs_jobq := hk_regs_jobq_lint
 LINT_FILES_regs_jobq := $(JOBQ_LISTS) $(JOBQ_TB)/lint.f
 LINT_PARAMS_regs_jobq :=
+
+include $(JOBQ_TB)/desc_check.mk

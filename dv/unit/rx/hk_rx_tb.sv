@@ -154,6 +154,8 @@ module hk_rx_tb;
 
   // counters of interface activity
   longint llr_stall_cycles;
+  longint overlap_cycles;
+  bit count_overlap;
   int load_error_waits;
 
   assign kill_bus.kill = kill_vec;
@@ -555,7 +557,9 @@ module hk_rx_tb;
           "refill of process %0d, whose image is not in memory (spilling %0d)", p, spilling[p]));
     check(base == spilled_at[p], $sformatf(
           "refill of process %0d from beat %0h, spilled to %0h", p, base, spilled_at[p]));
-    in_memory[p] = 0;
+
+    // a request made before the kill can be taken after it, and the image then stays in memory
+    if (!j.killed) in_memory[p] = 0;
   endfunction
 
   // every read of a refill stays inside the image and reads each beat once
@@ -750,6 +754,14 @@ module hk_rx_tb;
       end
     end
   end
+
+  // a refill read of the handle is waiting at the port, or taken and not yet answered
+  function automatic bit refill_open(int h);
+    if (refill_bus.req_valid && int'(refill_bus.req_handle) == h) return 1;
+    foreach (refill_reads[i]) if (refill_reads[i].handle == h) return 1;
+    foreach (refill_dones[i]) if (refill_dones[i].handle == h) return 1;
+    return 0;
+  endfunction
 
   // spill and refill times, from the start order to the last beat and to the end of the refill
   always @(posedge clk) begin
@@ -993,8 +1005,12 @@ module hk_rx_tb;
         check(!(from_softbuf ? j.sb_holds : j.rm_holds), $sformatf(
               "%s: second take of job %0d", unit, j.id));
         check(!killed, $sformatf("%s: take of killed job %0d", unit, j.id));
-        if (from_softbuf) j.sb_holds = 1;
-        else j.rm_holds = 1;
+        if (from_softbuf) begin
+          j.sb_holds  = 1;
+          j.sb_passed = 0;
+        end else begin
+          j.rm_holds = 1;
+        end
       end
       EVT_PASS: begin
         check(from_softbuf ? j.sb_holds : j.rm_holds, $sformatf(
@@ -1065,6 +1081,11 @@ module hk_rx_tb;
               j.sb_holds = 0;
             end
             if (!j.rm_holds && !j.sb_holds && (j.demap_done || !j.bound) && loading != j) begin
+              check(!refill_open(h), $sformatf(
+                    "job %0d ends with its refill read open, %0d cycles after its kill",
+                    j.id,
+                    cycle - j.kill_time
+                    ));
               j.finished   = 1;
               by_handle[h] = null;
               kill_vec[h] <= 1'b0;
@@ -1501,6 +1522,9 @@ module hk_rx_tb;
   task automatic test_throughput();
     hk_job_cfg c;
     rx_job j;
+    rx_job a;
+    rx_job b;
+    rx_job pair[$];
     longint combine_cycles;
     longint load_cycles;
     test_name = "throughput";
@@ -1515,8 +1539,37 @@ module hk_rx_tb;
              combine_cycles, load_cycles);
     check(combine_cycles == longint'(j.symbols()), "8PSK K = 6144 combines one symbol per cycle");
     check(load_cycles <= 12 * c.rows() + 200, "load pass within 12 R words");
+
+    // two bursts back to back, the second combining while the first loads
+    a = make_job(make_cfg(6144, 8, 1, 3, 1, 0, 3 * 6148, 0, 61, 1), 0);
+    b = make_job(make_cfg(6144, 8, 1, 3, 1, 0, 3 * 6148, 0, 62, 1), 0);
+    pair = '{a, b};
+    overlap_cycles = 0;
+    count_overlap = 1;
+    run_jobs(pair, 200000);
+    count_overlap = 0;
+    expect_loaded(a);
+    expect_loaded(b);
+    combine_cycles = b.last_beat_time - b.first_beat_time + 1;
+    load_cycles = a.end_time - a.start_time;
+    $display("throughput: second burst combined in cycles %0d to %0d, first load pass in %0d to %0d",
+             b.first_beat_time, b.last_beat_time, a.start_time, a.end_time);
+    $display("throughput: %0d cycles with a combine and a load access of different slots",
+             overlap_cycles);
+    check(combine_cycles == longint'(b.symbols()), "second burst combines one symbol per cycle");
+    check(load_cycles <= 12 * c.rows() + 200, "first load pass within 12 R words");
+    check(a.end_time > b.first_beat_time && a.end_time < b.last_beat_time,
+          "first load pass ends while the second burst combines");
+    check(overlap_cycles != 0, "combine and load accesses of different slots in one cycle");
     release_all();
   endtask
+
+  // cycles in which the soft buffer takes a combine request and a load read of another slot
+  always @(posedge clk) begin
+    if (rst_n && count_overlap && cmb_bus.valid && cmb_bus.ready && sbrd_bus.req_valid
+        && sbrd_bus.req_ready && cmb_bus.slot != sbrd_bus.req_slot)
+      overlap_cycles++;
+  end
 
   // reset in the middle of traffic, then a bind in the first cycle after it
   task automatic test_reset();
@@ -1790,6 +1843,85 @@ module hk_rx_tb;
     check(j.killed && j.status == int'(ST_BUF_LOST), $sformatf(
           "retransmission of a lost image (status %0d)", j.status));
     run_one(make_job(small_retx(p), 0));
+    release_all();
+  endtask
+
+  // A retransmission is posted while its image is spilled, so its prefetch refill is ordered in
+  // the cycle after the post, and the job is killed in one cycle of a window around that order,
+  // one run per cycle. The job ends here as soon as no unit holds it, with no delay at all, so
+  // the soft buffer must hold it from the order until the read has ended.
+  task automatic test_refill_kill();
+    localparam int WINDOW = 40;
+    int p;
+    int before_order;
+    int reads_open;
+    int after[int];
+    longint posted_at;
+    longint order_at;
+    rx_job j;
+    rx_job jobs[$];
+    test_name = "refill_kill";
+    knobs(0, 100, 100);
+    release_all();
+    for (int q = 33; q < 37; q++) run_one(make_job(small_cfg(q, 1), 0));
+    p = resident_q[0];
+    new_process(37);
+    release_image(resident_q[0]);
+    check(in_memory[p], $sformatf("process %0d spilled", p));
+    before_order = 0;
+    reads_open = 0;
+
+    for (int t = 0; t <= WINDOW; t++) begin
+      j = make_job(small_retx(p), 0);
+      j.handle = free_handle();
+      by_handle[j.handle] = j;
+      spill_addr_of[p] = j.cfg.spill_addr;
+      order_at = fill_start_time;
+
+      // kill in cycle posted_at + t, the post handshake being at the end of cycle posted_at
+      @(negedge clk);
+      fork
+        begin
+          repeat (t) @(negedge clk);
+          kill_job(j);
+          if (refill_open(j.handle)) reads_open++;
+        end
+      join_none
+      @(negedge clk);
+      posted_at = cycle;
+      post_bus.valid = 1'b1;
+      post_bus.handle = handle_t'(j.handle);
+      post_bus.proc = proc_t'(p);
+      post_bus.new_data = 1'b0;
+      @(posedge clk);
+      check(post_bus.ready, "the post is taken at once");
+      @(negedge clk);
+      post_bus.valid = 1'b0;
+
+      jobs = '{j};
+      wait_done(jobs, 5000);
+      check(j.killed && j.finished && !j.bound, $sformatf("kill %0d cycles after the post", t));
+      check(in_memory[p], $sformatf("image of process %0d left in memory by the kill", p));
+      if (fill_start_time == order_at || fill_start_time < posted_at) begin
+        check(!j.refilled && !j.sb_released, $sformatf(
+              "kill %0d cycles after the post, no refill ordered, no hold", t));
+        before_order++;
+      end else begin
+        check(j.sb_released, $sformatf(
+              "kill %0d cycles after the refill order, released by the soft buffer",
+              j.kill_time - fill_start_time));
+        after[int'(j.kill_time - fill_start_time)] = 1;
+      end
+    end
+
+    // every cycle from the one after the order is met, some with reads open
+    $display("refill_kill: %0d runs before the order, %0d after it, %0d with reads open",
+             before_order, after.size(), reads_open);
+    check(before_order != 0 && reads_open != 0, "kills before the order and with reads open");
+    for (int d = 1; d <= WINDOW - 2; d++) begin
+      check(after.exists(d), $sformatf("kill %0d cycles after the refill order", d));
+    end
+    refill_again(p);
     release_all();
   endtask
 
@@ -2074,6 +2206,7 @@ module hk_rx_tb;
     if (tests == "all" || tests == "concurrent") test_concurrent(random_count / 2);
     if (tests == "all" || tests == "spill") test_spill();
     if (tests == "all" || tests == "spill_errors") test_spill_errors();
+    if (tests == "all" || tests == "refill_kill") test_refill_kill();
     if (tests == "all" || tests == "spill_random") test_spill_random(random_count);
     if (tests == "all" || tests == "spill_time") test_spill_time();
     settle();

@@ -428,8 +428,8 @@ module hk_sb_tb;
     end
   endtask
 
-  // a retransmission killed while its refill waits for the bus keeps its job until the read has
-  // been dropped, and leaves the image in memory for the next one
+  // a retransmission is held from its refill order, and when killed while its refill waits for
+  // the bus it keeps its job until the read has been dropped, leaving the image in memory
   task automatic test_refill_kill();
     int slots[4];
     bit held_during_wait;
@@ -454,7 +454,7 @@ module hk_sb_tb;
     wait_refill_request(6);
     check(refill_bus.req_addr == AXI_ADDR_W'(1) << 16,
           "refill from the spill location of process 1");
-    check(count_events(EVT_TAKE, 6) == 0, "a posted job is not held for its refill");
+    check(count_events(EVT_TAKE, 6) == 1, "a posted job is held from its refill order");
 
     @(negedge clk);
     kill_mask[6] = 1'b1;
@@ -463,7 +463,7 @@ module hk_sb_tb;
       @(posedge clk);
       if (count_events(EVT_RELEASED, 6) + count_events(EVT_PASS, 6) != 0) held_during_wait = 1'b0;
     end
-    check(count_events(EVT_TAKE, 6) == 1, "refill takes its job when the kill is seen");
+    check(count_events(EVT_TAKE, 6) == 1, "no second take at the kill");
     check(held_during_wait, "killed job held while its refill request waits");
     check(refill_bus.req_valid, "refill request kept until taken");
 
@@ -481,8 +481,8 @@ module hk_sb_tb;
     check(refill_bus.req_addr == AXI_ADDR_W'(1) << 16, "image still in memory");
     answer_refill(1'b0);
     repeat (10) @(posedge clk);
-    check(count_events(EVT_TAKE, 7) == 0 && count_events(EVT_PASS, 7) == 0,
-          "refill of a posted job ends without events");
+    check(count_events(EVT_TAKE, 7) == 1 && count_events(EVT_PASS, 7) == 1,
+          "refill of a posted job holds it until the read has ended");
     check(u_softbuf.u_ctrl.u_table.state_q[1] == hk_softbuf_pkg::PROC_RESIDENT,
           "refilled image resident");
   endtask

@@ -15,12 +15,12 @@ TOP_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/mode
   dv/tb/*.sv dv/tb/*.svh dv/tb/axi/*.sv dv/tests/*.sv dv/tests/*.svh dv/coverage/*/*.sv) \
   $(TOP_RTL_LIST) $(TOP_TB_LIST)
 
-TOP_DIRECTED := directed reset regs invalid job_errors cq_full abort_reuse silent reverse short_b2b \
-  throughput encode
+TOP_DIRECTED := directed reset regs invalid qpp job_errors cq_full abort_reuse silent reverse \
+  short_b2b throughput encode
 TOP_DIRECTED += ecc $(addprefix recover_,read_slverr read_decerr write_timeout ecc_sb ecc_ext \
   tag_mismatch abort)
 TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
-TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire
+TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire refill_window
 TOP_DIRECTED += enc_abort recover_expiry_burst
 TOP_DIRECTED += global_regs idle inject
 TOP_RANDOM := random
@@ -90,10 +90,14 @@ LINT_PARAMS_top_small := $(TOP_SMALL_PARAMS)
 ACCURACY_FRAMES ?= 200
 ACCURACY_EBN0_MDB ?= 700
 
+# RADIX=4 runs the frames on the radix-4 build of eight engines
+ACCURACY_SIM = $(if $(filter 4,$(RADIX)),$(BUILD_DIR)/top_r4_map8/obj/sim,$(TOP_SIM))
+
 .PHONY: accuracy-rtl
-accuracy-rtl: $(TOP_SIM)
-	time $(TOP_SIM) +verilator+seed+1 +verilator+rand+reset+2 +TEST=accuracy +SEED=1 \
-	  +FRAMES=$(ACCURACY_FRAMES) +EBN0_MDB=$(ACCURACY_EBN0_MDB) +FRAME_SEED=1 +WATCHDOG=5000000
+accuracy-rtl: $(ACCURACY_SIM)
+	time $(ACCURACY_SIM) +verilator+seed+1 +verilator+rand+reset+2 +TEST=accuracy +SEED=1 \
+	  +FRAMES=$(ACCURACY_FRAMES) +EBN0_MDB=$(ACCURACY_EBN0_MDB) +FRAME_SEED=1 +WATCHDOG=5000000 \
+	  $(if $(filter 4,$(RADIX)),+RADIX=4)
 
 # corner cases at the default build
 TOP_CORNERS := short crc_first puncture saturate abort_writes
@@ -140,15 +144,19 @@ SOAK_SEEDS ?= 101 102 103 104 105 106 107 108 109 110
 SOAK_JOBS ?= 2000
 SOAK_ARGS ?=
 
-TESTS += top_rings top_reset_rings
+# CI runs each seed apart, and make run-top_rings runs them side by side
+TESTS += $(addprefix top_rings_,$(TOP_RINGS_SEEDS)) top_reset_rings
 
 # $(call rings_run,name,seeds,jobs,extra arguments)
 rings_run = $(call seeds_run,$(1),$(TOP_SIM),$(2),+TEST=rings +JOBS=$(3) \
   +WATCHDOG=$$(( $(3) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(4))
 
-.PHONY: run-top_rings soak
+.PHONY: run-top_rings soak $(addprefix run-top_rings_,$(TOP_RINGS_SEEDS))
 run-top_rings: $(TOP_SIM)
 	$(call rings_run,top_rings,$(TOP_RINGS_SEEDS),$(TOP_RINGS_JOBS),)
+
+$(addprefix run-top_rings_,$(TOP_RINGS_SEEDS)): run-top_rings_%: $(TOP_SIM)
+	$(call rings_run,top_rings_$*,$*,$(TOP_RINGS_JOBS),)
 
 soak: $(TOP_SIM)
 	$(call rings_run,soak,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))

@@ -1,0 +1,74 @@
+# stop rules and decode time at the default build, where RADIX is 2
+TOP_RADIX2 := stop_rules stop_mirror crc_cost half_iter
+TESTS += $(addprefix top_,$(TOP_RADIX2)) top_map16_crc_cost
+$(foreach test,$(TOP_RADIX2),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),1)))
+$(eval $(call top_test,top_map16_crc_cost,$(BUILD_DIR)/top_map16/obj/sim,crc_cost,1))
+
+# Radix-4 builds. Every run passes +RADIX=4, because the bench learns the
+# radix of its build from the run arguments.
+RADIX_BUILDS := r4_map8 r4_map4 r4_map16 r4_map1 r4_small
+RADIX_PARAMS_r4_map8 := -GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6 -GRADIX=4
+RADIX_PARAMS_r4_map4 := -GNUM_MAP=4 -GKMAX=8192 -GLLR_W=6 -GRADIX=4
+RADIX_PARAMS_r4_map16 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=8 -GRADIX=4
+RADIX_PARAMS_r4_map1 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4
+RADIX_PARAMS_r4_small := $(TOP_SMALL_PARAMS) -GRADIX=4
+
+# the eight-engine build runs most of the default build's tests, so it is
+# compiled as that build is
+RADIX_CFLAGS_r4_map8 :=
+RADIX_CFLAGS_r4_map4 := $(TOP_VARIANT_CFLAGS)
+RADIX_CFLAGS_r4_map16 := $(TOP_VARIANT_CFLAGS)
+RADIX_CFLAGS_r4_map1 := $(TOP_VARIANT_CFLAGS)
+RADIX_CFLAGS_r4_small := $(TOP_VARIANT_CFLAGS)
+
+RADIX_TESTS_r4_map8 := directed short crc_first saturate kmax stop_rules stop_mirror ecc \
+  recover_ecc_ext reset crc_cost radix_throughput
+RADIX_TESTS_r4_map4 := directed random radix_throughput
+RADIX_TESTS_r4_map16 := directed random short crc_first saturate crc_cost
+RADIX_TESTS_r4_map1 := directed random saturate
+RADIX_TESTS_r4_small := directed random short crc_first saturate
+
+define radix_variant
+TESTS += $$(addprefix top_$(1)_,$$(RADIX_TESTS_$(1)))
+SHARED_SIMS += $$(BUILD_DIR)/top_$(1)/obj/sim
+$$(BUILD_DIR)/top_$(1)/obj/sim: $$(TOP_SOURCES)
+	$$(call top_build,top_$(1),$$(RADIX_PARAMS_$(1)) $$(RADIX_CFLAGS_$(1)))
+
+LINT_CFGS += top_$(1)
+LINT_TOP_top_$(1) := hk_tdec
+LINT_FILES_top_$(1) := $$(TOP_RTL_LIST)
+LINT_PARAMS_top_$(1) := $$(RADIX_PARAMS_$(1))
+endef
+
+$(foreach build,$(RADIX_BUILDS),$(eval $(call radix_variant,$(build))))
+$(foreach build,$(RADIX_BUILDS),$(foreach test,$(RADIX_TESTS_$(build)),\
+  $(eval $(call top_test,top_$(build)_$(test),$(BUILD_DIR)/top_$(build)/obj/sim,$(test) +RADIX=4,1))))
+
+RADIX_MAP8_SIM := $(BUILD_DIR)/top_r4_map8/obj/sim
+
+# random traffic on the seeds of the default build
+TESTS += top_r4_map8_random
+$(eval $(call top_test,top_r4_map8_random,$(RADIX_MAP8_SIM),random +RADIX=4,$(TOP_SEEDS)))
+
+# eight rings at once, as at the default build
+RADIX_RINGS_ARGS = +TEST=rings +RADIX=4 +JOBS=$(TOP_RINGS_JOBS) \
+  +WATCHDOG=$$(( $(TOP_RINGS_JOBS) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 ))
+
+TESTS += top_r4_map8_rings
+.PHONY: run-top_r4_map8_rings
+run-top_r4_map8_rings: $(RADIX_MAP8_SIM)
+	$(call seeds_run,top_r4_map8_rings,$(RADIX_MAP8_SIM),$(TOP_RINGS_SEEDS),$(RADIX_RINGS_ARGS))
+
+# The half-iteration span of the radix-4 build is held against the span that
+# the default build gives in the same test, run first here.
+RADIX2_SPAN_FILE := $(BUILD_DIR)/top_r4_map8_half_iter_r2/span
+RADIX_SPAN_ARGS = +TEST=half_iter +RADIX=4 +RADIX2_SPAN=$$(cat $(RADIX2_SPAN_FILE))
+
+TESTS += top_r4_map8_half_iter
+.PHONY: run-top_r4_map8_half_iter
+run-top_r4_map8_half_iter: $(TOP_SIM) $(RADIX_MAP8_SIM)
+	$(call seeds_run,top_r4_map8_half_iter_r2,$(TOP_SIM),1,+TEST=half_iter)
+	sed -n 's/^half-iteration span: \([0-9][0-9]*\) cycles over .* at RADIX 2$$/\1/p' \
+	  $(BUILD_DIR)/top_r4_map8_half_iter_r2/seed_1.log >$(RADIX2_SPAN_FILE)
+	@test -s $(RADIX2_SPAN_FILE) || { echo "FAIL: no radix-2 half-iteration span"; exit 1; }
+	$(call seeds_run,top_r4_map8_half_iter,$(RADIX_MAP8_SIM),1,$(RADIX_SPAN_ARGS))
