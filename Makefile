@@ -74,7 +74,7 @@ lint:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh lint $(BUILD_DIR)/lint $(LINT_CFGS)
 
 # the longest runs start first, so that none of them is left running alone at the end
-TESTS_FIRST := dec_m16 dec_m12 top_rings dec_m8 dec_m4_llr8 top_spill top_reset_spill top_reset_rings
+TESTS_FIRST := top_rings_1 top_rings_2 top_rings_3 top_spill top_reset_spill top_reset_rings
 TEST_ORDER = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 # builds that several tests share are made first, so that tests can run side by side

@@ -67,8 +67,8 @@ Units
        write addresses, conflict check
      - window address buffer of three windows
    * - hk_map
-     - radix-2 max-log-MAP engine, windowed forward and backward recursions,
-       LLR and extrinsic
+     - max-log-MAP engine of one or two trellis steps per cycle (RADIX),
+       windowed forward and backward recursions, LLR and extrinsic
      - α and step window buffers, NII seed store
    * - hk_iter
      - half-iteration schedule, channel sets, extrinsic memories, hard
@@ -194,20 +194,24 @@ column names the module that instantiates each one.
      - round-robin descriptor reads into eight staging buffers
    * - hk_desc_check
      - hk_regs_jobq
-     - validation in three stages, derived sizes, context write
+     - validation in three stages and two wait stages, derived sizes, context
+       write
+   * - hk_desc_qpp
+     - hk_desc_check
+     - remainders of F1 and F2 by the odd primes of K for check 10
+   * - hk_prime_table
+     - hk_desc_qpp
+     - odd prime factors of every odd number below 1,024 (generated)
    * - hk_tag_cam
      - hk_regs_jobq
      - tags of posted decode jobs, header lookup and duplicate check
    * - hk_job_table
      - hk_regs_jobq
      - slot allocation, phase, stage holders, kill, end and result of every
-       job slot, posting caps, process check
-   * - hk_popcount
-     - hk_job_table
-     - adder tree of the per-ring counts
+       job slot, ring counts, process check
    * - hk_job_end
      - hk_regs_jobq
-     - queue of job ends, the first end of a handle only
+     - first end of each handle, queue of job ends with their results
    * - hk_job_sweep
      - hk_regs_jobq
      - abort walk and posting-limit scan
@@ -319,6 +323,10 @@ column names the module that instantiates each one.
    * - hk_qpp_setup
      - hk_qpp
      - residues and per-engine start values, one bit per step
+   * - hk_qpp_setup_pair
+     - hk_qpp
+     - radix-4 start values of the odd-step generators and of h, one engine
+       per cycle
    * - hk_qpp_add
      - hk_qpp, hk_qpp_lane
      - mixed-radix add with both wrap candidates formed at once
@@ -339,15 +347,28 @@ column names the module that instantiates each one.
      - hk_map_ctrl
      - trellis labels from the polynomials
    * - hk_map_bmu
+     - hk_map, hk_map_llr
+     - branch metrics of one step (forward and backward at RADIX = 2, middle
+       steps at RADIX = 4)
+   * - hk_map_bmu4
      - hk_map
-     - branch metrics (one forward, one backward)
+     - two-step branch metrics of a step pair (one forward, one backward)
    * - hk_map_acs
+     - hk_map, hk_map_llr
+     - radix-2 add-compare-select on modulo metrics (forward and backward
+       recursions at RADIX = 2, middle steps and the odd tail step at
+       RADIX = 4)
+   * - hk_map_acs4
      - hk_map
-     - radix-2 add-compare-select on modulo metrics (one forward, one
+     - radix-4 add-compare-select on modulo metrics (one forward, one
        backward)
    * - hk_map_llr
      - hk_map
-     - LLR, extrinsic and hard decision in nine stages
+     - LLR, extrinsic and hard decision in nine stages, ten at RADIX = 4
+   * - hk_map_llr_lane
+     - hk_map_llr
+     - the LLR stages of one step, from metrics relative to state 0 to the
+       saturated extrinsic value
    * - hk_map_seed
      - hk_map
      - start vectors, NII seed store, segment boundary metrics
@@ -392,7 +413,7 @@ column names the module that instantiates each one.
      - output lane, final buffer read-out with its CRC, job events
    * - hk_crc_engine
      - hk_crc_lane, hk_out_lane
-     - 16-, 24- or 32-bit CRC, eight bits per cycle
+     - 16-, 24- or 32-bit CRC, 8, 16 or 32 bits per cycle
    * - hk_out_pack
      - hk_crc_out
      - output beats and the write request to hk_dma
@@ -481,6 +502,9 @@ reset.
      - 19,968
      - 4 fakeregfile_128x64
 
+At RADIX = 4 a window buffer word holds one step pair, so an engine's α
+buffer is 64 × 176 bits (11-bit metrics) and its step buffer 64 × 26 bits.
+
 Every engine has two channel RAMs with one read and one write port, one for
 systematic and one for parity LLRs. A word holds 8 consecutive positions of one
 set. The set, and for parity the constituent stream, are the low address bits,
@@ -504,12 +528,54 @@ a decode job is posted, its tag enters hk_tag_cam and hk_job_issue sends a
 posting notice to hk_softbuf. An encode job is queued for hk_enc. Any other
 outcome ends the job.
 
+Check 10 needs F1 and F2 modulo every odd prime of K. Once the first two beats
+of a descriptor are in, hk_desc_qpp strips the factors of two from K/8, looks
+up its odd primes in hk_prime_table (at most three, zero in unused fields) and
+reduces both coefficients by all three primes at once by restoring division,
+two dividend bits per cycle over seven cycles. The result joins the descriptor
+two stages after the third, so the outcome is given 12 cycles after
+hk_desc_check takes the buffer. The next descriptor starts its remainders no
+earlier than nine cycles later, after the unit is free. hk_prime_table is
+written by scripts/qpp_primes.py and must be regenerated rather than edited.
+
 The job table keeps for every slot its phase (fetch, posted or queued), the
-units that hold the job, the end, kill and record flags and the result. A unit
-takes a job with a take event and lets it go with a pass, done or released
-event. Ends come from validation, the six units and hk_job_sweep, and the first
-end of a handle wins. hk_tag_cam registers the header tag and compares it with
-every posted tag in the next cycle. A hit binds the job to hk_demap.
+units that hold the job, the end, kill and record flags, the result and the
+count of corrected words. A unit takes a job with a take event and lets it go
+with a pass, done or released event. Each request that reaches the table is
+decoded once into a vector over the slots, and every slot reads its own bits of
+those vectors. hk_tag_cam registers the header tag and compares it with every
+posted tag in the next cycle. A hit binds the job to hk_demap.
+
+Ends come from validation, the six units and hk_job_sweep. In the cycle in
+which they arrive, hk_job_end takes the first end of each live handle that has
+not ended, and the job table sets the slot's end flag, and its kill flag where
+the end kills. Which end wins, and when a status counts as recorded, are
+therefore decided on arrival. hk_job_end queues each winning end with its
+result (status, detail, CRC_OK, NONCONV and HALF_ITERS). The ends of one cycle
+go in source order: validation, the units in port order, then hk_job_sweep.
+The queue has one entry per job slot and holds a handle at most once, so it
+never overflows. Its entries are interleaved over eight banks, and the ends of
+one cycle take consecutive entries, so each bank is written by at most one end
+per cycle. One entry leaves the queue per cycle. The job table then writes the
+result into the slot, which is the only write of a slot's result, and
+hk_cpl_writer appends the job to its ring's list in the same cycle.
+
+Only hk_softbuf and hk_iter report corrected words, and the job table counts
+corrected-word events from those two ports alone. An event adds one to the
+slot's counter in the cycle in which it arrives, so a counter steps by up to
+two, and it saturates at 65,535.
+
+Each ring has three counts. The job count steps up when a slot of the ring is
+allocated and down when it is released. Slots are released one per cycle, the
+lowest ready slot first, so the count steps by one. The pending count steps up
+at allocation and down when the job's record write ends. RING_STATUS.JOBS and
+ACTIVE come from the job count and the end of an abort from the pending count.
+The reserved count follows the slots one change per cycle. For every slot the
+job table keeps the reserved bit as it was last counted, takes the lowest slot
+whose bit has changed since, and steps the count of that slot's ring. A ring
+does not fetch while one of its own slots has an uncounted change, so the
+posting cap is always applied to an exact count, and a slot is not allocated
+again until its last job has left the count.
 
 hk_job_sweep keeps an age for every slot in rounds of 64 cycles. A scan visits
 one slot per cycle and never pauses, so it sees each slot once per round. The
@@ -529,7 +595,10 @@ the slot is released. A slot is released once its record is written, no unit
 holds it, none of its writes is pending and it waits in no hand-over queue.
 
 hk_cpl_writer lists the ended jobs of each ring through the slots, in the order
-in which they ended. The head of a ring is written once no unit holds its job,
+in which they leave the end queue, which is the order in which they ended. One
+link is written per cycle, behind the tail of the ring that gains a job, and
+one is followed, from the head of the ring whose record write has ended. The
+head of a ring is written once no unit holds its job,
 its writes have drained and the ring's completion queue has room. Records of
 different rings are written one at a time, each as one 16-byte write on the
 completion client of hk_dma.
@@ -554,10 +623,13 @@ slots into their states, keeps their recency and names the free slot, the
 prefetch to take over and the spill victim. hk_softbuf_evt closes drained slots
 and sends the job events and ECC counts. The control makes at most one change
 to the process table per cycle. An image release by a CRC pass has no ready and
-comes first, then the refill hold, a close, a bind, and the engine ends, spill
-and post. Kills and image releases are taken one cycle late, so that no input
-port reaches the event port through this chain. hk_softbuf_spill and
-hk_softbuf_refill move images on slots that no other client uses.
+comes first, then the release of a failed prefetch, a close, a bind, and the
+engine ends, spill and post. A refill order sends its TAKE event in its own
+cycle, ahead of error and corrected-word events. Kills and image releases are
+taken one cycle late, so that no input port reaches the event port through this
+chain. The one exception is the kill that drops a prefetch order (see Refill).
+hk_softbuf_spill and hk_softbuf_refill move images on slots that no other
+client uses.
 
 hk_softbuf_data holds the four hk_softbuf_bank instances and two pipelines of
 four stages that never stall. A combine reads the word, registers it, corrects
@@ -689,17 +761,46 @@ word per cycle for read latencies up to about 90 cycles. At LLR_W = 8 one read
 of the whole image is made and each beat is written one cycle after it arrives.
 
 No read is started after the job is killed or after a read reports an error.
-The soft buffer holds the job of an outstanding refill until the refill has
-ended, so its handle is never reused under a live read. A refill made for a
-bound burst holds its job from the start. A prefetch refill holds it from the
-cycle in which the soft buffer sees the job bound or killed, because only then
-can the job leave the posted state. The job table kills a posted job that
-expires, so an expiry during a prefetch refill takes the same path as an abort.
 The refill ends when every open read has returned its status and the last word
 is in the bank, and it reports an error if a read failed or if part of the
 image was never read. After a good end the slot becomes a prefetched slot of
 that job holding the image, and the bind takes it as a resident image. The
 combine stream, and so tready, waits until then.
+
+Every refill holds its job through the job event port, as any unit holds a job
+it works on, from the cycle of the order until the read has ended. The job
+queue writes a record only for a job that no unit holds, so the record of a
+job that is aborted or expires during its refill waits for the end of the read,
+and the handle is never given to a new job under a live read. This holds for
+any delay between a kill and the record. The soft buffer is the only unit that
+holds a posted job, and only while its prefetch refill runs.
+
+A prefetch is ordered only in a cycle in which the kill of its job is low. The
+order and its TAKE event are dropped in a cycle in which the kill is high, and
+the post is then consumed without a refill. A job whose kill rose before the
+order therefore gets no refill, and a kill in any later cycle finds the job
+held. For this check the kill input reaches the event port without the
+one-cycle register, through one multiplexer on the registered post handle. A
+refill for a bound burst needs no such check, because the demapper already
+holds the job. The job table kills a posted job that expires, so an expiry
+during a prefetch refill takes the same path as an abort.
+
+.. list-table:: Refill hold events
+   :header-rows: 1
+
+   * - Refill
+     - At the order
+     - At the end of the read
+   * - for a bound burst
+     - TAKE
+     - PASS, or RELEASED when the job is killed
+   * - prefetch
+     - TAKE, or no event and no refill when the kill is high in that cycle
+     - PASS, or RELEASED when the job is killed, or ERROR with AXI_ERR when a
+       read failed, followed by RELEASED once the kill is seen
+
+After the ERROR of a failed prefetch no refill is ordered until the hold has
+been released.
 
 A retransmission whose process is SPILLING waits until the last spill response
 before its refill is started, so a refill never reads an image still being
@@ -756,14 +857,212 @@ start goes into the NII seed store of hk_map_seed and seeds the next iteration,
 and the engines exchange their boundary metrics at segment ends.
 
 Outputs come in the reverse order of each window. hk_qpp_wrbuf keeps the read
-addresses of three windows and gives them back in that order, so every output
-is written where its step was read. Engine 0 paces the writes. The write
-pipeline captures the outputs, routes them through a second hk_iter_xbar,
-encodes SECDED and writes the extrinsic memory, and the hard decision goes into
-the buffer of the half-iteration in hk_iter_hd, which compares it with the
-previous buffer. After each half-iteration hk_iter_stop applies the stop rules,
-offers the buffer to the check lane of hk_crc_out when its CRC is needed, and
-hands the final buffer to the output lane.
+addresses of three windows (four at RADIX = 4) and gives them back in that
+order, so every output is written where its step was read. Engine 0 paces the
+writes. The write pipeline captures the outputs, routes them through a second
+hk_iter_xbar, encodes SECDED and writes the extrinsic memory, and the hard
+decision goes into the buffer of the half-iteration in hk_iter_hd, which
+compares it with the previous buffer. After each half-iteration hk_iter_stop
+applies the stop rules, offers the buffer to the check lane of hk_crc_out when
+its CRC is needed, and hands the final buffer to the output lane.
+
+At RADIX = 4 every rd_adv and every wr_adv moves a pair of steps, and each
+engine has two generators. Lane 0 of rd_bank and rd_ofs gives position 2s of the
+segment and lane 1 position 2s + 1, in the same cycle and with the same timing
+as the single lane at RADIX = 2. Each generator steps by two with π(x + 2) =
+π(x) + h(x) and h(x + 2) = h(x) + 8·F2 mod K, where h(x) = 2·F1 + 4·F2·(x + 1)
+mod K. For accepted coefficients π(x) has the parity of x, so the low bit of the
+offset names the half of the bank, even steps in one half and odd steps in the
+other. A window of W steps is W/2 cycles. The write addresses replay the read
+pairs of each window from its last pair to its first, lane 0 still the even
+step. The first pair of a window is ready three cycles after the rd_adv of the
+window's last pair, the following pairs one per cycle, and reads may run at most
+three windows ahead of the writes (two at RADIX = 2), because the engine
+pipeline is longer than a window of W/2 cycles. conflict is asserted in a cycle
+with rd_adv in which two of the 2P reads, or with wr_adv in which two of the 2P
+writes, name one bank and one half, the two lanes of one engine included.
+setup_done rises NUM_MAP + 3 cycles later than at RADIX = 2, because
+hk_qpp_setup_pair sweeps the engines once more.
+
+hk_iter_stop decides the half-iterations in order. Half-iteration h is decided
+once it has ended and, when its CRC is needed, once its check result is in.
+Later half-iterations keep running into free HD buffers in the meantime, but
+their stability and the iteration limit are acted on only after h is decided,
+so the record never depends on how long a check takes.
+
+Radix-4 decoder core
+~~~~~~~~~~~~~~~~~~~~
+
+With RADIX = 4 every engine takes a step pair per cycle, and hk_iter_sched
+issues L/2 read advances per half-iteration. hk_qpp gives one address per engine
+and lane, lane 0 for the even step. Because π keeps the parity of its argument
+and L is even, every memory read or written at interleaved positions is split by
+the low offset bit into an even and an odd half per bank. The halves are the
+bank ports of both crossbars, which therefore connect 2·NUM_MAP engine lanes to
+2·NUM_MAP ports. Port 2b + i is half i of bank b and is addressed with the
+offset shifted right by one bit. hk_iter_xbar, hk_iter_gather and hk_iter_ext
+are the radix-2 modules instantiated with 2·NUM_MAP ports of half depth, and at
+RADIX = 2 every port is a whole bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - RADIX = 2, per bank
+     - RADIX = 4, per bank
+   * - systematic channel
+     - one RAM, words of 8 positions
+     - two RAMs, words of the 4 even or the 4 odd positions of a load word
+   * - parity channel
+     - one RAM, words of 8 positions
+     - unchanged, both lanes read from one word
+   * - extrinsic A and B
+     - one single-port RAM each, L_MAX words
+     - two single-port RAMs each, L_MAX/2 words
+   * - hard decisions
+     - one write per cycle
+     - two writes per cycle, one per half
+
+A load word writes one word of both systematic halves, so loading keeps its
+rate of 8 LLRs per cycle. The bank check over (bank, half) is made in hk_qpp,
+and hk_iter ends the job on its conflict flag as at RADIX = 2. The check lane
+reads CHK_W bits per cycle (hk_pkg::check_w). Such a word is read as CHK_W/8
+bytes, each from the bank that holds it, because a word of 16 or 32 bits
+crosses a bank boundary when L is not a multiple of its width.
+
+A half-iteration takes (⌈L/W⌉ + 1)·W/2 cycles plus the pipeline. The
+decoder-core testbench measures it from hi_begin to hi_end at K = 6,144, P = 8
+and W = 64 (test mode halfcycles), and the radix-4 figure is 51.6 % of the
+radix-2 one, against the 55 % target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RADIX
+     - Engine schedule
+     - Measured half-iteration
+   * - 2
+     - 832 cycles
+     - 857 cycles
+   * - 4
+     - 416 cycles
+     - 442 cycles
+
+The same testbench decodes six iterations of K = 6,144 at P = 8 and W = 32 back
+to back in 5,491 cycles per job at RADIX = 4, 1.12 decoded bits per clock, with
+the loader at one word per cycle (9,952 cycles and 0.62 at RADIX = 2).
+
+Radix-4 engines
+~~~~~~~~~~~~~~~
+
+At RADIX = 4 every hk_map takes two trellis steps per cycle. Step pair n holds
+steps 2n and 2n + 1 in lanes 0 and 1 of the engine port, and every count of the
+schedule is in pairs: a window of W steps takes W/2 cycles, a window buffer
+word holds a pair, and the backward unit reads window w from tick
+(w + 1)·W/2 + 2. Window ends, NII seeds and segment-end metrics fall on even
+steps, because L and W are multiples of 8.
+
+The forward and backward units each run one radix-4 add-compare-select per
+state (hk_map_acs4). hk_map_bmu4 forms the four two-step branch metrics of
+every state one stage ahead, and the ACS adds them to the metrics of the four
+states two steps away and keeps the largest by the signs of the six pairwise
+differences, a tie going to the lower candidate. A candidate whose start state
+is unreachable takes no part in any compare. The recursions skip the odd
+steps, so hk_map_llr first rebuilds α at step 2n + 1 and β at step 2n + 1 with
+one radix-2 step each, in a stage of its own, and then runs both lanes through
+the stages of hk_map_llr_lane. A max-log recursion over two steps is the
+composition of two radix-2 steps, so every metric at an even step, every
+extrinsic value and every hard decision equals its value at RADIX = 2. No
+metric is ever normalized, so the boundary metrics and NII seeds hold the
+RADIX = 2 values with one bit more.
+
+The tail steps of the last engine run as pairs from the top. An odd ν ends with
+step 0 alone, which a radix-2 ACS outside the recursion loop takes from the
+pair result, so the tail takes ⌈ν/2⌉ cycles.
+
+The engine port keeps its handshake at both radices. The engine takes
+``hi_start`` whether ``en`` is high or not. Ticks are the enabled cycles
+(``en`` high) after the cycle of ``hi_start``, and W' is min(W, L).
+``step_valid`` must be high in exactly the ticks of the first row, which
+hk_map_chk asserts, and a cycle with ``en`` low holds every pipeline stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - RADIX = 2
+     - RADIX = 4
+   * - step inputs taken (``step_valid`` high)
+     - ticks 0 to L − 1, step x at tick x
+     - ticks 0 to L/2 − 1, steps 2n and 2n + 1 at tick n
+   * - first ``out_valid``
+     - tick W' + 13
+     - tick W'/2 + 14
+   * - outputs
+     - L ticks in a row, one step each
+     - L/2 ticks in a row, one pair each, ``out_step`` even
+   * - ``hi_done``
+     - tick L + W' + 13
+     - tick L/2 + W'/2 + 14
+
+At RADIX = 4 lane 1 of an output belongs to step ``out_step`` + 1, and the
+pairs of a window come in reverse order. ``alpha_out`` and ``beta_out`` hold
+their values from ``hi_done`` to the next ``hi_start``.
+
+CRC check
+---------
+
+The check lane of hk_crc_out takes CHK_W hard decisions per cycle, CHK_W being
+the smallest of 8, 16 and 32 that is at least NUM_MAP·RADIX/2 (8 at the default
+build, 16 at NUM_MAP = 16 and 32 at NUM_MAP = 16 with RADIX = 4). A check then
+keeps pace with the half-iterations at every NUM_MAP. The output lane stays at
+8 bits per cycle. Both lanes use hk_crc_engine, which keeps the remainder r
+left-aligned in 32 bits, so a 16- or 24-bit CRC sits in its top bits, and
+advances it by a step of s bits (s a multiple of 8, at most CHK_W) per cycle::
+
+   r' = (r << s) ⊕ T·(r[31:32−s] ⊕ d)
+
+Here d holds the s bits of the step, first bit highest, and row i of T is
+x^(C+i) modulo the polynomial, left-aligned like r. The polynomial comes with
+the job, so T is built after the context response in eight cycles, each adding
+CHK_W/8 rows through at most four chained single-bit steps. The table takes 32·CHK_W flip-flops. The
+remainder loop is one AND-XOR tree of CHK_W + 1 terms per bit behind a
+multiplexer on the step length.
+
+The lane reads word addresses ⌊F/CHK_W⌋ to ⌊(K − 1)/CHK_W⌋ of the buffer, one
+per cycle, in increasing order and without a gap, on chk_rd_en and
+chk_rd_addr of hk_hd_if. hk_iter must place the hard decisions of positions
+CHK_W·a to CHK_W·a + CHK_W − 1 on chk_rd_data, bit b being position
+CHK_W·a + b, in the cycle after chk_rd_en, and the lane samples them in that
+cycle only. The lane has no way to wait for data. The bits below F in the first
+word are cleared, which leaves the remainder unchanged because it starts at zero,
+and the last step takes only the K mod CHK_W bits of the last word when K is
+not a multiple of CHK_W. hk_crc_out stops elaboration when the CHK_W of its
+hk_hd_if differs from its own.
+
+A check takes one cycle per word and 12 more from the context response to
+chk_done, eight of them for the table. The unit testbench measured the
+following checks of K = 8,192 and F = 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CHK_W
+     - Build
+     - Words
+     - Cycles, context response to chk_done
+   * - 8
+     - default
+     - 1,024
+     - 1,036
+   * - 16
+     - NUM_MAP = 16
+     - 512
+     - 524
+   * - 32
+     - NUM_MAP = 16, RADIX = 4
+     - 256
+     - 268
 
 Budgets
 -------
@@ -772,7 +1071,10 @@ Clock. At 480 MHz the period is 2,083 ps. The only single-cycle loops are the
 radix-2 add-compare-select on MET_W-bit modulo metrics, whose branch metrics
 are selected one stage earlier, and the QPP step, a mixed-radix add whose two
 wrap candidates are formed in parallel. Every other datapath is cut to about one
-32-bit add per stage.
+32-bit add per stage. At RADIX = 4 the recursion loop is the radix-4 ACS, an
+add and a compare of MET_W-bit metrics in series, with the two-step branch
+metrics formed one stage earlier. The radix-2 steps that rebuild the odd-step
+metrics for the LLR unit sit outside the loop, in a stage of their own.
 
 Throughput. At K = 6,144, P = 8, L = 768 and W = 32 a half-iteration takes
 25·32 = 800 cycles plus about 25 of pipeline, so six iterations take about
@@ -790,4 +1092,6 @@ Metric range. With symmetric saturation and Ls + La clipped to
 ±(2^LLR_W − 1), the branch metric spread per step is at most 94 at LLR_W = 6.
 The two candidates of one ACS then differ by at most (ν + 1)·94 = 470 at ν = 4,
 below the 512 that half of the 10-bit range allows (230 < 256 at LLR_W = 5 and
-1,910 < 2,048 at LLR_W = 8).
+1,910 < 2,048 at LLR_W = 8). The four candidates of a radix-4 ACS differ by up
+to (ν + 2)·94 = 564, so MET_W is LLR_W + 5 at RADIX = 4, and 564 < 1,024
+(276 < 512 at LLR_W = 5, 2,292 < 4,096 at LLR_W = 8).

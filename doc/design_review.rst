@@ -6,8 +6,9 @@ part in it and worked from the requirements and the plan alone. Each finding
 below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5, and a
 review of the finished RTL and tests added R1 to R4, and a reading of the
-specification against the RTL before the release added R5 and R6. The last
-column names the tests that cover each finding. Every one of them runs in
+specification against the RTL before the release added R5 and R6. A review of
+the released RTL added R7 to R9, and the review of the radix-4 plan added 13 to
+17. The last column names the tests that cover each finding. Every one of them runs in
 ``make test``, and a test that still fails is listed in the known issues of the
 README.
 
@@ -238,3 +239,110 @@ README.
        write.
      - jobq_ecc_arm, rx_softbuf, the ECC spacing mode of the dec tests,
        top_inject
+   * - R7
+     - A posted decode job whose prefetch refill read was open was aborted
+       or expired. The soft buffer took the job one cycle after the kill, and
+       the job could end in the cycle before, so no record was written under
+       the live read only because the completion writer listed an ended job
+       one cycle later.
+     - data corruption (a record and a reused handle under a live read) on
+       any change of the kill or end timing
+     - The soft buffer takes the job in the cycle the refill is ordered,
+       orders no refill for a job whose kill is set, and releases the job
+       only when the refill has ended, every issued read having answered or
+       timed out. The record waits for that hold.
+     - rx (a kill in each of 41 cycles around the refill order),
+       ``a_refill_held`` of the soft buffer checker, top_refill_window (an
+       abort in each cycle from 4 before to 12 after the refill's first read
+       address, with answered and timed-out reads), top_refill_kill,
+       top_refill_expire, jobq_big (the proof environment lets the soft
+       buffer take a posted job)
+   * - R8
+     - hk_regs_jobq took about 130,000 cells at every build, three times one
+       hk_map engine, and could not be laid out whole. Result capture from
+       eight writers per slot, 64 ECC counters that added eight units' counts
+       in one cycle and 16 ring popcounts over the slots took most of it.
+     - layout
+     - Every end carries its result through the end order queue, whose
+       entries are spread over eight banks, so the job table writes a slot's
+       result from one port. Ring job counts are counters that step on
+       allocation, release and record write, slots are released one per
+       cycle, and the completion writer follows one list link per cycle. ECC
+       events are counted from the soft buffer and decoder ports only, the
+       units that own ECC memories. The unit is 117,560 cells at the layout
+       build, short of the 60,000 aimed at (README, Known issues).
+     - jobq_* unit tests with checks of every ring count against a count of
+       the slots, jobq_big, jobq_small, jobq_live, top_recover_* (figures
+       unchanged or lower), top_rings
+   * - R9
+     - K = 96, F1 = 1, F2 = 2 passed validation (F1 odd, F2 even), although
+       π(x) mod 3 never takes the value 2, so π is not a permutation.
+     - wrong block, or ILV_ERR, from an accepted descriptor
+     - Check 10 requires F1 coprime to K and F2 divisible by every prime
+       factor of K, for decode and encode jobs. The odd primes of K come from
+       a generated table indexed by the odd part of K/8, the remainders from
+       a two-bit-per-cycle shift-and-subtract, and validation takes two
+       cycles more.
+     - desc_check_m8, desc_check_m1_k1024, model_core (check 10 against a
+       brute-force permutation test), top_qpp (K with one, two and three odd
+       primes, decode and encode, each condition failing alone)
+   * - 13
+     - K = 8,192, P = 16, W = 64, CRC stop on, a block that never passes. A
+       radix-4 half-iteration takes about 313 cycles and an 8-bit check
+       1,024, so every half-iteration waits on the check lane, and at
+       RADIX = 2 a check (1,024) is also longer than a half-iteration
+       (about 600).
+     - missed target
+     - The check lane takes CHK_W bits per cycle, the smallest of 8, 16 and
+       32 that is at least NUM_MAP·RADIX/2, with a shorter last step, from a
+       table built from the job's polynomial in eight cycles. The last
+       half-iteration of a job does not wait for its check when the stop is
+       on, because the output lane finds CRC_OK itself.
+     - crc_out, crc_out_chk16, crc_out_chk32, top_crc_cost,
+       top_map16_crc_cost, top_r4_map8_crc_cost, top_r4_map16_crc_cost
+       (decode cycles with the CRC stop on and off within 5 %)
+   * - 14
+     - K = 6,144, P = 8, buffer n passes its CRC and n + 1 equals it. At
+       RADIX = 2 the CRC result of n arrives before n + 1 ends, at RADIX = 4
+       after, so a decoder that stops on the first result to arrive reports
+       different records at the two radices.
+     - bit-exact mismatch
+     - hk_iter_stop decides the half-iterations in order, each once its
+       check result is in, and acts on stability or the iteration limit of
+       later ones only after that. The RADIX = 2 logic already did so.
+     - dec_m2_late and dec_r4_m2_late (CRC results held back past the next
+       stable half-iteration), top_stop_rules and top_stop_mirror at
+       RADIX = 2 and in the radix-4 build, against the model
+   * - 15
+     - K = 6,144, 8PSK, P = 8, RADIX = 4. The decode takes about 5,300
+       cycles, but combining (6,149) and loading (about 2,400) take 8,549 in
+       series, which would cap the job rate at 0.72 bits per clock.
+     - missed target
+     - None needed. The combine and load paths of hk_ratematch are
+       independent and the soft buffer serves a combine and a load on
+       different slots in one cycle, so burst n + 1 combines while burst n
+       loads (887 shared cycles for two bursts at K = 6,144).
+     - rx (overlap of combine and load asserted), top_r4_map8_radix_throughput
+       (at least 0.90 bits per clock)
+   * - 16
+     - K = 96, P = 2, F1 = 1, F2 = 2 passed validation, so π was not a
+       permutation, and the bank check at RADIX = 4 sees other pairs than at
+       RADIX = 2, so the two records could differ.
+     - bit-exact mismatch, wrong block
+     - Check 10 as in R9. The bank check at RADIX = 4 compares (bank, half)
+       over all 2P reads and all 2P writes of a cycle, an engine's own pair
+       included.
+     - the tests of R9, qpp_r4_m8, qpp_r4_m4, qpp_r4_m16, qpp_r4_m1_k1024,
+       formal qpp_r4 (permutation and (bank, half) freedom at two and four
+       engines)
+   * - 17
+     - K = 64, F1 = 7, F2 = 16, x = 1. The three-operand two-step update
+       gave 23 + 110 + 32 = 165, and neither wrap candidate (165, 101) is
+       π(3) = 37.
+     - data corruption
+     - Each generator carries h(x) = (2g(x) + 2F2) mod K, and steps as
+       π(x + 2) = π(x) + h(x) and h(x + 2) = h(x) + 8F2 mod K, two-operand
+       mixed-radix adds with both wrap candidates formed in parallel.
+     - qpp_r4_* (this case at P = 1, 2, 4 and 8 against the polynomial),
+       formal qpp_r4, ``a_polynomial`` of the hk_qpp checker
+

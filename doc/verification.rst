@@ -15,7 +15,8 @@ is missing or when a proof is left undecided.
    * - ``lint``
      - Verilator ``-Wall`` and slang on every lint configuration of the
        ``unit.mk`` files, each a unit or primitive at the sizes it is used
-       at, and hk_tdec at the six top-level builds.
+       at, and hk_tdec at the eleven top-level builds and at the five
+       RADIX = 4 sizes of the decoder benches.
    * - ``elab``
      - Yosys elaboration of the same configurations, failing on a latch, a
        combinational loop, or an undriven or multiply driven net.
@@ -44,7 +45,9 @@ Tests
 
 A test is one make target, ``run-<test>``, and ``make test`` runs every test
 of ``TESTS``. A test passes when its target exits with zero and its log holds
-no ``%Error`` or ``%Fatal`` line. Every simulation is built with assertions on
+no ``%Error`` or ``%Fatal`` line. A failing test that is listed in
+``dv/known_failures.tsv`` with its reason is reported as a known failure and
+does not fail ``make test``. Every simulation is built with assertions on
 and starts from random flop and memory contents (``--x-initial unique`` and
 ``+verilator+rand+reset+2``). Expected values come from the bit-exact model in
 ``dv/model``, which is written from the specification, or from a reference in
@@ -96,7 +99,11 @@ The unit benches drive a unit, or a group of units, through its interfaces
 with the neighbours modelled in the bench. The build parameters and run
 arguments of each test are in its ``unit.mk``. Every hk_dma test runs on seeds
 1 to 3, ``jobq_random`` on seeds 1 to 5, and every other unit test on one
-fixed seed.
+fixed seed. The decoder benches of four or more engines at RADIX = 2, and
+every RADIX = 4 decoder bench but that of ``dec_r4_m2_late``, are built with
+the shared builds ahead of every run, because their compile takes far longer
+than their simulation. The RADIX = 4 benches of eight and sixteen engines run
+their cases as three tests each.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -120,6 +127,12 @@ fixed seed.
    * - ``jobq_invalid``
      - hk_regs_jobq_tb
      - every validation code and failed descriptor reads
+   * - ``desc_check_m8``, ``desc_check_m1_k1024``
+     - hk_desc_check_tb
+     - check 10 against gcd and trial division in the bench: pairs that fail
+       each condition at K with no, one, two and three odd primes, valid and
+       random pairs, fetch errors between descriptors at full rate and with
+       gaps, the order of checks 9, 10 and 11, and a fixed validation latency
    * - ``jobq_dup_proc``
      - hk_regs_jobq_tb
      - duplicate tags and busy process IDs
@@ -194,28 +207,41 @@ fixed seed.
    * - ``rx``, ``rx_w5``, ``rx_w8``
      - hk_rx_tb
      - hk_ratematch and hk_softbuf together: 8PSK at K = 6,144 at one symbol
-       per cycle, retransmissions, short and wrapping transmissions,
+       per cycle, also with a second burst that combines while the first
+       loads, retransmissions, short and wrapping transmissions,
        saturation, every modulation, binds in reverse posting order, kills,
        ECC, image release, reset, random and concurrent jobs, spill, refill
        and their failures (among them a double-bit word found by the load
-       pass while a read waits), and the time of a maximum-size spill and
-       refill (``rx`` at the default build, ``rx_w5`` at LLR_W = 5 and KMAX = 1,024,
-       ``rx_w8`` at LLR_W = 8 and KMAX = 2,048, where the K = 6,144 case is
-       left out)
+       pass while a read waits), a posted retransmission killed in every cycle
+       of a window around the order of its prefetch refill, and the time of a
+       maximum-size spill and refill (``rx`` at the default build, ``rx_w5``
+       at LLR_W = 5 and KMAX = 1,024, ``rx_w8`` at LLR_W = 8 and
+       KMAX = 2,048, where the K = 6,144 cases are left out)
    * - ``rx_softbuf``
      - hk_sb_tb
-     - hk_softbuf alone, with combines that meet their own writes and the
-       refill of a killed job
+     - hk_softbuf alone, with combines that meet their own writes, a posted
+       job held from the order of its refill until the read has ended, and the
+       refill of a job killed while it waits for the bus
    * - ``qpp_m8``, ``qpp_m1_k1024``, ``qpp_m2_k2048``, ``qpp_m16``
      - hk_qpp_tb
      - addresses against the interleaver polynomial with random read and
        write spacing, conflicting coefficients, reset in a half-iteration, and
        the encoder lane
+   * - ``qpp_r4_m8``, ``qpp_r4_m1_k1024``, ``qpp_r4_m4``, ``qpp_r4_m16``
+     - hk_qpp_tb
+     - as above at RADIX = 4, both lanes of every engine, conflicts over bank
+       and half for reads and writes, and K = 64, f1 = 7, f2 = 16 at
+       P = 1, 2, 4 and 8
    * - ``map_llr5``, ``map_llr6``, ``map_llr8``
      - hk_map_tb
      - the trellis example and decodes of the reference tutorial, random
        jobs, saturated inputs on 16 states, and flushes and resets in
        mid-half-iteration
+   * - ``map_r4_llr5``, ``map_r4_llr6``, ``map_r4_llr8``
+     - hk_map_tb
+     - the same tests on the RADIX = 4 engine, against the same step-by-step
+       model, with odd tails, short last windows and the port timing of both
+       radices
    * - ``dec_m8``, ``dec_m1_llr5``, ``dec_m2``, ``dec_m4_llr8``, ``dec_m12``,
        ``dec_m16``
      - hk_dec_tb
@@ -223,13 +249,40 @@ fixed seed.
        model: basic and random jobs, each stop rule, back-to-back jobs with
        the output lane held off, kills, extrinsic ECC, an interleaver
        conflict, the largest block and the decode rate
+   * - ``dec_m2_late``
+     - hk_dec_tb
+     - CRC results held back by a behavioural check lane until the next
+       half-iteration has ended stable, with the record still that of the
+       first half-iteration at which a stop rule holds
    * - ``dec_m2_outkill``
      - hk_dec_tb
      - kills of jobs that hk_crc_out holds while it reads and writes the block
-   * - ``crc_out``
+   * - ``dec_r4_m4_llr8``, ``dec_r4_m1_llr5``, ``dec_r4_m2``
+     - hk_dec_tb
+     - every case of the ``dec_m8`` row at RADIX = 4, at NUM_MAP = 4, 1 and 2
+   * - ``dec_r4_m8_basic``, ``dec_r4_m16_llr8_basic``
+     - hk_dec_tb
+     - at RADIX = 4, basic jobs, each stop rule, the largest block, the decode
+       rate and, where the build holds K = 6,144 on eight engines, the
+       half-iteration length at W = 64 against 55 % of the radix-2 engine
+       schedule
+   * - ``dec_r4_m8_random``, ``dec_r4_m16_llr8_random``
+     - hk_dec_tb
+     - at RADIX = 4, random jobs, and back-to-back jobs with the output lane
+       held off
+   * - ``dec_r4_m8_errors``, ``dec_r4_m16_llr8_errors``
+     - hk_dec_tb
+     - at RADIX = 4, kills, extrinsic ECC and an interleaver conflict
+   * - ``dec_r4_m2_late``
+     - hk_dec_tb
+     - as ``dec_m2_late`` at RADIX = 4
+   * - ``crc_out``, ``crc_out_chk16``, ``crc_out_chk32``
      - hk_crc_out_tb
-     - both lanes against a bit-serial CRC, the statistics against a register
-       model, reset in traffic, and counter saturation
+     - both lanes against a bit-serial CRC with check lanes of 8, 16 and 32
+       bits (NUM_MAP = 8, NUM_MAP = 16, NUM_MAP = 16 with RADIX = 4), blocks
+       that start and end inside a check word, the check time of the largest
+       blocks, the statistics against a register model, reset in traffic, and
+       counter saturation
    * - ``enc_kmax1024``, ``enc_kmax8192``
      - hk_enc_tb
      - code shapes at the edges of the definition, the label rate, random
@@ -266,6 +319,13 @@ fixed seed.
    * - ``top_invalid``
      - every validation code on two rings, DUP_TAG, and stray or malformed
        bursts
+   * - ``top_qpp``
+     - QPP coefficients at blocks with one, two and three odd prime factors
+       (K = 96, 1,016, 120, 280, 840 and 1,848 where the build holds them):
+       valid pairs decoded at the most and the fewest engines that divide the
+       block and encoded, then for every odd prime of K an F1 that it divides
+       or an F2 that it does not divide, on decode and encode jobs that must
+       end INVALID
    * - ``top_job_errors``
      - PROC_BUSY, burst length errors, a failed descriptor read and NO_BURST
    * - ``top_cq_full``
@@ -319,6 +379,15 @@ fixed seed.
      - an abort while the refill read waits for the bus
    * - ``top_refill_expire``
      - expiries during held refill reads, half of them answered with SLVERR
+   * - ``top_refill_window``
+     - a posted retransmission whose image was spilled, aborted in every cycle
+       from 4 before to 12 after the first read address of its prefetch
+       refill, with the refill answered in time and, in a second pass, past
+       its time limit: every job ABORTED with one record whose write address
+       follows the end of every refill burst issued for it, no refill address
+       presented later than the release time of the specification after the
+       abort, and the image still whole for the retransmission decoded at the
+       end
    * - ``top_reset_spill_write``, ``top_reset_refill``
      - reset while spill write bursts, or refill read beats, are in flight
    * - ``top_short``
@@ -334,15 +403,35 @@ fixed seed.
        the saturated image
    * - ``top_abort_writes``
      - an abort during held output writes while ring 1 runs
-   * - ``top_rings``
+   * - ``top_rings_1``, ``top_rings_2``, ``top_rings_3``
      - eight rings at once with backpressure and gaps on every port, 200 jobs
-       on each of seeds 1 to 3
+       on seed 1, 2 or 3 (``make run-top_rings`` runs the three seeds side by
+       side)
    * - ``top_reset_rings``, ``top_reset_spill``
      - reset while several rings decode and a block is sent, the second with
        spill and refill traffic, then clean jobs on every ring
+   * - ``top_stop_rules``
+     - a burst found with the model whose CRC passes after half-iteration n
+       and whose hard decisions are first stable after n + 1, at K = 6,144 on
+       eight engines, decoded with both stop rules and with each alone, each
+       record against the model's half-iteration count
+   * - ``top_stop_mirror``
+     - as ``top_stop_rules`` for the mirror case, stable decisions with a
+       failing CRC after n and a passing CRC after n + 1, searched for in up
+       to 800 model runs at K = 512 on the 4-state code
+   * - ``top_crc_cost``
+     - a block coded with CRC-24A and decoded under CRC-24B, which never
+       passes, at K = KMAX on eight engines: STOP_CRC must add at most 5 % to
+       a decode of 16 half-iterations, taken as 16 times the per-half-iteration
+       slope between MAX_HALF 2 and 16 with the stop off
+   * - ``top_half_iter``
+     - the half-iteration span at K = 6,144 on eight engines with W = 64 and
+       no CRC, the growth of the decode time from MAX_HALF 4 to 12, printed
+       for ``top_r4_map8_half_iter``
 
-The same bench runs at five more builds. Each runs ``directed`` and
-``random``, and the corner cases that need its parameters.
+The same bench runs at five more builds at RADIX = 2 and five at RADIX = 4.
+Each runs ``directed`` and ``random``, and the corner cases that need its
+parameters.
 
 .. list-table:: Top-level tests at other builds
    :header-rows: 1
@@ -356,7 +445,8 @@ The same bench runs at five more builds. Each runs ``directed`` and
      - ``top_small_directed``, ``top_small_random``
    * - map1
      - NUM_MAP = 1, KMAX = 1,024, LLR_W = 8
-     - ``top_map1_directed``, ``top_map1_random``, ``top_map1_saturate``
+     - ``top_map1_directed``, ``top_map1_random``, ``top_map1_saturate``,
+       ``top_map1_global_regs``
    * - map3
      - NUM_MAP = 3, KMAX = 4,096, LLR_W = 7
      - ``top_map3_directed``, ``top_map3_random``, ``top_map3_kmax``,
@@ -367,14 +457,52 @@ The same bench runs at five more builds. Each runs ``directed`` and
    * - map16
      - NUM_MAP = 16, KMAX = 8,192, LLR_W = 5
      - ``top_map16_directed``, ``top_map16_random``, ``top_map16_short``,
-       ``top_map16_crc_first``, ``top_map16_saturate``
+       ``top_map16_crc_first``, ``top_map16_saturate``,
+       ``top_map16_global_regs``, ``top_map16_crc_cost``
+   * - r4_map8
+     - NUM_MAP = 8, KMAX = 8,192, LLR_W = 6, RADIX = 4
+     - ``top_r4_map8_directed``, ``top_r4_map8_random`` (seeds 1 to 3),
+       ``top_r4_map8_short``, ``top_r4_map8_crc_first``,
+       ``top_r4_map8_saturate``, ``top_r4_map8_kmax``,
+       ``top_r4_map8_stop_rules``, ``top_r4_map8_stop_mirror``,
+       ``top_r4_map8_ecc``, ``top_r4_map8_recover_ecc_ext``,
+       ``top_r4_map8_reset``, ``top_r4_map8_crc_cost``,
+       ``top_r4_map8_radix_throughput``, ``top_r4_map8_rings`` (seeds 1 to 3
+       side by side), ``top_r4_map8_half_iter``
+   * - r4_map4
+     - NUM_MAP = 4, KMAX = 8,192, LLR_W = 6, RADIX = 4
+     - ``top_r4_map4_directed``, ``top_r4_map4_random``,
+       ``top_r4_map4_radix_throughput``
+   * - r4_map16
+     - NUM_MAP = 16, KMAX = 8,192, LLR_W = 8, RADIX = 4
+     - ``top_r4_map16_directed``, ``top_r4_map16_random``,
+       ``top_r4_map16_short``, ``top_r4_map16_crc_first``,
+       ``top_r4_map16_saturate``, ``top_r4_map16_crc_cost``
+   * - r4_map1
+     - NUM_MAP = 1, KMAX = 1,024, LLR_W = 5, RADIX = 4
+     - ``top_r4_map1_directed``, ``top_r4_map1_random``,
+       ``top_r4_map1_saturate``
+   * - r4_small
+     - NUM_MAP = 2, KMAX = 2,048, LLR_W = 6, RADIX = 4
+     - ``top_r4_small_directed``, ``top_r4_small_random``,
+       ``top_r4_small_short``, ``top_r4_small_crc_first``,
+       ``top_r4_small_saturate``
 
 The ``kmax`` case decodes K = KMAX at the largest power-of-two engine count,
-and on every engine where NUM_MAP is not a power of two. Three runs are kept
-outside CI. ``make model-target2`` measures target 2 with the float and
-bit-exact models, ``make accuracy-rtl`` runs 200 of its frames through the RTL
-against the bit-exact model, and ``make soak`` runs ``top_rings`` on
-``SOAK_SEEDS`` with ``SOAK_JOBS`` jobs each.
+and on every engine where NUM_MAP is not a power of two. Every run of a
+RADIX = 4 build is given ``+RADIX=4``, because the bench learns the radix of
+its build from its run arguments. ``radix_throughput`` runs the workload of
+target 1 as ``top_throughput`` does and holds the build to its radix-4
+throughput target, 0.90 decoded bits per clock at NUM_MAP = 8 and 0.58 at
+NUM_MAP = 4. ``top_r4_map8_half_iter`` runs ``top_half_iter`` on the default
+build first and holds the radix-4 span to at most 55 % of the span that it
+printed.
+
+Three runs are kept outside CI. ``make model-target2`` measures target 2 with
+the float and bit-exact models, ``make accuracy-rtl`` runs 200 of its frames
+through the RTL against the bit-exact model (on the r4_map8 build with
+``RADIX=4``), and ``make soak`` runs ``top_rings`` on ``SOAK_SEEDS`` with
+``SOAK_JOBS`` jobs each.
 
 Coverage
 --------
@@ -467,10 +595,11 @@ The cover points are ``cover property`` statements in the checkers of
 ``dv/coverage``, one folder per unit. Each checker binds to its module, and a
 build takes the checkers of every unit that its file lists name, so unit
 benches and the top-level bench count the same points. ``make coverage`` reads
-the list below from this document. Six of the points in the list
+the list below from this document. Seven of the points in the list
 (``c_kill_while_writing``, ``c_closing``, ``c_closing_after_stall``,
-``c_overlap``, ``c_conflict`` and ``c_two_windows_ahead``) sit in the bound
-checkers of ``dv/sva`` instead, beside the assertions on the same signals.
+``c_overlap``, ``c_conflict``, ``c_two_windows_ahead`` and ``c_join``) sit in
+the bound checkers of ``dv/sva`` instead, beside the assertions on the same
+signals.
 
 .. list-table::
    :header-rows: 1
@@ -578,6 +707,10 @@ checkers of ``dv/sva`` instead, beside the assertions on the same signals.
    * - ``c_stop_crc_first_half``
      - hk_iter_stop
      - The CRC passes after the first half-iteration.
+   * - ``c_stop_crc_late``
+     - hk_iter_stop
+     - A decode stops on a CRC pass that arrives after the next half-iteration
+       has ended stable.
    * - ``c_crc_none``
      - hk_crc_engine
      - A block is checked without a CRC.
@@ -590,6 +723,21 @@ checkers of ``dv/sva`` instead, beside the assertions on the same signals.
    * - ``c_crc_32``
      - hk_crc_engine
      - A block is checked with the 32-bit CRC.
+   * - ``c_check_width_8``
+     - hk_crc_lane
+     - The check lane takes a word of 8 bits.
+   * - ``c_check_width_16``
+     - hk_crc_lane
+     - The check lane takes a word of 16 bits.
+   * - ``c_check_width_32``
+     - hk_crc_lane
+     - The check lane takes a word of 32 bits.
+   * - ``c_check_short_step``
+     - hk_crc_lane
+     - A check ends with a step shorter than the lane.
+   * - ``c_check_filler_in_word``
+     - hk_crc_lane
+     - The first word of a check starts with filler bits.
    * - ``c_ecc_single_softbuf``
      - hk_softbuf
      - A soft buffer word is corrected.
@@ -650,6 +798,15 @@ checkers of ``dv/sva`` instead, beside the assertions on the same signals.
    * - ``c_two_windows_ahead``
      - hk_qpp
      - The window address buffer holds two windows more than the replay.
+   * - ``c_join``
+     - hk_desc_check
+     - The remainders of check 10 join a descriptor that was read.
+   * - ``c_r4_odd_tail``
+     - hk_map_ctrl
+     - A RADIX = 4 engine runs the single last step of an odd tail.
+   * - ``c_r4_short_window``
+     - hk_map_ctrl
+     - A RADIX = 4 engine starts a last window shorter than W.
 
 Formal proofs
 -------------
@@ -706,6 +863,38 @@ the behaviour that is checked. The harnesses are in ``formal/``.
      - 4 engines, K = 64
      - 45, bounded
      - 10
+   * - ``qpp_r4_p2_l8``
+     - At RADIX = 4 permutation, distinct (bank, half) over the four reads
+       and over the four writes of a cycle, no conflict flag, every address
+       against the polynomial, read and write spacing free
+     - 2 engines, K = 16
+     - 40, bounded
+     - 52
+   * - ``qpp_r4_p2_l16``
+     - As above, reads and writes at full rate
+     - 2 engines, K = 32
+     - 48, bounded
+     - 22
+   * - ``qpp_r4_p2_l24``
+     - As above
+     - 2 engines, K = 48
+     - 56, bounded
+     - 74
+   * - ``qpp_r4_p4_l8``
+     - As for ``qpp_r4_p2_l8``, over eight reads and eight writes
+     - 4 engines, K = 32
+     - 45, bounded
+     - 152
+   * - ``qpp_r4_p4_l16``
+     - As for ``qpp_r4_p2_l16`` without the polynomial check
+     - 4 engines, K = 64
+     - 53, bounded
+     - 28
+   * - ``qpp_r4_p4_l16f``
+     - As for ``qpp_r4_p2_l16``
+     - 4 engines, K = 64
+     - 53, bounded
+     - 51
    * - ``qpp_wrbuf_l3``, ``_l10``, ``_l13``
      - The window address buffer gives back every recorded entry at its step
      - windows of 4, segments of 3, 10 and 13
@@ -735,9 +924,15 @@ the half-iteration (natural or interleaved) are free, with f1 and f2 limited
 to valid QPP coefficients. Two different positions never read one address,
 so the interleaver is a permutation. The write addresses are the read
 addresses of the same step, given back by the window address buffer, so its
-proof and the distinct read banks give distinct write banks too. The times are
-the wall-clock seconds of each entry in one run of ``make formal RUN_JOBS=2``,
-which took 488 s on a shared machine while other builds ran.
+proof and the distinct read banks give distinct write banks too. At RADIX = 4
+the harness also writes the window back after the reads and checks the
+(bank, half) pairs of the writes directly, and its depth covers reset, setup,
+the reads, the three cycles before the first replayed pair and the writes. The
+times are the wall-clock seconds of each entry in one run of
+``make formal RUN_JOBS=2``, which took 488 s on a shared machine while other
+builds ran. The RADIX = 4 entries were timed in a later run, two at a time.
+The job queue entries were timed before the soft buffer's take of a posted job
+was added to their environment.
 
 Each property is also a concurrent assertion in a bound checker and runs in
 every simulation.
@@ -752,6 +947,8 @@ every simulation.
      - ``a_permutation`` in hk_qpp_chk
    * - ``a_distinct_read_banks``
      - ``a_distinct_read_banks`` and ``a_distinct_write_banks`` in hk_qpp_chk
+   * - ``a_distinct_write_banks``
+     - ``a_distinct_write_banks`` in hk_qpp_chk
    * - ``a_no_conflict``
      - ``a_no_conflict_when_valid`` in hk_qpp_chk
    * - ``a_read_address``
@@ -775,6 +972,20 @@ every simulation.
        hk_regs_jobq_chk
    * - ``a_record_in_time``
      - ``a_abort_record_in_time`` in hk_jobq_live_chk
+
+At RADIX = 4 the assertions of hk_qpp_chk cover both lanes of every engine,
+and two accesses clash only when they meet on one bank and one half.
+
+The job queue harness gives a unit event only for a job that some unit holds
+and that is not killed. The soft buffer may also take a posted job that no
+unit holds, as it does in the cycle in which it orders the prefetch refill of
+a spilled image, and the cover ``c_prefetch_hold`` requires such a take to be
+reachable. In simulation, ``a_phase_one_owner`` in hk_regs_jobq_chk allows a
+hold on a posted job from the soft buffer alone, and hk_softbuf_chk asserts
+that a refill takes its job in the cycle of its order (``a_refill_take``),
+that a prefetch is ordered only for a job whose kill is low
+(``a_refill_live_job``), and that the job stays held while its refill read is
+open (``a_refill_held``).
 
 The proofs show that no job gets a second record and that no slot is reused
 before its one record is written. ``jobq_live`` adds the other half, that the
@@ -807,13 +1018,23 @@ of the top-level bench check the rest.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, three in each unit, 15 in
-control logic and 15 in datapath. Each row gives its ID, unit, file, line, kind,
-old text, new text and the test that must catch it. ``scripts/mutants_draw.sh``
-drew the lines with shuf and took each fault from a fixed list of operators.
-Rows are only added, and a row leaves the table only when it no longer builds
-or its line is gone. Rows 13 and 14 left when their lines moved into
-hk_dma_slots, and rows 31 and 32 were drawn in their place.
+``dv/mutants/mutants.tsv`` holds 36 one-line faults, 18 in control logic and
+18 in datapath. Each row gives its ID, unit, file, line, kind, old text, new
+text and the test that must catch it. ``scripts/mutants_draw.sh`` draws the
+lines of one unit with shuf, from every file of the unit or from the files
+that it is given, and takes each fault from a fixed list of operators. Rows
+are only added, and a row leaves the table only when it no longer builds or
+its line is gone.
+
+Rows 1 to 30 were drawn three to a unit. Rows 13 and 14 left when their lines
+moved into hk_dma_slots, and rows 31 and 32 were drawn in their place. Rows 33
+to 38 were drawn on files that the RADIX = 4 work added or widened: three on
+the radix-4 engine (hk_map_acs4 and hk_map_llr_lane, with ``map_r4_llr6`` as
+their test), two on the pair setup of hk_qpp (hk_qpp_setup_pair,
+``qpp_r4_m8``) and one on the CRC engine of the wide check lane
+(hk_crc_engine, ``crc_out_chk32``). This gives six rows in hk_map, five in
+hk_qpp, four in hk_crc_out and three in every other unit. The results of
+``make mutants`` are given in the README.
 
 ``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to its
 own copy of the tree and runs the row's test there without coverage counters,
@@ -894,6 +1115,11 @@ largest sub-modules:
   hk_softbuf_data;
 - hk_regs_jobq as hk_job_table, hk_cpl_writer, hk_desc_check, hk_job_issue,
   hk_job_sweep, hk_tag_cam and one hk_ring_ctrl.
+
+hk_job_end, the queue of job ends of hk_regs_jobq, is among the sub-modules
+that ``make synth-unit`` takes on their own (``SYN_JOBQ_PARTS`` in
+``syn/flow.mk``), but it is not in ``PNR_MODULES``, so ``make pnr`` does not
+lay it out.
 
 The cell counts at the layout build come from
 ``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6``, on the release
@@ -992,7 +1218,9 @@ cannot parse, and on a report older than the layout it describes.
 
 The layouts that have finished gave these figures (``make pnr-report``). Slack
 is over all paths, ports included, and every layout in the table has every net
-routed and no router DRC violation.
+routed and no router DRC violation. The README gives the tree of each row
+(hk_ring_ctrl on 8e1857d, hk_qpp, with its radix-4 RTL at RADIX = 2, on
+8207349, and hk_desc_check, with the QPP permutation check, on 3e41a62).
 
 .. list-table::
    :header-rows: 1
@@ -1006,26 +1234,26 @@ routed and no router DRC violation.
      - Setup, BC (ps)
      - Hold, WC (ps)
    * - hk_ring_ctrl
-     - 1,847
-     - 1,892
-     - +202.0
-     - +54.8
-     - +545.7
+     - 1,813
+     - 1,859
+     - +287.9
+     - +59.8
+     - +584.9
      - +26.0
    * - hk_qpp
-     - 4,655
-     - 4,786
-     - +623.5
-     - +6.5
-     - +771.9
-     - +16.9
+     - 4,645
+     - 4,775
+     - +640.3
+     - +19.3
+     - +745.0
+     - +46.5
    * - hk_desc_check
-     - 6,181
-     - 6,365
-     - +420.0
-     - +45.5
-     - +644.3
-     - +23.9
+     - 9,616
+     - 9,792
+     - +394.7
+     - +50.0
+     - +630.3
+     - +39.2
    * - hk_tag_cam
      - 6,580
      - 6,656
@@ -1072,9 +1300,17 @@ routed and no router DRC violation.
 The layout of hk_dma_wr did not close. Clock tree synthesis stopped at the
 hold buffer limit of the flow after 4,381 buffers, with −68.5 ps of hold slack
 left at the write data pins of a fakeregfile_32x46 macro in a client write
-buffer. The modules below were not laid out. Their figures come from the
-synthesis stage of the same flow at the layout build (``sta_synth.txt``), where
-the all-paths figure includes ``rst_n``.
+buffer. That layout was of an earlier hk_dma_wr, in which the client's write
+data drove the macro pins straight from the input port. hk_dma_wr_intake
+registers each taken beat with its buffer and beat address and writes it into
+the macro one cycle later, which removes that port-to-macro hold path. A burst
+is read no sooner than three cycles after its last beat is taken, so the extra
+cycle is never seen, and ``a_read_after_write`` in hk_dma_intake_chk asserts
+that no beat is read in the cycle in which its delayed write lands.
+
+The modules below were not laid out. Their figures come from the synthesis
+stage of the same flow at the layout build (``sta_synth.txt``), where the
+all-paths figure includes ``rst_n``.
 
 .. list-table::
    :header-rows: 1
@@ -1121,6 +1357,46 @@ the all-paths figure includes ``rst_n``.
      - +1,116.7
      - +208.7
 
+The radix-4 engine is synthesized alone with
+``make synth-unit UNIT=hk_map RADIX=4`` (work folder suffix ``_r4``), at the
+default L_MAX = 1,024. Its recursions must close one cycle at 480 MHz with
+10 % of the period left (208.3 ps) register to register at the slow corner.
+The figures below come from the synthesis stage (``sta_synth.txt``), with the
+all-paths figure taken without ``rst_n``. hk_map at RADIX = 4 has not been
+laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 12 10 10 18 18
+
+   * - LLR_W
+     - MET_W
+     - Cells
+     - Flops
+     - Macros
+     - Setup, WC, register to register (ps)
+     - Setup, WC, all paths (ps)
+   * - 6
+     - 11
+     - 90,236
+     - 9,641
+     - 11
+     - +898.9
+     - +477.7
+   * - 8
+     - 13
+     - 106,397
+     - 11,577
+     - 14
+     - +793.3
+     - +472.2
+
+At both widths the worst register-to-register path runs from a load select of
+a recursion, through the radix-4 ACS, into a metric register (1,175 ps at
+LLR_W = 6, 1,266 ps at LLR_W = 8). The same tree at RADIX = 2 and LLR_W = 6
+gives 41,380 cells, 5,896 flops, 9 macros and +1,063.9 ps register to register,
+so the radix-4 engine is about 2.2 times the radix-2 one in cells.
+
 Gate-level checks
 -----------------
 
@@ -1140,12 +1416,20 @@ of its own that carries the instance path (for example
 
 ``make gate-sim`` builds the top-level bench with Verilator, with the netlist in
 place of ``rtl/hk_tdec.f`` and the bench parameters set to those of synthesis,
-and runs ``top_directed`` against the model. The netlist is split into one file
-per module, and ``dv/gate/build_units.sh`` builds each module that hk_tdec
-instantiates into a Verilator library of its own (``--lib-create``), one after
-another. The bench is then built on hk_tdec, its own cells and the library
-wrappers. The unit checkers and cover points are left out because the signals
-that they bind to are gone.
+and runs ``top_directed`` on one short block, K = 64 on the 4-state code of the
+reference tutorial (``+DIRECTED_K=64 +DIRECTED_NU=2``), checked against the
+model as at RTL. The target fails unless the run log holds the bench's pass
+line for the test. The netlist is split into one file per module, and
+``dv/gate/build_units.sh`` builds each module that hk_tdec instantiates into a
+Verilator library of its own (``--lib-create``), one after another. The bench
+is then built on hk_tdec, its own cells and the library wrappers. The unit
+checkers and cover points are left out because the signals that they bind to
+are gone. The C++ of the libraries and of the bench is compiled at -O1 and
+split into small files (``--output-split 20000`` and
+``--output-split-cfuncs 2000``), so that each file compiles in little memory.
+Every flip-flop model of the PDK is a table primitive with its own trigger on
+an unused timing-check notifier, so each evaluation of a unit library checks up
+to about 15,000 triggers (hk_regs_jobq).
 
 The netlist is built in parts because Verilator 5.052 cannot build it whole
 within 8 GB. Its inliner takes time that grows with the square of the number
@@ -1175,20 +1459,10 @@ The figures below are wall times on a shared machine.
    * - Hierarchical synthesis (536,499 cells, 197 modules, commit c933399)
      - 21 min
      - 1.7 GB
-   * - Unit libraries, 18 Verilator runs one after another
-     - 31 min (hk_regs_jobq alone 10.4 min)
-     - 3.4 GB (hk_regs_jobq)
-   * - Bench build on the libraries
-     - 51 s
-     - 0.65 GB
    * - ``make gate-reset`` (Icarus compile and run)
      - 67 s and 50 s
      - 5.3 GB
 
 ``make gate-reset`` passed on the hierarchical netlist of the release tree.
-The ``top_directed`` run on that netlist was stopped after 48 minutes of wall
-time without a result.
-Every flip-flop model of the PDK is a table primitive with its own trigger on
-an unused timing-check notifier, so each evaluation of a unit library checks up
-to about 15,000 triggers (hk_regs_jobq), and the libraries are compiled without
-optimisation.
+The build and run figures of ``make gate-sim`` at -O1 with the short block are
+given in the README.

@@ -7,6 +7,7 @@ SYN_SOURCES ?=
 NUM_MAP ?= 8
 KMAX ?= 8192
 LLR_W ?= 6
+RADIX ?= 2
 
 # file lists name files relative to the repository root and may nest with -f
 syn_list_files = $(foreach list,$(1),$(call syn_list_files,$(shell sed -n 's/^-f[[:space:]]*//p' $(SYN_ROOT)/$(list))) \
@@ -15,13 +16,13 @@ syn_list_files = $(foreach list,$(1),$(call syn_list_files,$(shell sed -n 's/^-f
 export PLATFORM = asap7
 export DESIGN_NAME = $(SYN_TOP)
 export DESIGN_NICKNAME = $(SYN_DESIGN)
-export FLOW_VARIANT = map$(NUM_MAP)_k$(KMAX)_llr$(LLR_W)
+export FLOW_VARIANT = map$(NUM_MAP)_k$(KMAX)_llr$(LLR_W)$(if $(filter 4,$(RADIX)),_r4)
 
 export VERILOG_FILES := $(addprefix $(SYN_ROOT)/,$(call syn_list_files,$(SYN_LISTS)) $(SYN_SOURCES))
 SYN_PARAMS ?=
 
 # a top without one of these parameters ignores it
-export VERILOG_TOP_PARAMS = NUM_MAP $(NUM_MAP) KMAX $(KMAX) LLR_W $(LLR_W) $(SYN_PARAMS)
+export VERILOG_TOP_PARAMS = NUM_MAP $(NUM_MAP) KMAX $(KMAX) LLR_W $(LLR_W) RADIX $(RADIX) $(SYN_PARAMS)
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 
 # synthesis
@@ -42,3 +43,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Hold repair runs on placement and global-route parasitics, and routed flop-to-macro paths came
+# out up to 10 ps short at the fast corner, where the macros' 50 ps hold time does not scale with
+# the cells. Repair therefore aims 25 ps past zero.
+export HOLD_SLACK_MARGIN = 25

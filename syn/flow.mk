@@ -3,6 +3,7 @@ SYN_CORES ?= 2
 NUM_MAP ?= 8
 KMAX ?= 8192
 LLR_W ?= 6
+RADIX ?= 2
 
 # layout build
 PNR_NUM_MAP := 2
@@ -39,8 +40,8 @@ SYN_UNIT_PARAMS_hk_softbuf_data = WORDS hk_pkg::ncb_max($(3))/8
 syn_unit_params = $(SYN_UNIT_PARAMS_$(1))
 
 # sub-modules of hk_regs_jobq, which take their sizes from the package
-SYN_JOBQ_PARTS := hk_job_table hk_cpl_writer hk_desc_check hk_job_issue hk_job_sweep hk_tag_cam \
-  hk_ring_ctrl
+SYN_JOBQ_PARTS := hk_job_table hk_job_end hk_cpl_writer hk_desc_check hk_job_issue hk_job_sweep \
+  hk_tag_cam hk_ring_ctrl
 $(foreach module,$(SYN_JOBQ_PARTS),$(eval SYN_UNIT_EXTRA_$(module) := rtl/regs_jobq/regs_jobq.f))
 
 # the flow runs in a make of its own, so flags and goals of this one stay out of it
@@ -48,7 +49,7 @@ $(foreach module,$(SYN_JOBQ_PARTS),$(eval SYN_UNIT_EXTRA_$(module) := rtl/regs_j
 syn_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \
   SYN_DESIGN=$(1) SYN_TOP=$(2) SYN_LISTS="$(3)" SYN_SOURCES="$(4)" \
-  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) SYN_PARAMS="$(call syn_unit_params,$(1),$(5),$(6))" $(8)
+  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) RADIX=$(RADIX) SYN_PARAMS="$(call syn_unit_params,$(1),$(5),$(6))" $(8)
 
 # flow stages, then the timing report of the last one
 # $(call syn_run,design,top,lists,sources,num_map,kmax,llr_w,stage)
@@ -75,7 +76,7 @@ synth-unit:
 PNR_MODULES ?= hk_ring_ctrl hk_qpp hk_ratematch_cmb hk_tag_cam hk_job_sweep hk_job_issue \
   hk_desc_check hk_dma_rd hk_dma_wr hk_ratematch_load hk_crc_out hk_softbuf_ctrl hk_softbuf_data \
   hk_enc hk_cpl_writer hk_job_table hk_map hk_demap hk_iter
-PNR_VARIANT := map$(PNR_NUM_MAP)_k$(PNR_KMAX)_llr$(PNR_LLR_W)
+PNR_VARIANT := map$(PNR_NUM_MAP)_k$(PNR_KMAX)_llr$(PNR_LLR_W)$(if $(filter 4,$(RADIX)),_r4)
 PNR_REPORT = $(PYTHON) scripts/pnr_report.py --work $(SYN_BUILD) --variant $(PNR_VARIANT) $(PNR_MODULES)
 
 define pnr_module

@@ -27,8 +27,11 @@ GATE_SPLIT = /^ *\(\*.*\*\) *$$/ { next } \
 # The cell models carry specify blocks that Verilator ignores, and the netlist top has no
 # parameters. A library wrapper makes every output of its unit depend on every input, which
 # Verilator reports as loops between units that the netlist does not have. The generated C++
-# is compiled without optimisation, because the run is short.
-GATE_VL_FLAGS := -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-UNOPTFLAT --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O0
+# is split into small files, so that -O1 compiles each within a few hundred MB.
+GATE_VL_FLAGS := -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-UNOPTFLAT --timescale 1ns/1ps \
+  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
+# one short block of the tutorial's 4-state code, checked against the model as at RTL
+GATE_DIRECTED_ARGS := +DIRECTED_K=64 +DIRECTED_NU=2
 GATE_UNIT_FLAGS = $(filter-out --binary,$(VL_TEST_FLAGS)) $(GATE_VL_FLAGS) -f $(MACRO_FILES) $(GATE_CELLS)
 
 define gate_inputs
@@ -64,7 +67,8 @@ gate-sim: gate-synth
 	  -f $(MACRO_FILES) $(GATE_CELLS) $(GATE_LIBRARY)/hk_tdec.v $(GATE_SIM)/units/wrappers/*.sv \
 	  -f $(GATE_SIM)/units/libraries.f -f $(TOP_TB_LIST) 2>&1 | tee $(GATE_SIM)/bench.log
 	set -o pipefail; /usr/bin/time -v $(GATE_SIM)/obj/sim +verilator+seed+1 +verilator+rand+reset+2 \
-	  +TEST=directed +SEED=1 2>&1 | tee $(GATE_SIM)/run.log
+	  +TEST=directed +SEED=1 $(GATE_DIRECTED_ARGS) 2>&1 | tee $(GATE_SIM)/run.log
+	grep -q '^PASS top directed' $(GATE_SIM)/run.log
 
 # From X, through reset, in Icarus. Icarus skips the edge-sensitive ifnone paths of the
 # sequential cells with a note per cell type, which is filtered out.

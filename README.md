@@ -9,7 +9,10 @@ register port and a 128-bit AXI4 master.
 
 This is release 1.0 of the block. Its VERSION register (offset 0x01C) reads
 0x00000100, the value that `sw/include/hk_tdec_regs.h` gives as
-`HK_VERSION_RESET`.
+`HK_VERSION_RESET`. The first feature after the release, radix-4 engines
+(build parameter RADIX = 4), is built and tested but not yet closed, because
+its layout and full-size synthesis have not been run (see Known issues). The
+default build stays at RADIX = 2.
 
 The ports, registers, descriptors and the bit-exact code and decoder arithmetic
 are specified in `doc/interface.rst`. The microarchitecture is described in
@@ -50,23 +53,32 @@ faults in `doc/verification.rst`. Software uses `sw/include/hk_tdec_regs.h`.
 | Rate recovery with programmable sub-block permutation, K0, filler and tails | built, unit-tested, tested at the top level |
 | Soft combining with saturation in four SECDED-protected slot banks, process table | built, unit-tested, tested at the top level |
 | Spill and refill of soft buffer images over DMA, two code words per beat (one at LLR_W = 8) | built, unit-tested, tested at the top level |
+| Validation of the QPP coefficients as a permutation (F1 coprime to K, F2 divisible by every prime factor of K) | built, unit-tested, tested at the top level |
 | QPP address generators for all engines, bank conflict check | built, unit-tested, bounded proofs at 2 and 4 engines |
 | Max-log-MAP engine for 4, 8 or 16 states, windows of 32 to 64, NII seeds, termination | built, unit-tested, tested at the top level |
 | Half-iteration scheduler, extrinsic memories with SECDED, stop rules | built, decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16, tested at the top level |
-| CRC check and output lanes, output packing, per-ring statistics | built, unit-tested, tested at the top level |
+| CRC check lane of 8, 16 or 32 bits per cycle by build, output lane, output packing, per-ring statistics | built, unit-tested at each check width, tested at the top level |
+| Radix-4 engines (RADIX = 4): two trellis steps per engine and cycle, two QPP generators per engine, decoder memories split by position parity | built, unit-tested, decoder-core bench and top-level tests at five builds bit-exact against the model, bounded proofs of the interleaver at 2 and 4 engines; layout and full-size synthesis not run |
 | Forward-link encoder and label stream | built, unit-tested, looped back through AWGN into the decoder at the top level |
 
 Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
-8,192) and LLR_W (5 to 8, default 6). The top-level tests run at six builds.
+8,192), LLR_W (5 to 8, default 6) and RADIX (2 or 4, default 2). A job decodes
+to the same hard decisions, extrinsic values, half-iteration count and record
+at both radices. The top-level tests run at eleven builds.
 
-| Build | NUM_MAP | KMAX | LLR_W | Top-level tests |
-| --- | --- | --- | --- | --- |
-| default | 8 | 8,192 | 6 | every top-level test |
-| small (the layout build) | 2 | 2,048 | 6 | directed, random |
-| map1 | 1 | 1,024 | 8 | directed, random, saturate, global_regs |
-| map3 | 3 | 4,096 | 7 | directed, random, kmax, saturate |
-| map12 | 12 | 2,048 | 6 | directed, random, kmax |
-| map16 | 16 | 8,192 | 5 | directed, random, short, crc_first, saturate, global_regs |
+| Build | NUM_MAP | KMAX | LLR_W | RADIX | Top-level tests |
+| --- | --- | --- | --- | --- | --- |
+| default | 8 | 8,192 | 6 | 2 | every top-level test |
+| small (the layout build) | 2 | 2,048 | 6 | 2 | directed, random |
+| map1 | 1 | 1,024 | 8 | 2 | directed, random, saturate, global_regs |
+| map3 | 3 | 4,096 | 7 | 2 | directed, random, kmax, saturate |
+| map12 | 12 | 2,048 | 6 | 2 | directed, random, kmax |
+| map16 | 16 | 8,192 | 5 | 2 | directed, random, short, crc_first, saturate, global_regs, crc_cost |
+| r4_map8 | 8 | 8,192 | 6 | 4 | directed, random, rings, short, crc_first, saturate, kmax, stop_rules, stop_mirror, ecc, recover_ecc_ext, reset, crc_cost, radix_throughput, half_iter |
+| r4_map4 | 4 | 8,192 | 6 | 4 | directed, random, radix_throughput |
+| r4_map16 | 16 | 8,192 | 8 | 4 | directed, random, short, crc_first, saturate, crc_cost |
+| r4_map1 | 1 | 1,024 | 5 | 4 | directed, random, saturate |
+| r4_small | 2 | 2,048 | 6 | 4 | directed, random, short, crc_first, saturate |
 
 ## Build and test
 
@@ -86,10 +98,10 @@ side.
 | `coverage` | merges the coverage of `make test` and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
-| `accuracy-rtl` | 200 frames of target 2 through the RTL against the bit-exact model, outside CI |
+| `accuracy-rtl` | 200 frames of target 2 through the RTL against the bit-exact model, outside CI (`RADIX=4` on the r4_map8 build) |
 | `soak` | `top_rings` on `SOAK_SEEDS` with `SOAK_JOBS` jobs each (default 10 seeds of 2,000 jobs), outside CI |
-| `synth-unit UNIT=<module>` | synthesis and a post-synthesis timing report of one unit (`hk_rx` for the receive path, `hk_dma_rd` and `hk_dma_wr` for the DMA halves) |
-| `synth` | full-size synthesis and its timing report |
+| `synth-unit UNIT=<module>` | synthesis and a post-synthesis timing report of one unit (`hk_rx` for the receive path, `hk_dma_rd` and `hk_dma_wr` for the DMA halves), `RADIX=4` for the radix-4 engine |
+| `synth` | full-size synthesis and its timing report (`RADIX=4` for the radix-4 build) |
 | `pnr`, `pnr-<module>`, `pnr-report` | layout of the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6) module by module, one module, or the report of the finished layouts |
 | `gate` | `top_directed` on the synthesized netlist of the layout build, and a reset from X in Icarus |
 | `clean` | removes `build/` |
@@ -103,33 +115,43 @@ and does not fail the run. Every such test is also listed below.
 
 ## Measured results
 
-The RTL and tests of this release are those of commit a3cb623, and later
-commits change documents and the gate-level flow only. Figures from `make test`,
-`coverage`, `mutants` and `formal` are from seed 1 of one run of `.ci/run` on a
-clean clone of commit 359057b with an empty HOME, unless a row says otherwise.
-The long runs outside CI (`soak`, `accuracy-rtl`, `model-target2`) were run on
-commit a3cb623.
+Figures from `make test`, `coverage`, `mutants` and `formal` are from seed 1 of
+one run of `.ci/run` on a clean clone of commit 8e1857d with an empty HOME,
+unless a row says otherwise. Later commits change documents, build rules, the
+hold margin of the layout flow and the layout of the generated prime table
+(which `desc_check_*`, `jobq_invalid`, lint and elab of hk_regs_jobq passed
+again). `model-target2` and `soak` were run on commit a3cb623, the release
+tree, and were not run again on this tree. The model's decoder has not changed
+since, while the RTL has (the job queue, the refill hold, the CRC check lane
+and the radix-4 work), so the soak figure describes the release RTL only.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput (target 1): 8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back jobs, default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
 | Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.8 %) | `model-target2` |
 | RTL against the bit-exact model on 200 of the target 2 frames (0.70 dB) | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl` |
-| Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | read SLVERR 43, read DECERR 43, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, abort 495 | `test` (top_recover_*) |
-| Recovery after a tag mismatch, cycles from posting plus the posting limit to the NO_BURST record | ≤ 2,000 | 76 (top_recover_tag_mismatch, records 26 to 72 cycles after the limit), 167 with 28 jobs of seven rings expiring together while the eighth decodes | `test` (top_recover_tag_mismatch, top_recover_expiry_burst) |
-| Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 414 and 121 | `test` (top_refill_ecc, top_refill_err) |
-| Abort done after a ring abort during outstanding output writes | ≤ 2,000 | 492, the ABORTED record after the job's last B response | `test` (top_abort_writes) |
-| ABORTED record of an encode job aborted while the modulator holds a label | ≤ 2,000 | 13 cycles after the abort write, the held label kept, the block closed by a tlast beat with tuser set | `test` (top_enc_abort) |
+| The same 200 frames on the r4_map8 build (RADIX = 4), commit 8e1857d | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl RADIX=4` |
+| Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | read SLVERR 47, read DECERR 47, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, abort 514 | `test` (top_recover_*) |
+| Recovery after a tag mismatch, cycles from posting plus the posting limit to the NO_BURST record | ≤ 2,000 | 73 (top_recover_tag_mismatch, records 26 to 72 cycles after the limit), 167 with 28 jobs of seven rings expiring together while the eighth decodes | `test` (top_recover_tag_mismatch, top_recover_expiry_burst) |
+| Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 414 and 120 | `test` (top_refill_ecc, top_refill_err) |
+| Abort done after a ring abort during outstanding output writes | ≤ 2,000 | 438, the ABORTED record after the job's last B response | `test` (top_abort_writes) |
+| ABORTED record of an encode job aborted while the modulator holds a label | ≤ 2,000 | 15 cycles after the abort write, the held label kept, the block closed by a tlast beat with tuser set | `test` (top_enc_abort) |
+| Throughput, target 1 workload at NUM_MAP = 8, RADIX = 4 | ≥ 0.90 decoded bits per clock | 0.987 | `test` (top_r4_map8_radix_throughput) |
+| Throughput, target 1 workload at NUM_MAP = 4, RADIX = 4 | ≥ 0.58 decoded bits per clock | 0.617 | `test` (top_r4_map4_radix_throughput) |
+| Half-iteration at K = 6,144, P = 8, W = 64, RADIX = 4 against RADIX = 2 | ≤ 55 % | 51.7 % at the top level (decode-time difference of 4 and 12 half-iterations, 6,872 cycles over 8 half-iterations at RADIX = 2); 442 against 857 cycles (51.6 %) in the decoder-core bench | `test` (top_r4_map8_half_iter, dec_r4_m8_basic) |
+| Decode cycles with the CRC stop on against off, block that never passes, K = 8,192 | within 5 % | +0.00 % at P = 8 (RADIX 2 and 4) and at P = 16 (RADIX 2 and 4) | `test` (top_crc_cost, top_map16_crc_cost, top_r4_map8_crc_cost, top_r4_map16_crc_cost) |
+| CRC check of K = 8,192 from the context response | keeps pace with a half-iteration | 1,036 cycles at CHK_W = 8, 524 at 16, 268 at 32 | `test` (crc_out, crc_out_chk16, crc_out_chk32) |
+| Combine of burst n + 1 while burst n loads, 8PSK, K = 6,144 | the two overlap | 887 cycles with a combine and a load access of different slots together, the second burst at one symbol per cycle | `test` (rx) |
 | 8PSK combining at K = 6,144 | one symbol per cycle | 6,148 symbols in 6,148 cycles | `test` (rx) |
 | Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6, memory always ready) | | 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles | `test` (rx, spill_time) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (2,500 of 2,530), branches 97.2 % (1,957 of 2,013), all 57 cover points hit, no exclusions | `coverage` |
-| Planted faults | every row killed, proved equivalent or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
-| Proofs | every entry passes | 13 entries pass, among them the one-completion proofs and `jobq_live` (record within 18 cycles of a job's end, depth 28) | `formal` |
-| Tests | every test passes | 120 of 120, no known failures; lint and elab 51 of 51 configurations | `test`, `lint`, `elab` |
-| Random soak, eight rings, decode and encode jobs, errors and retransmissions | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | 26 min 51 s on eight cores with two layouts, a full-size synthesis and a gate-level synthesis running beside it (lint 0.3 min, test 15.1, elab 0.8, mutants 9.1, coverage under 0.1, formal 1.5) | `.ci/run` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (3,232 of 3,270), branches 97.6 % (2,581 of 2,644), all 66 cover points of the test plan hit, no exclusions | `coverage` |
+| Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
+| Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines | `formal` |
+| Tests | every test passes | 183 of 183, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
+| Random soak, eight rings, decode and encode jobs, errors and retransmissions, release tree a3cb623 | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
+| Wall time of `.ci/run` | half an hour on eight cores | 110 min 48 s on eight cores, with a layout, the gate-level simulation and a 200-frame accuracy run beside it (479 min of CPU time); not met, see Known issues | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -192,9 +214,9 @@ unit sizes at the layout build are in the Layout section of
 
 | Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| hk_ring_ctrl | 1,847 | 1,892, 0 | 0 | +202.0 ps | +26.0 ps | +545.7 ps | +54.8 ps | c933399 |
-| hk_qpp | 4,655 | 4,786, 0 | 0 | +623.5 ps | +16.9 ps | +771.9 ps | +6.5 ps | c933399 |
-| hk_desc_check | 6,181 | 6,365, 0 | 0 | +420.0 ps | +23.9 ps | +644.3 ps | +45.5 ps | c933399 |
+| hk_ring_ctrl | 1,813 | 1,859, 0 | 0 | +287.9 ps | +26.0 ps | +584.9 ps | +59.8 ps | 8e1857d |
+| hk_qpp | 4,645 | 4,775, 0 | 0 | +640.3 ps | +46.5 ps | +745.0 ps | +19.3 ps | 8207349 |
+| hk_desc_check | 9,616 | 9,792, 0 | 0 | +394.7 ps | +39.2 ps | +630.3 ps | +50.0 ps | 3e41a62 |
 | hk_tag_cam | 6,580 | 6,656, 0 | 0 | +171.4 ps | +26.0 ps | +523.4 ps | +53.0 ps | c933399 |
 | hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
 | hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
@@ -202,24 +224,48 @@ unit sizes at the layout build are in the Layout section of
 | hk_ratematch_cmb | 11,578 | 12,019, 0 | 0 | +89.0 ps | +20.4 ps | +547.0 ps | +47.8 ps | a3cb623 |
 | hk_ratematch_load | 17,914 | 18,087, 0 | 0 | +517.2 ps | +37.2 ps | +687.9 ps | +50.2 ps | a3cb623 |
 
-Every module in the table passes `make pnr-report`. A module laid out on commit
-c933399 has the same RTL in the release tree, because only packages gained
-constants since. hk_dma_wr did not close: clock tree synthesis stopped at the
-hold buffer limit (4,381 buffers inserted) with −68.5 ps hold at the write data
-pins of a fakeregfile_32x46 macro in a client write buffer. The other modules
-of `PNR_MODULES` (hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_enc,
-hk_cpl_writer, hk_job_table, hk_map, hk_demap, hk_iter) were not laid out,
-because at about 30,000 cells an hour on this machine their layouts did not fit
-in the time given to them. Their synthesis figures at the layout build, from
-the first stage of the same flow, are in the Layout section of
+Every module in the table passes `make pnr-report` on the tree in its last
+column. The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
+unchanged since, and those of hk_ring_ctrl, hk_qpp and hk_desc_check (with
+the QPP permutation check) since 8e1857d, 8207349 and 3e41a62. hk_ratematch_cmb
+and hk_ratematch_load have changed since their layouts (the shared kill
+register), so their rows describe the older RTL.
+
+hk_enc was laid out on commit 65976cc (32,400 cells, every net routed, no
+router DRC violation, setup +114.1 ps at WC and +504.2 ps at BC, hold +43.1 ps
+at WC) and fails `make pnr-report` on −10.0 ps hold at BC, from a flop to the
+read address pins of a fakeregfile_128x64 macro, whose 50 ps hold time does
+not scale with the cells. Hold repair had found no violation on global-route
+parasitics, so `syn/config.mk` now gives it a 25 ps margin, and hk_enc has not
+been laid out again since. hk_dma_wr did not close in two attempts. The
+first stopped at the hold buffer limit of clock tree synthesis with −68.5 ps
+hold at the write data pins of a fakeregfile_32x46 macro, which were driven
+straight from the module's input ports. Client write data is now registered
+ahead of the macros, and the second attempt (commit 8207349, with the 25 ps
+hold margin) stopped at the same limit after 4,721 hold buffers with −68.9 ps
+left at the D pins of those input registers. The module has 2,108 flops fed
+from its ports, and each of them needs about 190 ps of delay, because the
+clock reaches the flops through the tree's insertion delay while the minimum
+input delay of the ports (5 % of the period) is counted from the ideal clock.
+In the whole block these inputs come from flops on the same clock tree. The other modules of `PNR_MODULES`
+(hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table,
+hk_map, hk_demap, hk_iter) were not laid out, because at about 30,000 cells an
+hour on this machine, and far less while other builds share it, their layouts
+did not fit in the time given to them. Their synthesis figures at the layout
+build, from the first stage of the same flow, are in the Layout section of
 `doc/verification.rst`.
 
 `make gate` on the release tree synthesizes hk_tdec at the layout build with
 its hierarchy kept (535,567 cells). `make gate-reset` passes on that netlist
 (Icarus, from X, all 10 control outputs known for the 32 cycles after 16 reset
-cycles). `make gate-sim` builds the unit libraries of that netlist in 31 minutes
-(3.3 GB at most), but its `top_directed` run on the netlist was stopped after
-48 minutes without a result (see Known issues).
+cycles). `make gate-sim` now builds the unit libraries at -O1 with the C++
+split into small files, and runs `top_directed` on one K = 64 block of the
+tutorial's 4-state code against the model. On commit e5c9e38 (536,980 cells)
+the 18 unit libraries took 65 min 20 s of wall time (1.34 GB at most per
+library) and the bench 2 min 23 s (0.92 GB), on a machine shared with CI and a
+layout. The run of `top_directed` on that netlist had used 42 minutes of CPU
+time without finishing when the session that started it ended (see Known
+issues), and `make gate-reset` was not run on it.
 
 ## Known issues
 
@@ -228,16 +274,24 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | after two attempts, 9 of the 19 modules of `PNR_MODULES` are laid out and pass `make pnr-report`; hk_dma_wr did not close (−68.5 ps hold at a write buffer macro's data pins when clock tree synthesis reached its hold buffer limit), and the other 9 were not laid out for lack of machine time (their synthesis figures at the layout build are in `doc/verification.rst`); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
-| Gate-level `top_directed` (`make gate-sim`) | after two attempts the run has no result: the flat netlist could not be built within 8 GB, and the hierarchical build finishes, but its run at -O0, where every flop of the cell models carries its own timing-check notifier, was stopped after 48 minutes of wall time without a result on the release tree |
-| Size of hk_regs_jobq | about 130,000 cells at every build, the largest unit at the layout build: every per-slot table is at most 64 × 57 bits, under the 4,096 bits from which the RAM wrapper uses macros, so moving the tables into wrappers saves nothing; result capture from eight writers per slot, 64 ECC counters and 16 ring popcounts take most of the logic |
+| Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), two of them on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Gate-level `top_directed` (`make gate-sim`) | after three attempts there is no result: the flat netlist could not be built within 8 GB, the hierarchical build at -O0 ran 48 minutes without a result, and at -O1 on one K = 64 block (RTL 9,600 cycles) the run had used 42 minutes of CPU time, on a loaded machine, without finishing |
+| Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −73.7 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through `walk_start` to `u_cmb.u_walk.nxt_len_q` (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
 | One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
-| Kill of a job with a prefetch refill | when a posted job whose prefetch refill is open is aborted or expires, the soft buffer takes the job one cycle after the kill, and the job can complete from the cycle before; a record is still never written under the live read, only because the completion writer lists an ended job one cycle later, so any change to the kill or end timing of the job queue must keep `top_refill_expire` and `top_refill_kill` passing |
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
+| CI wall time | `.ci/run` took 110 min 48 s on eight cores shared with a layout and two long simulations, against the half-hour aim; most of it is the compile of 60 simulation builds (eleven top-level and fourteen decoder-core builds among them, each compiling the model's classes with optimisation), so the next step is to compile the variant builds without optimisation, as the parameter builds of the top level already are, and to measure CI alone on the machine |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
+| Radix-4 closure | `make synth RADIX=4` (full size) has not been run, and hk_map at RADIX = 4 has not been laid out; at the layout build it is about 90,000 cells, past the 60,000 that this machine lays out, so it needs a reduced size or a split |
+| hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesizes to 41,380 cells against 43,149 before, and an eqy run to prove the two equivalent did not finish |
+| Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
+| Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the job queue's kill reaches the soft buffer's event port through one 64-to-1 multiplexer without a register; this path has not been timed in a synthesis of hk_rx |
+| ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
+| RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
+| `top_stop_mirror` | the case with stability at n and a CRC pass at n + 1 is found by a search with the model, which only succeeds often enough at K = 512, so the mirror case is tested at that size only |
+| `top_refill_window` | kills the job by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle; `top_refill_expire` covers expiry |
