@@ -208,11 +208,10 @@ module hk_map_chk
             best  = 0;
             worst = 0;
             for (int c = 0; c < CANDIDATES; c++) begin
-              int neighbour;
-              if (RADIX == 4) neighbour = neighbour2(dir == 1, s, c / 2, c % 2, nu);
-              else neighbour = (dir == 1) ? successor(s, c, nu) : predecessor(s, c, nu);
-              candidate[c] = used[neighbour] + longint'($signed(acs_gamma[dir][s][c]));
-              candidate_reach[c] = used_reach[neighbour];
+              int node;
+              node = neighbour(dir == 1, s, c, STEPS, nu);
+              candidate[c] = used[node] + longint'($signed(acs_gamma[dir][s][c]));
+              candidate_reach[c] = used_reach[node];
               if (candidate_reach[c]) begin
                 if (!have || candidate[c] > best) best = candidate[c];
                 if (!have || candidate[c] < worst) worst = candidate[c];
@@ -309,12 +308,12 @@ bind hk_map hk_map_chk #(
     .input_write(u_input_buffer.we),
     .input_read_addr(u_input_buffer.raddr),
     .input_write_addr(u_input_buffer.waddr),
-    .acs_step({g_bwd.u_acs.step, g_fwd.u_acs.step}),
-    .acs_load({g_bwd.u_acs.load, g_fwd.u_acs.load}),
+    .acs_step({u_bwd.step, u_fwd.step}),
+    .acs_load({u_bwd.load, u_fwd.load}),
     .acs_nu(u_ctrl.nu_q),
-    .acs_start({g_bwd.u_acs.start_metric, g_fwd.u_acs.start_metric}),
-    .acs_start_reach({g_bwd.u_acs.start_reach, g_fwd.u_acs.start_reach}),
-    .acs_gamma({g_bwd.u_acs.gamma, g_fwd.u_acs.gamma}),
-    .acs_metric({g_bwd.u_acs.metric_q, g_fwd.u_acs.metric_q}),
-    .acs_reach({g_bwd.u_acs.reach_q, g_fwd.u_acs.reach_q})
+    .acs_start({u_bwd.start_metric, u_fwd.start_metric}),
+    .acs_start_reach({u_bwd.start_reach, u_fwd.start_reach}),
+    .acs_gamma({u_bwd.g_radix.u_acs.gamma, u_fwd.g_radix.u_acs.gamma}),
+    .acs_metric({u_bwd.metric_q, u_fwd.metric_q}),
+    .acs_reach({u_bwd.reach_q, u_fwd.reach_q})
 );

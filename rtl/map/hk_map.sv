@@ -15,7 +15,6 @@ module hk_map
 
   localparam int STEPS = radix_steps(RADIX);
   localparam int GAMMA_W = LLR_W + 2;
-  localparam int PAIR_GAMMA_W = GAMMA_W + 1;
   localparam int LANE_W = EXT_W + LLR_W;
   localparam int INPUT_BUFFER_W = STEPS * LANE_W;
 
@@ -158,89 +157,41 @@ module hk_map
   end
 
   // forward branch metrics and recursion
-  metric_vector_t                  fwd_metric_q;
-  logic           [MAX_STATES-1:0] fwd_reach_q;
-  metric_vector_t                  fwd_metric_used;
-  logic           [MAX_STATES-1:0] fwd_reach_used;
-  metric_vector_t                  fwd_start_q;
-  logic           [MAX_STATES-1:0] fwd_start_reach_q;
+  metric_vector_t                                    fwd_metric_q;
+  logic           [MAX_STATES-1:0]                   fwd_reach_q;
+  metric_vector_t                                    fwd_metric_used;
+  logic           [MAX_STATES-1:0]                   fwd_reach_used;
+  metric_vector_t                                    fwd_start_q;
+  logic           [MAX_STATES-1:0]                   fwd_start_reach_q;
+  logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] unused_fwd_step_gamma_q;
 
-  if (RADIX == 4) begin : g_fwd
-    logic [MAX_STATES-1:0][1:0][        1:0][PAIR_GAMMA_W-1:0] gamma_q;
-    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0]                   unused_step_gamma_q;
-
-    hk_map_bmu4 #(
-        .BACKWARD(1'b0),
-        .LLR_W   (LLR_W),
-        .EXT_W   (EXT_W),
-        .GAMMA_W (GAMMA_W),
-        .PAIR_W  (PAIR_GAMMA_W)
-    ) u_bmu (
-        .clk         (clk),
-        .advance     (eng.en),
-        .nu          (nu_q),
-        .apriori_sum (f2_apriori_q),
-        .parity      (f2_lp_q),
-        .code        (fwd_code_q),
-        .gamma_q     (gamma_q),
-        .step_gamma_q(unused_step_gamma_q)
-    );
-
-    hk_map_acs4 #(
-        .BACKWARD(1'b0),
-        .MET_W   (MET_W),
-        .GAMMA_W (PAIR_GAMMA_W)
-    ) u_acs (
-        .clk         (clk),
-        .step        (eng.en && f3_valid_q),
-        .load        (f3_token_q.first),
-        .nu          (nu_q),
-        .start_metric(fwd_start_q),
-        .start_reach (fwd_start_reach_q),
-        .gamma       (gamma_q),
-        .metric_q    (fwd_metric_q),
-        .reach_q     (fwd_reach_q),
-        .metric_used (fwd_metric_used),
-        .reach_used  (fwd_reach_used)
-    );
-  end else begin : g_fwd
-    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
-
-    hk_map_bmu #(
-        .LLR_W  (LLR_W),
-        .EXT_W  (EXT_W),
-        .GAMMA_W(GAMMA_W)
-    ) u_bmu (
-        .clk        (clk),
-        .advance    (eng.en),
-        .apriori_sum(f2_apriori_q[0]),
-        .parity     (f2_lp_q[0]),
-        .code       (fwd_code_q),
-        .gamma_q    (gamma_q)
-    );
-
-    hk_map_acs #(
-        .BACKWARD(1'b0),
-        .MET_W   (MET_W),
-        .GAMMA_W (GAMMA_W)
-    ) u_acs (
-        .clk         (clk),
-        .step        (eng.en && f3_valid_q),
-        .load        (f3_token_q.first),
-        .nu          (nu_q),
-        .start_metric(fwd_start_q),
-        .start_reach (fwd_start_reach_q),
-        .gamma       (gamma_q),
-        .metric_q    (fwd_metric_q),
-        .reach_q     (fwd_reach_q),
-        .metric_used (fwd_metric_used),
-        .reach_used  (fwd_reach_used)
-    );
-  end
+  hk_map_recursion #(
+      .BACKWARD(1'b0),
+      .RADIX   (RADIX),
+      .LLR_W   (LLR_W),
+      .EXT_W   (EXT_W),
+      .MET_W   (MET_W)
+  ) u_fwd (
+      .clk         (clk),
+      .advance     (eng.en),
+      .step        (eng.en && f3_valid_q),
+      .load        (f3_token_q.first),
+      .nu          (nu_q),
+      .apriori_sum (f2_apriori_q),
+      .parity      (f2_lp_q),
+      .code        (fwd_code_q),
+      .start_metric(fwd_start_q),
+      .start_reach (fwd_start_reach_q),
+      .metric_q    (fwd_metric_q),
+      .reach_q     (fwd_reach_q),
+      .metric_used (fwd_metric_used),
+      .reach_used  (fwd_reach_used),
+      .step_gamma_q(unused_fwd_step_gamma_q)
+  );
 
   // reachability of alpha is rebuilt from the step index where the LLR unit needs it
   logic unused_fwd_reach;
-  assign unused_fwd_reach = ^{fwd_reach_q, fwd_reach_used};
+  assign unused_fwd_reach = ^{fwd_reach_q, fwd_reach_used, unused_fwd_step_gamma_q};
 
   // step input window buffer, Ls + La and Lp of every lane for the backward unit
   logic                      input_buffer_read;
@@ -378,56 +329,47 @@ module hk_map
     end
   end
 
-  metric_vector_t                  seed_q;
-  logic           [MAX_STATES-1:0] seed_reach_q;
-  metric_vector_t                  bwd_metric_q;
-  logic           [MAX_STATES-1:0] bwd_reach_q;
-  metric_vector_t                  bwd_metric_used;
-  logic           [MAX_STATES-1:0] bwd_reach_used;
-  metric_vector_t                  bwd_capture_metric;
+  metric_vector_t                                    seed_q;
+  logic           [MAX_STATES-1:0]                   seed_reach_q;
+  metric_vector_t                                    bwd_metric_q;
+  logic           [MAX_STATES-1:0]                   bwd_reach_q;
+  metric_vector_t                                    bwd_metric_used;
+  logic           [MAX_STATES-1:0]                   bwd_reach_used;
+  logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] bwd_step_gamma_q;
+  logic                                              bwd_step;
+  metric_vector_t                                    bwd_capture_metric;
 
-  if (RADIX == 4) begin : g_bwd
-    logic           [MAX_STATES-1:0][1:0][        1:0][PAIR_GAMMA_W-1:0] gamma_q;
-    logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0]                   step_gamma_q;
-    metric_vector_t                                                      single_metric_q;
-    logic           [MAX_STATES-1:0]                                     single_reach_q;
-    metric_vector_t                                                      unused_single_used;
-    logic           [MAX_STATES-1:0]                                     unused_single_reach_used;
+  hk_map_recursion #(
+      .BACKWARD(1'b1),
+      .RADIX   (RADIX),
+      .LLR_W   (LLR_W),
+      .EXT_W   (EXT_W),
+      .MET_W   (MET_W)
+  ) u_bwd (
+      .clk         (clk),
+      .advance     (eng.en),
+      .step        (bwd_step),
+      .load        (b2_first_q),
+      .nu          (nu_q),
+      .apriori_sum (b1_apriori),
+      .parity      (b1_lp),
+      .code        (branch_code_q),
+      .start_metric(seed_q),
+      .start_reach (seed_reach_q),
+      .metric_q    (bwd_metric_q),
+      .reach_q     (bwd_reach_q),
+      .metric_used (bwd_metric_used),
+      .reach_used  (bwd_reach_used),
+      .step_gamma_q(bwd_step_gamma_q)
+  );
 
-    hk_map_bmu4 #(
-        .BACKWARD(1'b1),
-        .LLR_W   (LLR_W),
-        .EXT_W   (EXT_W),
-        .GAMMA_W (GAMMA_W),
-        .PAIR_W  (PAIR_GAMMA_W)
-    ) u_bmu (
-        .clk         (clk),
-        .advance     (eng.en),
-        .nu          (nu_q),
-        .apriori_sum (b1_apriori),
-        .parity      (b1_lp),
-        .code        (branch_code_q),
-        .gamma_q     (gamma_q),
-        .step_gamma_q(step_gamma_q)
-    );
+  if (RADIX == 4) begin : g_single
+    metric_vector_t                  single_metric_q;
+    logic           [MAX_STATES-1:0] single_reach_q;
+    metric_vector_t                  unused_single_used;
+    logic           [MAX_STATES-1:0] unused_single_reach_used;
 
-    hk_map_acs4 #(
-        .BACKWARD(1'b1),
-        .MET_W   (MET_W),
-        .GAMMA_W (PAIR_GAMMA_W)
-    ) u_acs (
-        .clk         (clk),
-        .step        (eng.en && b2_valid_q && !b2_single_q),
-        .load        (b2_first_q),
-        .nu          (nu_q),
-        .start_metric(seed_q),
-        .start_reach (seed_reach_q),
-        .gamma       (gamma_q),
-        .metric_q    (bwd_metric_q),
-        .reach_q     (bwd_reach_q),
-        .metric_used (bwd_metric_used),
-        .reach_used  (bwd_reach_used)
-    );
+    assign bwd_step = eng.en && b2_valid_q && !b2_single_q;
 
     // an odd tail ends with step 0 alone, taken from the pair result outside the loop
     hk_map_acs #(
@@ -441,7 +383,7 @@ module hk_map
         .nu          (nu_q),
         .start_metric(bwd_metric_q),
         .start_reach (bwd_reach_q),
-        .gamma       (step_gamma_q),
+        .gamma       (bwd_step_gamma_q),
         .metric_q    (single_metric_q),
         .reach_q     (single_reach_q),
         .metric_used (unused_single_used),
@@ -453,42 +395,11 @@ module hk_map
     assign unused_single = ^{single_reach_q, unused_single_used, unused_single_reach_used};
 
     assign bwd_capture_metric = b3_single_q ? single_metric_q : bwd_metric_q;
-  end else begin : g_bwd
-    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
-
-    hk_map_bmu #(
-        .LLR_W  (LLR_W),
-        .EXT_W  (EXT_W),
-        .GAMMA_W(GAMMA_W)
-    ) u_bmu (
-        .clk        (clk),
-        .advance    (eng.en),
-        .apriori_sum(b1_apriori[0]),
-        .parity     (b1_lp[0]),
-        .code       (branch_code_q),
-        .gamma_q    (gamma_q)
-    );
-
-    hk_map_acs #(
-        .BACKWARD(1'b1),
-        .MET_W   (MET_W),
-        .GAMMA_W (GAMMA_W)
-    ) u_acs (
-        .clk         (clk),
-        .step        (eng.en && b2_valid_q),
-        .load        (b2_first_q),
-        .nu          (nu_q),
-        .start_metric(seed_q),
-        .start_reach (seed_reach_q),
-        .gamma       (gamma_q),
-        .metric_q    (bwd_metric_q),
-        .reach_q     (bwd_reach_q),
-        .metric_used (bwd_metric_used),
-        .reach_used  (bwd_reach_used)
-    );
+  end else begin : g_single
+    assign bwd_step = eng.en && b2_valid_q;
 
     logic unused_single;
-    assign unused_single = b3_single_q;
+    assign unused_single = ^{b3_single_q, bwd_step_gamma_q};
 
     assign bwd_capture_metric = bwd_metric_q;
   end
@@ -538,11 +449,10 @@ module hk_map
   logic out_final_q;
 
   hk_map_llr #(
-      .LLR_W  (LLR_W),
-      .EXT_W  (EXT_W),
-      .MET_W  (MET_W),
-      .RADIX  (RADIX),
-      .GAMMA_W(GAMMA_W)
+      .LLR_W(LLR_W),
+      .EXT_W(EXT_W),
+      .MET_W(MET_W),
+      .RADIX(RADIX)
   ) u_llr (
       .clk           (clk),
       .rst_n         (rst_n),

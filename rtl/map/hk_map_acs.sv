@@ -1,6 +1,5 @@
 module hk_map_acs
   import hk_pkg::*;
-  import hk_map_pkg::*;
 #(
     parameter bit BACKWARD = 1'b0,
     parameter int MET_W = 10,
@@ -29,35 +28,20 @@ module hk_map_acs
     logic [MET_W-1:0]            difference;
     logic                        take_second;
 
-    // trellis neighbours for nu = 2, 3, 4
-    for (genvar b = 0; b < 2; b++) begin : g_branch
-      localparam int NEIGHBOUR_NU2 = BACKWARD ? successor(s, b, 2) : predecessor(s, b, 2);
-      localparam int NEIGHBOUR_NU3 = BACKWARD ? successor(s, b, 3) : predecessor(s, b, 3);
-      localparam int NEIGHBOUR_NU4 = BACKWARD ? successor(s, b, 4) : predecessor(s, b, 4);
-
-      logic [MET_W-1:0] neighbour_metric;
-      logic             neighbour_reach;
-
-      always_comb begin
-        unique case (nu)
-          3'd2: begin
-            neighbour_metric = metric_used[NEIGHBOUR_NU2];
-            neighbour_reach  = reach_used[NEIGHBOUR_NU2];
-          end
-          3'd3: begin
-            neighbour_metric = metric_used[NEIGHBOUR_NU3];
-            neighbour_reach  = reach_used[NEIGHBOUR_NU3];
-          end
-          default: begin
-            neighbour_metric = metric_used[NEIGHBOUR_NU4];
-            neighbour_reach  = reach_used[NEIGHBOUR_NU4];
-          end
-        endcase
-      end
-
-      assign candidate[b] = neighbour_metric + MET_W'($signed(gamma[s][b]));
-      assign candidate_reach[b] = neighbour_reach;
-    end
+    hk_map_candidates #(
+        .BACKWARD  (BACKWARD),
+        .STATE     (s),
+        .CANDIDATES(2),
+        .MET_W     (MET_W),
+        .GAMMA_W   (GAMMA_W)
+    ) u_candidates (
+        .nu             (nu),
+        .metric         (metric_used),
+        .reach          (reach_used),
+        .gamma          (gamma[s]),
+        .candidate      (candidate),
+        .candidate_reach(candidate_reach)
+    );
 
     // modulo compare by the sign of the difference
     assign difference = candidate[0] - candidate[1];

@@ -1,6 +1,5 @@
 module hk_map_acs4
   import hk_pkg::*;
-  import hk_map_pkg::*;
 #(
     parameter bit BACKWARD = 1'b0,
     parameter int MET_W = 11,
@@ -32,34 +31,20 @@ module hk_map_acs4
     logic [     MET_W-1:0]            selected;
 
     // candidate 2 * near + far, near being the branch at this state
-    for (genvar c = 0; c < CANDIDATES; c++) begin : g_candidate
-      localparam int NEIGHBOUR_NU2 = neighbour2(BACKWARD, s, c / 2, c % 2, 2);
-      localparam int NEIGHBOUR_NU3 = neighbour2(BACKWARD, s, c / 2, c % 2, 3);
-      localparam int NEIGHBOUR_NU4 = neighbour2(BACKWARD, s, c / 2, c % 2, 4);
-
-      logic [MET_W-1:0] neighbour_metric;
-      logic             neighbour_reach;
-
-      always_comb begin
-        unique case (nu)
-          3'd2: begin
-            neighbour_metric = metric_used[NEIGHBOUR_NU2];
-            neighbour_reach  = reach_used[NEIGHBOUR_NU2];
-          end
-          3'd3: begin
-            neighbour_metric = metric_used[NEIGHBOUR_NU3];
-            neighbour_reach  = reach_used[NEIGHBOUR_NU3];
-          end
-          default: begin
-            neighbour_metric = metric_used[NEIGHBOUR_NU4];
-            neighbour_reach  = reach_used[NEIGHBOUR_NU4];
-          end
-        endcase
-      end
-
-      assign candidate[c] = neighbour_metric + MET_W'($signed(gamma[s][c/2][c%2]));
-      assign candidate_reach[c] = neighbour_reach;
-    end
+    hk_map_candidates #(
+        .BACKWARD  (BACKWARD),
+        .STATE     (s),
+        .CANDIDATES(CANDIDATES),
+        .MET_W     (MET_W),
+        .GAMMA_W   (GAMMA_W)
+    ) u_candidates (
+        .nu             (nu),
+        .metric         (metric_used),
+        .reach          (reach_used),
+        .gamma          (gamma[s]),
+        .candidate      (candidate),
+        .candidate_reach(candidate_reach)
+    );
 
     // six modulo compares by the sign of the difference, ties go to the lower index
     logic [CANDIDATES-1:0][CANDIDATES-1:0] below;

@@ -51,19 +51,20 @@ module hk_map_bmu4
   // two-step sums along the four paths of each state
   for (genvar s = 0; s < MAX_STATES; s++) begin : g_state
     for (genvar near = 0; near < 2; near++) begin : g_near
-      localparam int MIDDLE_NU2 = BACKWARD ? successor(s, near, 2) : predecessor(s, near, 2);
-      localparam int MIDDLE_NU3 = BACKWARD ? successor(s, near, 3) : predecessor(s, near, 3);
-      localparam int MIDDLE_NU4 = BACKWARD ? successor(s, near, 4) : predecessor(s, near, 4);
-
       logic [1:0][GAMMA_W-1:0] far_gamma;
 
-      always_comb begin
-        unique case (nu)
-          3'd2:    far_gamma = gamma[FAR][MIDDLE_NU2];
-          3'd3:    far_gamma = gamma[FAR][MIDDLE_NU3];
-          default: far_gamma = gamma[FAR][MIDDLE_NU4];
-        endcase
-      end
+      // both branches of the middle state
+      hk_map_neighbour #(
+          .BACKWARD(BACKWARD),
+          .STATE   (s),
+          .PATH    (near),
+          .DISTANCE(1),
+          .WIDTH   (2 * GAMMA_W)
+      ) u_middle (
+          .nu    (nu),
+          .values(gamma[FAR]),
+          .value (far_gamma)
+      );
 
       for (genvar far = 0; far < 2; far++) begin : g_far
         always_ff @(posedge clk) begin

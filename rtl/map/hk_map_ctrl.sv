@@ -96,11 +96,12 @@ module hk_map_ctrl
   end
 
   // trellis labels, registered once the settings have settled
-  logic [MAX_STATES-1:0][1:0] branch_u;
-  logic [MAX_STATES-1:0][1:0] branch_z;
-  logic [    MAX_NU-1:0]      fb_q;
-  logic                       unused_fb_top;
-  logic [           4:0]      ff_q;
+  logic         [MAX_STATES-1:0][1:0] branch_u;
+  logic         [MAX_STATES-1:0][1:0] branch_z;
+  branch_code_t [MAX_STATES-1:0][1:0] branch_code;
+  logic         [    MAX_NU-1:0]      fb_q;
+  logic                               unused_fb_top;
+  logic         [           4:0]      ff_q;
 
   always_ff @(posedge clk) begin
     if (hi_start) begin
@@ -132,24 +133,25 @@ module hk_map_ctrl
     end
 
     for (genvar b = 0; b < 2; b++) begin : g_branch
-      localparam int PREDECESSOR_NU2 = predecessor(s, b, 2);
-      localparam int PREDECESSOR_NU3 = predecessor(s, b, 3);
-      localparam int PREDECESSOR_NU4 = predecessor(s, b, 4);
+      branch_code_t [1:0] predecessor_code;
 
-      branch_code_t fwd_code;
+      assign branch_code[s][b] = {branch_u[s][b], branch_z[s][b]};
 
-      always_comb begin
-        unique case (nu_q)
-          3'd2: fwd_code = {branch_u[PREDECESSOR_NU2][top_bit], branch_z[PREDECESSOR_NU2][top_bit]};
-          3'd3: fwd_code = {branch_u[PREDECESSOR_NU3][top_bit], branch_z[PREDECESSOR_NU3][top_bit]};
-          default:
-          fwd_code = {branch_u[PREDECESSOR_NU4][top_bit], branch_z[PREDECESSOR_NU4][top_bit]};
-        endcase
-      end
+      hk_map_neighbour #(
+          .BACKWARD(1'b0),
+          .STATE   (s),
+          .PATH    (b),
+          .DISTANCE(1),
+          .WIDTH   (2 * $bits(branch_code_t))
+      ) u_predecessor (
+          .nu    (nu_q),
+          .values(branch_code),
+          .value (predecessor_code)
+      );
 
       always_ff @(posedge clk) begin
-        branch_code_q[s][b] <= {branch_u[s][b], branch_z[s][b]};
-        fwd_code_q[s][b] <= fwd_code;
+        branch_code_q[s][b] <= branch_code[s][b];
+        fwd_code_q[s][b] <= predecessor_code[top_bit];
       end
     end
 

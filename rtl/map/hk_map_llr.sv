@@ -6,8 +6,8 @@ module hk_map_llr
     parameter  int EXT_W   = LLR_W + 1,
     parameter  int MET_W   = LLR_W + 4,
     parameter  int RADIX   = 2,
-    parameter  int GAMMA_W = LLR_W + 2,
-    localparam int STEPS   = RADIX / 2
+    localparam int STEPS   = RADIX / 2,
+    localparam int GAMMA_W = LLR_W + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,8 +89,6 @@ module hk_map_llr
 
   if (RADIX == 4) begin : g_middle
     // alpha after the even step and beta before the odd one, from one radix-2 step each
-    logic           [MAX_STATES-1:0][           1:0][GAMMA_W-1:0] fwd_gamma_q;
-    logic           [MAX_STATES-1:0][           1:0][GAMMA_W-1:0] bwd_gamma_q;
     metric_vector_t                                               alpha_middle_q;
     metric_vector_t                                               beta_middle_q;
     logic           [MAX_STATES-1:0]                              alpha_middle_reach_q;
@@ -99,73 +97,61 @@ module hk_map_llr
     logic           [MAX_STATES-1:0]                              unused_alpha_reach_used;
     logic           [MAX_STATES-1:0]                              unused_beta_reach;
     logic           [MAX_STATES-1:0]                              unused_beta_reach_used;
+    logic           [MAX_STATES-1:0][           1:0][GAMMA_W-1:0] unused_fwd_gamma_q;
+    logic           [MAX_STATES-1:0][           1:0][GAMMA_W-1:0] unused_bwd_gamma_q;
     metric_vector_t                                               alpha_delay_q;
     metric_vector_t                                               beta_delay_q;
     logic           [     STEPS-1:0][MAX_STATES-1:0]              alpha_reach_delay_q;
     logic           [     STEPS-1:0][     EXT_W-1:0]              apriori_delay_q;
     logic           [     STEPS-1:0][     LLR_W-1:0]              parity_delay_q;
 
-    hk_map_bmu #(
-        .LLR_W  (LLR_W),
-        .EXT_W  (EXT_W),
-        .GAMMA_W(GAMMA_W)
-    ) u_fwd_bmu (
-        .clk        (clk),
-        .advance    (en),
-        .apriori_sum(in_apriori_sum[0]),
-        .parity     (in_parity[0]),
-        .code       (fwd_code),
-        .gamma_q    (fwd_gamma_q)
-    );
-
-    hk_map_bmu #(
-        .LLR_W  (LLR_W),
-        .EXT_W  (EXT_W),
-        .GAMMA_W(GAMMA_W)
-    ) u_bwd_bmu (
-        .clk        (clk),
-        .advance    (en),
-        .apriori_sum(in_apriori_sum[1]),
-        .parity     (in_parity[1]),
-        .code       (code),
-        .gamma_q    (bwd_gamma_q)
-    );
-
-    hk_map_acs #(
+    hk_map_recursion #(
         .BACKWARD(1'b0),
-        .MET_W   (MET_W),
-        .GAMMA_W (GAMMA_W)
-    ) u_fwd_acs (
+        .RADIX   (2),
+        .LLR_W   (LLR_W),
+        .EXT_W   (EXT_W),
+        .MET_W   (MET_W)
+    ) u_fwd (
         .clk         (clk),
+        .advance     (en),
         .step        (en),
         .load        (1'b1),
         .nu          (nu),
+        .apriori_sum (in_apriori_sum[0]),
+        .parity      (in_parity[0]),
+        .code        (fwd_code),
         .start_metric(alpha_q),
         .start_reach (alpha_reach_q[0]),
-        .gamma       (fwd_gamma_q),
         .metric_q    (alpha_middle_q),
         .reach_q     (alpha_middle_reach_q),
         .metric_used (unused_alpha_used),
-        .reach_used  (unused_alpha_reach_used)
+        .reach_used  (unused_alpha_reach_used),
+        .step_gamma_q(unused_fwd_gamma_q)
     );
 
     // beta is fully reachable outside the tail, which produces no output
-    hk_map_acs #(
+    hk_map_recursion #(
         .BACKWARD(1'b1),
-        .MET_W   (MET_W),
-        .GAMMA_W (GAMMA_W)
-    ) u_bwd_acs (
+        .RADIX   (2),
+        .LLR_W   (LLR_W),
+        .EXT_W   (EXT_W),
+        .MET_W   (MET_W)
+    ) u_bwd (
         .clk         (clk),
+        .advance     (en),
         .step        (en),
         .load        (1'b1),
         .nu          (nu),
+        .apriori_sum (in_apriori_sum[1]),
+        .parity      (in_parity[1]),
+        .code        (code),
         .start_metric(beta_q),
         .start_reach ('1),
-        .gamma       (bwd_gamma_q),
         .metric_q    (beta_middle_q),
         .reach_q     (unused_beta_reach),
         .metric_used (unused_beta_used),
-        .reach_used  (unused_beta_reach_used)
+        .reach_used  (unused_beta_reach_used),
+        .step_gamma_q(unused_bwd_gamma_q)
     );
 
     always_ff @(posedge clk) begin
@@ -181,7 +167,8 @@ module hk_map_llr
     // the rebuilt reachability of the odd step equals the middle one, which is left unused
     logic unused_middle;
     assign unused_middle = ^{unused_alpha_used, unused_beta_used, unused_alpha_reach_used,
-                             unused_beta_reach, unused_beta_reach_used, alpha_middle_reach_q};
+                             unused_beta_reach, unused_beta_reach_used, alpha_middle_reach_q,
+                             unused_fwd_gamma_q, unused_bwd_gamma_q};
 
     assign lane_alpha[0] = alpha_delay_q;
     assign lane_beta[0] = beta_middle_q;

@@ -71,20 +71,20 @@ module hk_map_llr_lane
     sum_t [1:0] branch_sum;
 
     for (genvar a = 0; a < 2; a++) begin : g_branch
-      localparam int NEXT_NU2 = successor(s, a, 2);
-      localparam int NEXT_NU3 = successor(s, a, 3);
-      localparam int NEXT_NU4 = successor(s, a, 4);
-
       logic [MET_W-1:0] beta_next;
       sum_t             parity_term;
 
-      always_comb begin
-        unique case (nu)
-          3'd2:    beta_next = beta_rel_q[NEXT_NU2];
-          3'd3:    beta_next = beta_rel_q[NEXT_NU3];
-          default: beta_next = beta_rel_q[NEXT_NU4];
-        endcase
-      end
+      hk_map_neighbour #(
+          .BACKWARD(1'b1),
+          .STATE   (s),
+          .PATH    (a),
+          .DISTANCE(1),
+          .WIDTH   (MET_W)
+      ) u_next (
+          .nu    (nu),
+          .values(beta_rel_q),
+          .value (beta_next)
+      );
 
       assign parity_term = code[s][a][0] ? '0 : SUM_W'($signed(parity_delay_q));
 

@@ -55,10 +55,15 @@ package hk_map_pkg;
     return (state >> 1) | (branch * half);
   endfunction
 
-  // neighbour of a state two steps away, through the branch next to it and then the far one
-  function automatic int neighbour2(bit backward, int state, int near, int far, int nu);
-    if (backward) return successor(successor(state, near, nu), far, nu);
-    return predecessor(predecessor(state, near, nu), far, nu);
+  // neighbour of a state at the end of a path of branches, the top bit of the path naming the
+  // branch next to the state
+  function automatic int neighbour(bit backward, int state, int path, int distance, int nu);
+    int node = state;
+    for (int k = distance - 1; k >= 0; k--) begin
+      if (backward) node = successor(node, (path >> k) & 1, nu);
+      else node = predecessor(node, (path >> k) & 1, nu);
+    end
+    return node;
   endfunction
 
 endpackage

@@ -1,0 +1,110 @@
+module hk_map_recursion
+  import hk_pkg::*;
+  import hk_map_pkg::*;
+#(
+    parameter  bit BACKWARD = 1'b0,
+    parameter  int RADIX    = 2,
+    parameter  int LLR_W    = 6,
+    parameter  int EXT_W    = LLR_W + 1,
+    parameter  int MET_W    = met_w(LLR_W, RADIX),
+    localparam int STEPS    = radix_steps(RADIX),
+    localparam int GAMMA_W  = LLR_W + 2
+) (
+    input logic clk,
+    input logic advance,
+    input logic step,
+    input logic load,
+
+    // one step, or one step pair
+    input logic         [           2:0]            nu,
+    input logic         [     STEPS-1:0][EXT_W-1:0] apriori_sum,
+    input logic         [     STEPS-1:0][LLR_W-1:0] parity,
+    input branch_code_t [MAX_STATES-1:0][      1:0] code,
+    input logic         [MAX_STATES-1:0][MET_W-1:0] start_metric,
+    input logic         [MAX_STATES-1:0]            start_reach,
+
+    // state metrics, and the branch metrics of the even step alone
+    output logic [MAX_STATES-1:0][MET_W-1:0]              metric_q,
+    output logic [MAX_STATES-1:0]                         reach_q,
+    output logic [MAX_STATES-1:0][MET_W-1:0]              metric_used,
+    output logic [MAX_STATES-1:0]                         reach_used,
+    output logic [MAX_STATES-1:0][      1:0][GAMMA_W-1:0] step_gamma_q
+);
+
+  if (RADIX == 4) begin : g_radix
+    localparam int PAIR_GAMMA_W = GAMMA_W + 1;
+
+    logic [MAX_STATES-1:0][1:0][1:0][PAIR_GAMMA_W-1:0] gamma_q;
+
+    hk_map_bmu4 #(
+        .BACKWARD(BACKWARD),
+        .LLR_W   (LLR_W),
+        .EXT_W   (EXT_W),
+        .GAMMA_W (GAMMA_W),
+        .PAIR_W  (PAIR_GAMMA_W)
+    ) u_bmu (
+        .clk         (clk),
+        .advance     (advance),
+        .nu          (nu),
+        .apriori_sum (apriori_sum),
+        .parity      (parity),
+        .code        (code),
+        .gamma_q     (gamma_q),
+        .step_gamma_q(step_gamma_q)
+    );
+
+    hk_map_acs4 #(
+        .BACKWARD(BACKWARD),
+        .MET_W   (MET_W),
+        .GAMMA_W (PAIR_GAMMA_W)
+    ) u_acs (
+        .clk         (clk),
+        .step        (step),
+        .load        (load),
+        .nu          (nu),
+        .start_metric(start_metric),
+        .start_reach (start_reach),
+        .gamma       (gamma_q),
+        .metric_q    (metric_q),
+        .reach_q     (reach_q),
+        .metric_used (metric_used),
+        .reach_used  (reach_used)
+    );
+  end else begin : g_radix
+    logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
+
+    hk_map_bmu #(
+        .LLR_W  (LLR_W),
+        .EXT_W  (EXT_W),
+        .GAMMA_W(GAMMA_W)
+    ) u_bmu (
+        .clk        (clk),
+        .advance    (advance),
+        .apriori_sum(apriori_sum[0]),
+        .parity     (parity[0]),
+        .code       (code),
+        .gamma_q    (gamma_q)
+    );
+
+    hk_map_acs #(
+        .BACKWARD(BACKWARD),
+        .MET_W   (MET_W),
+        .GAMMA_W (GAMMA_W)
+    ) u_acs (
+        .clk         (clk),
+        .step        (step),
+        .load        (load),
+        .nu          (nu),
+        .start_metric(start_metric),
+        .start_reach (start_reach),
+        .gamma       (gamma_q),
+        .metric_q    (metric_q),
+        .reach_q     (reach_q),
+        .metric_used (metric_used),
+        .reach_used  (reach_used)
+    );
+
+    assign step_gamma_q = gamma_q;
+  end
+
+endmodule
