@@ -254,7 +254,9 @@ README.
      - rx (a kill in each of 41 cycles around the refill order),
        ``a_refill_held`` of the soft buffer checker, top_refill_window (an
        abort in each cycle from 4 before to 12 after the refill's first read
-       address, with answered and timed-out reads), top_refill_kill,
+       address, with answered and timed-out reads), top_refill_post_window
+       (an abort in each cycle from 6 before to 8 after the job's posting, so
+       on both sides of the refill order), top_refill_kill,
        top_refill_expire, jobq_big (the proof environment lets the soft
        buffer take a posted job)
    * - R8
@@ -285,7 +287,8 @@ README.
        cycles more.
      - desc_check_m8, desc_check_m1_k1024, model_core (check 10 against a
        brute-force permutation test), top_qpp (K with one, two and three odd
-       primes, decode and encode, each condition failing alone)
+       primes, decode and encode, each condition failing alone), top_qpp_cases
+       (this case on decode and encode jobs, ending INVALID with code 10)
    * - 13
      - K = 8,192, P = 16, W = 64, CRC stop on, a block that never passes. A
        radix-4 half-iteration takes about 313 cycles and an 8-bit check
@@ -312,7 +315,9 @@ README.
        later ones only after that. The RADIX = 2 logic already did so.
      - dec_m2_late and dec_r4_m2_late (CRC results held back past the next
        stable half-iteration), top_stop_rules and top_stop_mirror at
-       RADIX = 2 and in the radix-4 build, against the model
+       RADIX = 2 and in the radix-4 build, against the model, and
+       top_stop_limit and top_r4_map8_stop_limit (a first CRC pass at n with
+       MAX_HALF at n − 1, n and n + 1, at K = 6,144, 512 and 256)
    * - 15
      - K = 6,144, 8PSK, P = 8, RADIX = 4. The decode takes about 5,300
        cycles, but combining (6,149) and loading (about 2,400) take 8,549 in
@@ -332,7 +337,8 @@ README.
      - Check 10 as in R9. The bank check at RADIX = 4 compares (bank, half)
        over all 2P reads and all 2P writes of a cycle, an engine's own pair
        included.
-     - the tests of R9, qpp_r4_m8, qpp_r4_m4, qpp_r4_m16, qpp_r4_m1_k1024,
+     - the tests of R9, top_r4_map8_qpp and top_r4_map8_qpp_cases (the same
+       at RADIX = 4), qpp_r4_m8, qpp_r4_m4, qpp_r4_m16, qpp_r4_m1_k1024,
        formal qpp_r4 (permutation and (bank, half) freedom at two and four
        engines)
    * - 17
@@ -344,5 +350,7 @@ README.
        π(x + 2) = π(x) + h(x) and h(x + 2) = h(x) + 8F2 mod K, two-operand
        mixed-radix adds with both wrap candidates formed in parallel.
      - qpp_r4_* (this case at P = 1, 2, 4 and 8 against the polynomial),
-       formal qpp_r4, ``a_polynomial`` of the hk_qpp checker
+       formal qpp_r4, ``a_polynomial`` of the hk_qpp checker, and
+       top_r4_map8_qpp_cases (this case decoded at P = 1, 2, 4 and 8 and
+       encoded, against the model)
 

@@ -458,3 +458,104 @@ task hk_top_tests::half_iter();
   end
   env.finish();
 endtask
+
+// One burst decoded with MAX_HALF on both sides of the first CRC pass, which
+// comes at n with no earlier stop. A decoder that acts on the limit before
+// the CRC result of n is in writes the record of n + 1.
+task hk_top_tests::limit_jobs(hk_job_cfg cfg, hk_tb_burst symbols, int n);
+  hk_tb_job batch[$];
+  int cases[6][4];
+
+  // STOP_CRC, STOP_STAB, MAX_HALF and the half-iteration of the record
+  cases = '{
+      '{1, 0, n + 1, n},
+      '{1, 1, n + 1, n},
+      '{1, 0, n, n},
+      '{1, 0, n - 1, n - 1},
+      '{0, 1, n + 1, n + 1},
+      '{0, 0, n + 1, n + 1}
+  };
+  foreach (cases[c]) begin
+    hk_job_cfg job_cfg;
+    hk_tb_job  job;
+    job_cfg = cfg.copy();
+    job_cfg.stop_crc = cases[c][0];
+    job_cfg.stop_stab = cases[c][1];
+    job_cfg.max_half = cases[c][2];
+    job = burst_job(job_cfg, symbols);
+    hk_tb_log::check(job.expected.status == ST_OK && job.expected.half_iters == cases[c][3],
+                     $sformatf(
+                     "%s: STOP_CRC %0d STOP_STAB %0d MAX_HALF %0d, the model stops after %0d, search gave %0d",
+                     job.name(),
+                     job_cfg.stop_crc,
+                     job_cfg.stop_stab,
+                     job_cfg.max_half,
+                     job.expected.half_iters,
+                     cases[c][3]
+                     ));
+    hk_tb_log::note($sformatf(
+                    "%s: K %0d P %0d STOP_CRC %0d STOP_STAB %0d MAX_HALF %0d, model HALF_ITERS %0d CRC_OK %0d NONCONV %0d",
+                    job.name(),
+                    job_cfg.k,
+                    job_cfg.p,
+                    job_cfg.stop_crc,
+                    job_cfg.stop_stab,
+                    job_cfg.max_half,
+                    job.expected.half_iters,
+                    job.expected.crc_ok,
+                    job.expected.nonconv
+                    ));
+    env.submit(job, 0);
+    batch.push_back(job);
+  end
+  env.wait_jobs(batch, 600000, "limit jobs");
+endtask
+
+// Blocks whose CRC first passes after half-iteration n, with decisions not
+// yet stable there, at a large block and at segments of 64 and 32 steps,
+// where a check may end after the next half-iteration.
+task hk_top_tests::stop_limit();
+  int sizes[3] = '{6144, 512, 256};
+  real ebn0[3] = '{1.0, 1.5, 2.0};
+  hk_job_cfg cfg;
+  hk_tb_burst symbols;
+  bit crc_at[$];
+  bit stable_at[$];
+  int p;
+
+  env.power_up();
+  env.setup_ring(0, 16, 16);
+
+  p = engines() > 8 ? 8 : engines();
+  foreach (sizes[s]) begin
+    int k;
+    int n;
+    k = sizes[s];
+    if (k > env.kmax) k = env.kmax;
+    if (k > p * segment_limit()) k = p * segment_limit();
+    k = k / (8 * p) * (8 * p);
+    if (k < 64) continue;
+
+    n = 0;
+    for (int t = 0; t < STOP_SEARCH_TRIES && n == 0; t++) begin
+      int h;
+      cfg = env.decode_cfg(k, p, 3, 0, 1.0 / 3.0);
+      cfg.max_half = 16;
+      symbols = coded_burst(cfg, ebn0[t%3]);
+      stop_trace(cfg, symbols, crc_at, stable_at);
+      h = first_stop(crc_at, stable_at);
+      hk_tb_log::note($sformatf("search %0d: K %0d P %0d, first stop at %0d", t, k, p, h));
+      if (h >= 2 && h < cfg.max_half && crc_at[h] && !stable_at[h]) n = h;
+    end
+    hk_tb_log::check(n != 0, $sformatf(
+                     "K %0d: no burst whose CRC first passes after n >= 2 in %0d model runs",
+                     k,
+                     STOP_SEARCH_TRIES
+                     ));
+    if (n != 0) begin
+      hk_tb_log::note($sformatf("crc(%0d) first at K %0d P %0d", n, k, p));
+      limit_jobs(cfg, symbols, n);
+    end
+  end
+  env.finish();
+endtask

@@ -109,6 +109,7 @@ package hk_top_tests_pkg;
         "global_regs": global_regs();
         "invalid": invalid();
         "qpp": qpp_check();
+        "qpp_cases": qpp_cases();
         "job_errors": job_errors();
         "cq_full": cq_full();
         "abort_reuse": abort_reuse();
@@ -144,6 +145,7 @@ package hk_top_tests_pkg;
         "refill_kill": refill_kill();
         "refill_expire": refill_expire();
         "refill_window": refill_window();
+        "refill_post_window": refill_post_window();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -152,6 +154,7 @@ package hk_top_tests_pkg;
         "inject": inject_rearm();
         "stop_rules": stop_rules();
         "stop_mirror": stop_mirror();
+        "stop_limit": stop_limit();
         "crc_cost": crc_cost();
         "radix_throughput": radix_throughput();
         "half_iter": half_iter();
@@ -175,6 +178,7 @@ package hk_top_tests_pkg;
     extern task global_regs();
     extern task invalid();
     extern task qpp_check();
+    extern task qpp_cases();
     extern task job_errors();
     extern task cq_full();
     extern task abort_reuse();
@@ -203,6 +207,7 @@ package hk_top_tests_pkg;
     extern task refill_kill();
     extern task refill_expire();
     extern task refill_window();
+    extern task refill_post_window();
     extern task rings();
     extern task reset_rings();
     extern task reset_spill_transfer(bit refill);
@@ -283,6 +288,8 @@ package hk_top_tests_pkg;
     extern task stop_pairs(hk_job_cfg cfg, hk_tb_burst symbols, int n, bit crc_first);
     extern task stop_rules();
     extern task stop_mirror();
+    extern task limit_jobs(hk_job_cfg cfg, hk_tb_burst symbols, int n);
+    extern task stop_limit();
     extern function void steady_bus();
     extern task timed_job(hk_tb_job job, output longint cycles);
     extern task crc_cost();
@@ -308,5 +315,7 @@ package hk_top_tests_pkg;
   `include "hk_test_idle.svh"
   `include "hk_test_inject.svh"
   `include "hk_test_radix.svh"
+  `include "hk_test_qpp.svh"
+  `include "hk_test_refill.svh"
 
 endpackage

@@ -15,12 +15,13 @@ TOP_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/mode
   dv/tb/*.sv dv/tb/*.svh dv/tb/axi/*.sv dv/tests/*.sv dv/tests/*.svh dv/coverage/*/*.sv) \
   $(TOP_RTL_LIST) $(TOP_TB_LIST)
 
-TOP_DIRECTED := directed reset regs invalid qpp job_errors cq_full abort_reuse silent reverse \
-  short_b2b throughput encode
+TOP_DIRECTED := directed reset regs invalid qpp qpp_cases job_errors cq_full abort_reuse silent \
+  reverse short_b2b throughput encode
 TOP_DIRECTED += ecc $(addprefix recover_,read_slverr read_decerr write_timeout ecc_sb ecc_ext \
   tag_mismatch abort)
 TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
-TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire refill_window
+TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire refill_window \
+  refill_post_window
 TOP_DIRECTED += enc_abort recover_expiry_burst
 TOP_DIRECTED += global_regs idle inject
 TOP_RANDOM := random

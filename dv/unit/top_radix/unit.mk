@@ -1,5 +1,5 @@
 # stop rules and decode time at the default build, where RADIX is 2
-TOP_RADIX2 := stop_rules stop_mirror crc_cost half_iter
+TOP_RADIX2 := stop_rules stop_mirror stop_limit crc_cost half_iter
 TESTS += $(addprefix top_,$(TOP_RADIX2)) top_map16_crc_cost
 $(foreach test,$(TOP_RADIX2),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),1)))
 $(eval $(call top_test,top_map16_crc_cost,$(BUILD_DIR)/top_map16/obj/sim,crc_cost,1))
@@ -22,7 +22,7 @@ RADIX_CFLAGS_r4_map1 := $(TOP_VARIANT_CFLAGS)
 RADIX_CFLAGS_r4_small := $(TOP_VARIANT_CFLAGS)
 
 RADIX_TESTS_r4_map8 := directed short crc_first saturate kmax stop_rules stop_mirror ecc \
-  recover_ecc_ext reset crc_cost radix_throughput
+  recover_ecc_ext reset crc_cost radix_throughput stop_limit qpp qpp_cases
 RADIX_TESTS_r4_map4 := directed random radix_throughput
 RADIX_TESTS_r4_map16 := directed random short crc_first saturate crc_cost
 RADIX_TESTS_r4_map1 := directed random saturate
