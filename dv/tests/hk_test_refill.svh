@@ -1,10 +1,10 @@
 // A posted retransmission whose image was spilled, aborted in one cycle per
-// run from 6 before its posting to 8 after it. The refill is ordered while
-// the job is posted, so its order falls inside the window wherever the block
-// places it before the first read address. Each run must end with one ABORTED
-// record written after every refill burst issued for the job has ended, and
-// with no refill address presented after the release time. The first pass
-// answers the refill in time, the second past its time limit.
+// run from 6 before its posting to 8 after it. The refill cannot be ordered
+// before posting, and a run that still issues a refill read shows that it was
+// ordered before the last kills, so the window holds the order. Each run must
+// end with one ABORTED record written after every refill burst issued for the
+// job has ended, and with no refill address presented after the release time.
+// The first pass answers the refill in time, the second past its time limit.
 task hk_top_tests::refill_post_window();
   // posting after the last beat of the descriptor read, with no other descriptor in validation
   localparam int POST_CYCLES = 17;
