@@ -328,7 +328,7 @@ endtask
 
 // posting and expiry, in cycles after the last beat of the descriptor read
 // and after posting plus POST_TIMEOUT·POST_GRANULE
-localparam int POST_DELAY = 15;
+localparam int POST_DELAY = 17;
 localparam int POST_GRANULE = 1024;
 localparam int EXPIRY_FIRST = 1;
 localparam int EXPIRY_LAST = 64;

@@ -214,8 +214,8 @@ unit sizes at the layout build are in the Layout section of
 
 | Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| hk_ring_ctrl | 1,813 | 1,859, 0 | 0 | +287.9 ps | +26.0 ps | +584.9 ps | +59.8 ps | 8e1857d |
-| hk_qpp | 4,645 | 4,775, 0 | 0 | +640.3 ps | +46.5 ps | +745.0 ps | +19.3 ps | 8207349 |
+| hk_ring_ctrl | 1,814 | 1,860, 0 | 0 | +285.9 ps | +47.6 ps | +584.8 ps | +59.8 ps | 9a9de6f |
+| hk_qpp | 4,645 | 4,775, 0 | 0 | +640.3 ps | +46.5 ps | +745.0 ps | +19.3 ps | 9a9de6f |
 | hk_desc_check | 9,616 | 9,792, 0 | 0 | +394.7 ps | +39.2 ps | +630.3 ps | +50.0 ps | 3e41a62 |
 | hk_tag_cam | 6,580 | 6,656, 0 | 0 | +171.4 ps | +26.0 ps | +523.4 ps | +53.0 ps | c933399 |
 | hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
