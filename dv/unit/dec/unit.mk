@@ -5,10 +5,14 @@ DEC_SOURCES := dv/sva/hk_map_chk.sv dv/sva/hk_qpp_chk.sv dv/sva/hk_crc_out_chk.s
   dv/sva/hk_iter_chk.sv \
   $(DEC_TB)/hk_dec_tb.sv
 
+# The decoder builds compile their C++ without optimisation. At -Os the compile
+# of one radix-4 build took over ten times the CPU time of its compile at -O0.
+DEC_CFLAGS := -MAKEFLAGS OPT_FAST=-O0
+
 # test, parameters, run arguments
 define dec_test
 TESTS += dec_$(1)
-$(eval $(call vl_test,dec_$(1),hk_dec_tb,$(DEC_FILES),$(DEC_SOURCES),$(2),$(3)))
+$(eval $(call vl_test,dec_$(1),hk_dec_tb,$(DEC_FILES),$(DEC_SOURCES),$(2) $(DEC_CFLAGS),$(3)))
 endef
 
 $(eval $(call dec_test,m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5,+test=all +count=16 +seed=1))
@@ -23,7 +27,7 @@ define dec_build
 SHARED_SIMS += $(BUILD_DIR)/dec_$(1)/obj/sim
 $(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
 	@mkdir -p $(BUILD_DIR)/dec_$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(2) --top-module hk_dec_tb \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(2) $(DEC_CFLAGS) --top-module hk_dec_tb \
 	  --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
 	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
 	  $(call cover_files,$(DEC_FILES))
