@@ -43,6 +43,18 @@ module hk_iter #(
   // hi_start leads the first step by this many cycles
   localparam int START_LEAD = 1;
 
+  // bank port and its row for an engine lane address, the half being the low offset bit
+  function automatic logic [PORT_W-1:0] port_of(input logic [BANK_W-1:0] bank, input logic half);
+    if (LANES == 1) begin
+      return PORT_W'(bank);
+    end
+    return PORT_W'({bank, half});
+  endfunction
+
+  function automatic logic [PORT_OFS_W-1:0] port_row(input logic [OFS_W-1:0] offset);
+    return PORT_OFS_W'(offset >> (LANES - 1));
+  endfunction
+
   // load side
   logic                                  ld_valid;
   logic                                  ld_set;
@@ -265,24 +277,11 @@ module hk_iter #(
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       localparam int PORT = LANES * engine + lane;
 
-      logic [BANK_W-1:0] bank;
-      logic [ OFS_W-1:0] offset;
-      logic [PORT_W-1:0] port;
-
-      assign bank = BANK_W'(addr.rd_bank[engine][lane]);
-      assign offset = OFS_W'(addr.rd_ofs[engine][lane]);
       assign port_active[PORT] = engine_active[engine];
 
-      // the half is the low offset bit
-      if (LANES == 1) begin : g_bank
-        assign port = PORT_W'(bank);
-      end else begin : g_half
-        assign port = PORT_W'({bank, offset[0]});
-      end
-
       always_ff @(posedge clk) begin
-        r1_port[PORT] <= port;
-        r1_ofs[PORT]  <= PORT_OFS_W'(offset >> (LANES - 1));
+        r1_port[PORT] <= port_of(addr.rd_bank[engine][lane], addr.rd_ofs[engine][lane][0]);
+        r1_ofs[PORT]  <= port_row(addr.rd_ofs[engine][lane]);
       end
     end
   end
@@ -468,24 +467,10 @@ module hk_iter #(
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       localparam int PORT = LANES * engine + lane;
 
-      logic [BANK_W-1:0] bank;
-      logic [ OFS_W-1:0] offset;
-      logic [PORT_W-1:0] port;
-
-      assign bank   = BANK_W'(addr.wr_bank[engine][lane]);
-      assign offset = OFS_W'(addr.wr_ofs[engine][lane]);
-
-      // the half is the low offset bit
-      if (LANES == 1) begin : g_bank
-        assign port = PORT_W'(bank);
-      end else begin : g_half
-        assign port = PORT_W'({bank, offset[0]});
-      end
-
       always_ff @(posedge clk) begin
-        w1_port[PORT] <= port;
+        w1_port[PORT] <= port_of(addr.wr_bank[engine][lane], addr.wr_ofs[engine][lane][0]);
         w1_data[PORT] <= {
-          PORT_OFS_W'(offset >> (LANES - 1)), eng[engine].out_le[lane], eng[engine].out_hd[lane]
+          port_row(addr.wr_ofs[engine][lane]), eng[engine].out_le[lane], eng[engine].out_hd[lane]
         };
       end
     end
