@@ -346,22 +346,32 @@ column names the module that instantiates each one.
    * - hk_map_trellis
      - hk_map_ctrl
      - trellis labels from the polynomials
-   * - hk_map_bmu
+   * - hk_map_recursion
      - hk_map, hk_map_llr
+     - branch metrics and add-compare-select of one recursion, radix-2 or
+       radix-4 by parameter
+   * - hk_map_bmu
+     - hk_map_recursion
      - branch metrics of one step (forward and backward at RADIX = 2, middle
        steps at RADIX = 4)
    * - hk_map_bmu4
-     - hk_map
+     - hk_map_recursion
      - two-step branch metrics of a step pair (one forward, one backward)
    * - hk_map_acs
-     - hk_map, hk_map_llr
+     - hk_map_recursion, hk_map
      - radix-2 add-compare-select on modulo metrics (forward and backward
        recursions at RADIX = 2, middle steps and the odd tail step at
        RADIX = 4)
    * - hk_map_acs4
-     - hk_map
+     - hk_map_recursion
      - radix-4 add-compare-select on modulo metrics (one forward, one
        backward)
+   * - hk_map_candidates
+     - hk_map_acs, hk_map_acs4
+     - the candidates of one state, neighbour metric plus branch metric
+   * - hk_map_neighbour
+     - hk_map_candidates, hk_map_bmu4, hk_map_llr_lane, hk_map_ctrl
+     - value of the trellis neighbour of a state along a path, by ν
    * - hk_map_llr
      - hk_map
      - LLR, extrinsic and hard decision in nine stages, ten at RADIX = 4
