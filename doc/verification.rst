@@ -326,6 +326,11 @@ their cases as three tests each.
        block and encoded, then for every odd prime of K an F1 that it divides
        or an F2 that it does not divide, on decode and encode jobs that must
        end INVALID
+   * - ``top_qpp_cases``
+     - the review's cases: K = 96 with F1 = 1 and F2 = 2, which is no
+       permutation, ends INVALID with code 10 on a decode and an encode job,
+       and K = 64 with F1 = 7 and F2 = 16 and K = 96 with F1 = 1 and F2 = 6
+       decode at every engine count that divides the block and encode
    * - ``top_job_errors``
      - PROC_BUSY, burst length errors, a failed descriptor read and NO_BURST
    * - ``top_cq_full``
@@ -388,6 +393,10 @@ their cases as three tests each.
        presented later than the release time of the specification after the
        abort, and the image still whole for the retransmission decoded at the
        end
+   * - ``top_refill_post_window``
+     - as ``top_refill_window``, with the abort in every cycle from 6 before
+       to 8 after the specified posting time, so that some aborts come before
+       the refill order and some after it
    * - ``top_reset_spill_write``, ``top_reset_refill``
      - reset while spill write bursts, or refill read beats, are in flight
    * - ``top_short``
@@ -419,6 +428,10 @@ their cases as three tests each.
      - as ``top_stop_rules`` for the mirror case, stable decisions with a
        failing CRC after n and a passing CRC after n + 1, searched for in up
        to 800 model runs at K = 512 on the 4-state code
+   * - ``top_stop_limit``
+     - a burst whose CRC first passes after half-iteration n, decoded with
+       MAX_HALF at n − 1, n and n + 1 under each stop rule, at K = 6,144, 512
+       and 256 on eight engines, each record against the model
    * - ``top_crc_cost``
      - a block coded with CRC-24A and decoded under CRC-24B, which never
        passes, at K = KMAX on eight engines: STOP_CRC must add at most 5 % to
@@ -468,7 +481,8 @@ parameters.
        ``top_r4_map8_ecc``, ``top_r4_map8_recover_ecc_ext``,
        ``top_r4_map8_reset``, ``top_r4_map8_crc_cost``,
        ``top_r4_map8_radix_throughput``, ``top_r4_map8_rings`` (seeds 1 to 3
-       side by side), ``top_r4_map8_half_iter``
+       side by side), ``top_r4_map8_half_iter``, ``top_r4_map8_stop_limit``,
+       ``top_r4_map8_qpp``, ``top_r4_map8_qpp_cases``
    * - r4_map4
      - NUM_MAP = 4, KMAX = 8,192, LLR_W = 6, RADIX = 4
      - ``top_r4_map4_directed``, ``top_r4_map4_random``,
