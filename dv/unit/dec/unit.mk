@@ -6,7 +6,8 @@ DEC_SOURCES := dv/sva/hk_map_chk.sv dv/sva/hk_qpp_chk.sv dv/sva/hk_crc_out_chk.s
   $(DEC_TB)/hk_dec_tb.sv
 
 # The decoder builds compile their C++ without optimisation. At -Os the compile
-# of one radix-4 build took more than four times the CPU time of its compile at -O0.
+# of the radix-4 build at NUM_MAP = 8 took nine times the CPU time of its compile at
+# -O0 (1,541 s against 171 s), while its runs took about five times as long at -O0.
 DEC_CFLAGS := -MAKEFLAGS OPT_FAST=-O0
 
 # test, parameters, run arguments
