@@ -130,7 +130,7 @@ and the radix-4 work), so the soak figure describes the release RTL only.
 | Throughput (target 1): 8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back jobs, default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
 | Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.8 %) | `model-target2` |
 | RTL against the bit-exact model on 200 of the target 2 frames (0.70 dB) | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl` |
-| The same 200 frames on the r4_map8 build (RADIX = 4), commit 8e1857d | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl RADIX=4` |
+| The same 200 frames on the r4_map8 build (RADIX = 4), run before the MAP engine and interleaver modules were regrouped (a Yosys equivalence run outside the repository found the regrouped hk_map equal at four builds), not run again on this tree | every block and record equal | 200 frames, 0 mismatches, 10 frame errors in both | `accuracy-rtl RADIX=4` |
 | Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | read SLVERR 47, read DECERR 47, write time-out 17, soft buffer ECC 293, extrinsic ECC 560, abort 514 | `test` (top_recover_*) |
 | Recovery after a tag mismatch, cycles from posting plus the posting limit to the NO_BURST record | ≤ 2,000 | 73 (top_recover_tag_mismatch, records 26 to 72 cycles after the limit), 167 with 28 jobs of seven rings expiring together while the eighth decodes | `test` (top_recover_tag_mismatch, top_recover_expiry_burst) |
 | Recovery after a refill with an uncorrectable word, and after a failed refill read | ≤ 2,000 | 414 and 120 | `test` (top_refill_ecc, top_refill_err) |
@@ -176,8 +176,7 @@ by 0.2 ps.
 
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
 named). These runs came before some of the release changes, so each row gives
-its tree. The hk_rx rows are from commit 00444c0 (with the registered kill,
-before the load-pass read hold in hk_ratematch_load), the hk_iter, hk_regs_jobq
+its tree. The hk_rx rows are from commit 9a9de6f, the hk_iter, hk_regs_jobq
 and hk_dma rows from commit c933399 or an earlier tree with the same RTL of that
 unit (before the per-write ECC injection arming,
 the VERSION register and the DMA idle term), and the others from earlier trees
@@ -193,8 +192,8 @@ figure of the release tree.
 | hk_iter | 193,216 | 21,979 | 112 | +931.6 ps |
 | hk_iter, NUM_MAP = 16 | 293,692 | 35,466 | 112 | +826.3 ps (ports included +210.9 ps) |
 | hk_qpp | 11,064 | 884 | 4 | +1,035.3 ps |
-| hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024 | 83,416 | 13,500 | 10 | +498.4 ps (ports included +204.3 ps) |
-| hk_rx, KMAX = 8,192 | 150,030 | 24,396 | 54 | +294.9 ps (ports included +211.9 ps, `rst_n` left out, see Known issues) |
+| hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024, commit 9a9de6f | 84,189 | 13,508 | 10 | +475.3 ps (ports included +241.7 ps) |
+| hk_rx, KMAX = 8,192, commit 9a9de6f | 149,800 | 24,404 | 54 | +338.3 ps (ports included −19.9 ps, `rst_n` left out, see Known issues) |
 | hk_dma_rd | 16,062 | 2,724 | 0 | +1,005.1 ps |
 | hk_dma_wr | 19,940 | 3,259 | 12 | +1,192.2 ps |
 | hk_regs_jobq | 130,614 | 15,553 | 12 | +511.6 ps (all paths, `rst_n` included, +89.6 ps) |
@@ -278,7 +277,7 @@ weakness, with its reason.
 | Gate-level `top_directed` (`make gate-sim`) | after three attempts there is no result: the flat netlist could not be built within 8 GB, the hierarchical build at -O0 ran 48 minutes without a result, and at -O1 on one K = 64 block (RTL 9,600 cycles) the run had used 42 minutes of CPU time, on a loaded machine, without finishing |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
-| `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −73.7 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through `walk_start` to `u_cmb.u_walk.nxt_len_q` (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
+| `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −193.0 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through the operation chain of the soft buffer to `sb_evt` (`make synth-unit UNIT=hk_rx` on commit 9a9de6f; +56.6 ps at KMAX = 1,024); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
 | One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
@@ -293,7 +292,8 @@ weakness, with its reason.
 | Repeated helpers of the interleaver | the modular add is written in both `hk_qpp_setup` and `hk_qpp_setup_pair`, and the (bank, half) port function in both `hk_qpp` and `hk_iter`; a shared copy was not made, because two rows of the planted-fault table name the lines of the first |
 | Size of `hk_iter.sv` | 621 lines of logic, past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
-| Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the job queue's kill reaches the soft buffer's event port through one 64-to-1 multiplexer without a register; this path has not been timed in a synthesis of hk_rx |
+| Soft buffer event port at KMAX = 8,192 | `make synth-unit UNIT=hk_rx` at the default sizes on commit 9a9de6f gives −19.9 ps with ports included (`rst_n` left out), from `u_softbuf.u_ctrl.u_bind.bind_proc_q` through the process table read and the operation chain of the soft buffer to `sb_evt` (about 30 gates, 30 % of the period budgeted to the output port); register to register +338.3 ps, and at KMAX = 1,024 the same path keeps +241.7 ps. The chain includes the refill order that the refill hold put on the event port (not bisected against the release tree, where this port kept +211.9 ps). A change that reads the bind and post entries of the process table from registers addressed a cycle ahead was written and passed the rx bench, but it was not run through the top-level tests and CI in time and is not in this tree |
+| Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register; in the same synthesis this path takes 504.1 ps and keeps +329.1 ps (+375.5 ps at KMAX = 1,024) |
 | ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the case with stability at n and a CRC pass at n + 1 is found by a search with the model, which only succeeds often enough at K = 512, so the mirror case is tested at that size only |
