@@ -1230,86 +1230,8 @@ cannot parse, and on a report older than the layout it describes.
        including ports
      - either slack is negative at either corner
 
-The layouts that have finished gave these figures (``make pnr-report``). Slack
-is over all paths, ports included, and every layout in the table has every net
-routed and no router DRC violation. The README gives the tree of each row
-(hk_ring_ctrl on 8e1857d, hk_qpp, with its radix-4 RTL at RADIX = 2, on
-8207349, and hk_desc_check, with the QPP permutation check, on 3e41a62).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 10 12 12 12 12
-
-   * - Module
-     - Cells
-     - Routed nets
-     - Setup, WC (ps)
-     - Hold, BC (ps)
-     - Setup, BC (ps)
-     - Hold, WC (ps)
-   * - hk_ring_ctrl
-     - 1,813
-     - 1,859
-     - +287.9
-     - +59.8
-     - +584.9
-     - +26.0
-   * - hk_qpp
-     - 4,645
-     - 4,775
-     - +640.3
-     - +19.3
-     - +745.0
-     - +46.5
-   * - hk_desc_check
-     - 9,616
-     - 9,792
-     - +394.7
-     - +50.0
-     - +630.3
-     - +39.2
-   * - hk_tag_cam
-     - 6,580
-     - 6,656
-     - +171.4
-     - +53.0
-     - +523.4
-     - +26.0
-   * - hk_job_issue
-     - 7,236
-     - 7,322
-     - +173.3
-     - +48.5
-     - +637.3
-     - +36.4
-   * - hk_job_sweep
-     - 9,265
-     - 9,681
-     - +82.5
-     - +53.1
-     - +485.7
-     - +29.8
-   * - hk_dma_rd
-     - 17,395
-     - 17,733
-     - +397.9
-     - +49.7
-     - +667.9
-     - +33.3
-   * - hk_ratematch_cmb
-     - 11,578
-     - 12,019
-     - +89.0
-     - +47.8
-     - +547.0
-     - +20.4
-   * - hk_ratematch_load
-     - 17,914
-     - 18,087
-     - +517.2
-     - +50.2
-     - +687.9
-     - +37.2
+The README gives the figures of every finished layout (``make pnr-report``)
+with the tree it was run on. Slack there is over all paths, ports included.
 
 The layout of hk_dma_wr did not close. Clock tree synthesis stopped at the
 hold buffer limit of the flow after 4,381 buffers, with −68.5 ps of hold slack

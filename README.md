@@ -215,7 +215,7 @@ unit sizes at the layout build are in the Layout section of
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | hk_ring_ctrl | 1,814 | 1,860, 0 | 0 | +285.9 ps | +47.6 ps | +584.8 ps | +59.8 ps | 9a9de6f |
 | hk_qpp | 4,645 | 4,775, 0 | 0 | +640.3 ps | +46.5 ps | +745.0 ps | +19.3 ps | 9a9de6f |
-| hk_desc_check | 9,616 | 9,792, 0 | 0 | +394.7 ps | +39.2 ps | +630.3 ps | +50.0 ps | 3e41a62 |
+| hk_desc_check | 9,616 | 9,792, 0 | 0 | +394.7 ps | +39.2 ps | +630.3 ps | +50.0 ps | 9a9de6f |
 | hk_tag_cam | 6,580 | 6,656, 0 | 0 | +171.4 ps | +26.0 ps | +523.4 ps | +53.0 ps | c933399 |
 | hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
 | hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
@@ -225,8 +225,9 @@ unit sizes at the layout build are in the Layout section of
 
 Every module in the table passes `make pnr-report` on the tree in its last
 column. The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
-unchanged since, and those of hk_ring_ctrl, hk_qpp and hk_desc_check (with
-the QPP permutation check) since 8e1857d, 8207349 and 3e41a62. hk_ratematch_cmb
+unchanged since. hk_qpp has been regrouped since 9a9de6f (its radix-2 and
+radix-4 generators share one loop), with the same flops and cell count at
+RADIX = 2 in a Yosys comparison, and has not been laid out again. hk_ratematch_cmb
 and hk_ratematch_load have changed since their layouts (the shared kill
 register), so their rows describe the older RTL.
 
@@ -240,7 +241,7 @@ been laid out again since. hk_dma_wr did not close in two attempts. The
 first stopped at the hold buffer limit of clock tree synthesis with −68.5 ps
 hold at the write data pins of a fakeregfile_32x46 macro, which were driven
 straight from the module's input ports. Client write data is now registered
-ahead of the macros, and the second attempt (commit 8207349, with the 25 ps
+ahead of the macros, and the second attempt (hk_dma_wr as in commit 2400bca, with the 25 ps
 hold margin) stopped at the same limit after 4,721 hold buffers with −68.9 ps
 left at the D pins of those input registers. The module has 2,108 flops fed
 from its ports, and each of them needs about 190 ps of delay, because the
