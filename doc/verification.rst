@@ -1427,9 +1427,30 @@ checkers and cover points are left out because the signals that they bind to
 are gone. The C++ of the libraries and of the bench is compiled at -O1 and
 split into small files (``--output-split 20000`` and
 ``--output-split-cfuncs 2000``), so that each file compiles in little memory.
-Every flip-flop model of the PDK is a table primitive with its own trigger on
-an unused timing-check notifier, so each evaluation of a unit library checks up
-to about 15,000 triggers (hk_regs_jobq).
+
+In the Verilator builds the PDK's sequential file is replaced by
+``dv/gate/hk_gate_flops.v``, which models the positive-edge D flip-flops
+(DFFHQNx1 to DFFHQNx3 and DFFHQx4) with a plain ``always @(posedge CLK)``. The
+netlist uses DFFHQx4 only, and a netlist with any other sequential cell fails
+to build. The PDK models these cells as table primitives. Verilator 5.052 turns
+every instance of such a primitive into a process with a trigger of its own on
+the unused timing-check notifier and updates its output with a blocking
+assignment, so a flop fed straight from another flop can take the new value at
+the same clock edge, depending on the order of the generated statements. Two
+four-stage shift registers of DFFHQx4 cells, each built into a library of its
+own, came out one stage short each. On the netlist the PDK models ran at about
+50 cycles per second, with about 70 % of the time in these processes and their
+triggers against 3 % in the combinational logic, and after the first burst
+``s_axis_tready`` stayed low from cycle 587, where the RTL raises it, and the
+job had not completed after 22,000 cycles. Verilator is two-state, so the X
+rows of the tables have no effect there. Icarus keeps the PDK models.
+
+The gate-level bench adds ``dv/gate/hk_gate_heartbeat.sv``, which prints the
+cycle, ``rst_n``, the interrupt lines, the wall time and the rate of the last
+interval every 1,000 cycles (``+HEARTBEAT=<cycles>``, 0 turns it off). The run
+is given a watchdog of 40,000 cycles (``GATE_WATCHDOG``), about twelve times
+the 3,389 cycles that the RTL bench takes for the same block, so a run that
+hangs ends as a failure.
 
 The netlist is built in parts because Verilator 5.052 cannot build it whole
 within 8 GB. Its inliner takes time that grows with the square of the number
@@ -1447,22 +1468,28 @@ next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready`` and ``irq`` are known. The harness is
 ``dv/gate/hk_gate_reset_tb.sv``.
 
-The figures below are wall times on a shared machine.
-
-.. list-table::
+.. list-table:: Gate-level runs on commit 9a9de6f, wall times with three cores on a shared machine
    :header-rows: 1
    :widths: 40 30 30
 
    * - Step
      - Time
      - Peak memory
-   * - Hierarchical synthesis (536,499 cells, 197 modules, commit c933399)
-     - 21 min
+   * - Hierarchical synthesis (520,620 cells, 200 modules)
+     - 33 min 55 s
      - 1.7 GB
+   * - Unit libraries (18, one after another)
+     - 21 min 7 s
+     - 2.2 GB (hk_regs_jobq)
+   * - Bench build
+     - 1 min 38 s
+     - 0.7 GB
+   * - ``top_directed`` run (3,389 cycles)
+     - 3.7 s
+     - 29 MB
    * - ``make gate-reset`` (Icarus compile and run)
-     - 67 s and 50 s
-     - 5.3 GB
+     - 70 s and 50 s
+     - 5.2 GB
 
-``make gate-reset`` passed on the hierarchical netlist of the release tree.
-The build and run figures of ``make gate-sim`` at -O1 with the short block are
-given in the README.
+Both checks pass on that netlist. ``top_directed`` ends after 3,389 cycles, as
+many as the RTL bench takes at the same build and seed.

@@ -11,6 +11,11 @@ VVP ?= vvp
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 
+# Verilator takes the flip-flops from dv/gate/hk_gate_flops.v in place of the PDK's sequential
+# file, so a netlist with any other sequential cell fails to build.
+GATE_VL_CELLS = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),,$(file))) \
+  dv/gate/hk_gate_flops.v
+
 # The netlist is split into one file per module, and each module instantiated by hk_tdec is
 # built into a Verilator library of its own, which parses only its own files. Verilator's
 # inliner slows with the square of the instances of one cell type, the flat netlist needed more
@@ -30,9 +35,13 @@ GATE_SPLIT = /^ *\(\*.*\*\) *$$/ { next } \
 # is split into small files, so that -O1 compiles each within a few hundred MB.
 GATE_VL_FLAGS := -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-UNOPTFLAT --timescale 1ns/1ps \
   --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
-# one short block of the tutorial's 4-state code, checked against the model as at RTL
-GATE_DIRECTED_ARGS := +DIRECTED_K=64 +DIRECTED_NU=2
-GATE_UNIT_FLAGS = $(filter-out --binary,$(VL_TEST_FLAGS)) $(GATE_VL_FLAGS) -f $(MACRO_FILES) $(GATE_CELLS)
+GATE_UNIT_FLAGS = $(filter-out --binary,$(VL_TEST_FLAGS)) $(GATE_VL_FLAGS) -f $(MACRO_FILES) $(GATE_VL_CELLS)
+
+# One short block of the tutorial's 4-state code, checked against the model as at RTL. The
+# watchdog ends the run as a failure after GATE_WATCHDOG cycles.
+GATE_WATCHDOG := 40000
+GATE_DIRECTED_ARGS := +DIRECTED_K=64 +DIRECTED_NU=2 +WATCHDOG=$(GATE_WATCHDOG)
+GATE_BENCH := dv/gate/hk_gate_heartbeat.sv dv/gate/hk_gate_clock.cpp
 
 define gate_inputs
 	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -64,8 +73,8 @@ gate-sim: gate-synth
 	  $(GATE_UNIT_FLAGS) 2>&1 | tee $(GATE_SIM)/units.log
 	set -o pipefail; /usr/bin/time -v $(VERILATOR) $(VL_TEST_FLAGS) $(GATE_VL_FLAGS) \
 	  --top-module hk_tb_top $(GATE_PARAMS) --Mdir $(GATE_SIM)/obj -o sim -f rtl/pkg/pkg.f \
-	  -f $(MACRO_FILES) $(GATE_CELLS) $(GATE_LIBRARY)/hk_tdec.v $(GATE_SIM)/units/wrappers/*.sv \
-	  -f $(GATE_SIM)/units/libraries.f -f $(TOP_TB_LIST) 2>&1 | tee $(GATE_SIM)/bench.log
+	  -f $(MACRO_FILES) $(GATE_VL_CELLS) $(GATE_LIBRARY)/hk_tdec.v $(GATE_SIM)/units/wrappers/*.sv \
+	  -f $(GATE_SIM)/units/libraries.f -f $(TOP_TB_LIST) $(GATE_BENCH) 2>&1 | tee $(GATE_SIM)/bench.log
 	set -o pipefail; /usr/bin/time -v $(GATE_SIM)/obj/sim +verilator+seed+1 +verilator+rand+reset+2 \
 	  +TEST=directed +SEED=1 $(GATE_DIRECTED_ARGS) 2>&1 | tee $(GATE_SIM)/run.log
 	grep -q '^PASS top directed' $(GATE_SIM)/run.log

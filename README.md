@@ -255,17 +255,24 @@ did not fit in the time given to them. Their synthesis figures at the layout
 build, from the first stage of the same flow, are in the Layout section of
 `doc/verification.rst`.
 
-`make gate` on the release tree synthesizes hk_tdec at the layout build with
-its hierarchy kept (535,567 cells). `make gate-reset` passes on that netlist
-(Icarus, from X, all 10 control outputs known for the 32 cycles after 16 reset
-cycles). `make gate-sim` now builds the unit libraries at -O1 with the C++
-split into small files, and runs `top_directed` on one K = 64 block of the
-tutorial's 4-state code against the model. On commit e5c9e38 (536,980 cells)
-the 18 unit libraries took 65 min 20 s of wall time (1.34 GB at most per
-library) and the bench 2 min 23 s (0.92 GB), on a machine shared with CI and a
-layout. The run of `top_directed` on that netlist had used 42 minutes of CPU
-time without finishing when the session that started it ended (see Known
-issues), and `make gate-reset` was not run on it.
+`make gate` synthesizes hk_tdec at the layout build with its hierarchy kept
+and runs two checks on the netlist, outside CI. The figures below are from
+commit 9a9de6f, whose RTL is that of the release tree, with three cores on a
+machine shared with CI and a layout run.
+
+| Step | Result | Wall time | Peak memory |
+| --- | --- | --- | --- |
+| `gate-synth` | 520,620 cells, 70,199 flops, 107 macros, 200 modules | 33 min 55 s | 1.7 GB |
+| `gate-sim`, 18 unit libraries at -O1 | built | 21 min 7 s | 2.2 GB (hk_regs_jobq) |
+| `gate-sim`, bench | built | 1 min 38 s | 0.7 GB |
+| `gate-sim`, `top_directed` on one K = 64 block of the 4-state code | PASS, 34 checks in 3,389 cycles, as many as at RTL | 3.7 s, about 1,000 cycles per second | 29 MB |
+| `gate-reset`, Icarus from X | PASS, all 10 control outputs known for the 32 cycles after 16 reset cycles | 70 s compile, 50 s run | 5.2 GB |
+
+Verilator takes its flip-flop models from `dv/gate/hk_gate_flops.v`. With the
+PDK's models, which are table primitives, the netlist ran at about 50 cycles
+per second and its job had not completed after 22,000 cycles, because
+Verilator updates each such flop with a blocking assignment (see the
+gate-level section of `doc/verification.rst`).
 
 ## Known issues
 
@@ -275,7 +282,6 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), two of them on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
-| Gate-level `top_directed` (`make gate-sim`) | after three attempts there is no result: the flat netlist could not be built within 8 GB, the hierarchical build at -O0 ran 48 minutes without a result, and at -O1 on one K = 64 block (RTL 9,600 cycles) the run had used 42 minutes of CPU time, on a loaded machine, without finishing |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −73.7 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through `walk_start` to `u_cmb.u_walk.nxt_len_q` (`make synth-unit UNIT=hk_rx KMAX=8192` on commit 00444c0); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
