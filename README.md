@@ -257,8 +257,8 @@ build, from the first stage of the same flow, are in the Layout section of
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept
 and runs two checks on the netlist, outside CI. The figures below are from
-commit 9a9de6f, whose RTL is that of the release tree, with three cores on a
-machine shared with CI and a layout run.
+commit 9a9de6f, before the MAP engine and interleaver modules were regrouped,
+with three cores on a machine shared with CI and a layout run.
 
 | Step | Result | Wall time | Peak memory |
 | --- | --- | --- | --- |
