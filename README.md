@@ -116,14 +116,13 @@ and does not fail the run. Every such test is also listed below.
 ## Measured results
 
 Figures from `make test`, `coverage`, `mutants` and `formal` are from seed 1 of
-one run of `.ci/run` on a clean clone of commit 8e1857d with an empty HOME,
-unless a row says otherwise. Later commits change documents, build rules, the
-hold margin of the layout flow and the layout of the generated prime table
-(which `desc_check_*`, `jobq_invalid`, lint and elab of hk_regs_jobq passed
-again). `model-target2` and `soak` were run on commit a3cb623, the release
-tree, and were not run again on this tree. The model's decoder has not changed
-since, while the RTL has (the job queue, the refill hold, the CRC check lane
-and the radix-4 work), so the soak figure describes the release RTL only.
+one run of `.ci/run` on a clean clone of commit 00cd56e with an empty HOME,
+unless a row says otherwise. Later commits change documents, comments of the
+build rules and the gate-level flow, which CI does not run. `model-target2` and
+`soak` were run on commit a3cb623, the release tree, and were not run again on
+this tree. The model's decoder has not changed since, while the RTL has (the
+job queue, the refill hold, the CRC check lane and the radix-4 work), so the
+soak figure describes the release RTL only.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -281,7 +280,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), two of them on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), three of them (hk_qpp, hk_ratematch_cmb and hk_ratematch_load) on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −193.0 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through the operation chain of the soft buffer to `sb_evt` (`make synth-unit UNIT=hk_rx` on commit 9a9de6f; +56.6 ps at KMAX = 1,024); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
