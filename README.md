@@ -219,16 +219,16 @@ unit sizes at the layout build are in the Layout section of
 | hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
 | hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
 | hk_dma_rd | 17,395 | 17,733, 0 | 0 | +397.9 ps | +33.3 ps | +667.9 ps | +49.7 ps | a3cb623 |
-| hk_ratematch_cmb | 11,578 | 12,019, 0 | 0 | +89.0 ps | +20.4 ps | +547.0 ps | +47.8 ps | a3cb623 |
+| hk_ratematch_cmb | 12,349 | 12,790, 0 | 0 | +32.0 ps | +50.1 ps | +544.6 ps | +46.6 ps | 9a9de6f |
 | hk_ratematch_load | 17,914 | 18,087, 0 | 0 | +517.2 ps | +37.2 ps | +687.9 ps | +50.2 ps | a3cb623 |
 
 Every module in the table passes `make pnr-report` on the tree in its last
 column. The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
 unchanged since. hk_qpp has been regrouped since 9a9de6f (its radix-2 and
 radix-4 generators share one loop), with the same flops and cell count at
-RADIX = 2 in a Yosys comparison, and has not been laid out again. hk_ratematch_cmb
-and hk_ratematch_load have changed since their layouts (the shared kill
-register), so their rows describe the older RTL.
+RADIX = 2 in a Yosys comparison, and has not been laid out again.
+hk_ratematch_load has changed since its layout (the shared kill register), so
+its row describes the older RTL.
 
 hk_enc was laid out on commit 65976cc (32,400 cells, every net routed, no
 router DRC violation, setup +114.1 ps at WC and +504.2 ps at BC, hold +43.1 ps
@@ -280,7 +280,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), three of them (hk_qpp, hk_ratematch_cmb and hk_ratematch_load) on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), two of them (hk_qpp and hk_ratematch_load) on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −193.0 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through the operation chain of the soft buffer to `sb_evt` (`make synth-unit UNIT=hk_rx` on commit 9a9de6f; +56.6 ps at KMAX = 1,024); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
