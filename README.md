@@ -115,9 +115,9 @@ and does not fail the run. Every such test is also listed below.
 
 ## Measured results
 
-Figures from `make test`, `coverage`, `mutants` and `formal` are from seed 1 of
-one run of `.ci/run` on a clean clone of commit 00cd56e with an empty HOME,
-unless a row says otherwise. Later commits change documents, comments of the
+Figures from `make test`, `lint` and `elab` are from seed 1 of one run of
+`.ci/run` on a clean clone of commit 00cd56e with an empty HOME, unless a row
+says otherwise. Later commits change documents, comments of the
 build rules and the gate-level flow, which CI does not run. `model-target2` and
 `soak` were run on commit a3cb623, the release tree, and were not run again on
 this tree. The model's decoder has not changed since, while the RTL has (the
@@ -145,12 +145,12 @@ soak figure describes the release RTL only.
 | Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6, memory always ready) | | 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles | `test` (rx, spill_time) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (3,232 of 3,270), branches 97.6 % (2,581 of 2,644), all 66 cover points of the test plan hit, no exclusions | `coverage` |
-| Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
-| Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines | `formal` |
-| Tests | every test passes | 183 of 183, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (3,232 of 3,270), branches 97.6 % (2,581 of 2,644), all 66 cover points of the test plan hit, no exclusions, on the earlier tree named in the wall-time row | `coverage` |
+| Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10), on the earlier tree named in the wall-time row | `mutants` |
+| Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines, on the earlier tree named in the wall-time row | `formal` |
+| Tests | every test passes | 189 of 189, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
 | Random soak, eight rings, decode and encode jobs, errors and retransmissions, release tree a3cb623 | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | 110 min 48 s on eight cores, with a layout, the gate-level simulation and a 200-frame accuracy run beside it (479 min of CPU time); not met, see Known issues | `.ci/run` |
+| Wall time of `.ci/run` | half an hour on eight cores | lint, test and elab took 89 min on eight cores shared with a layout and two other builds; the mutant, coverage and proof steps of that run had not ended when this table was written, and the previous full run, on a tree before the engine and interleaver regrouping that is not in the history, took 110 min 48 s (479 min of CPU time); not met, see Known issues | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -290,7 +290,7 @@ weakness, with its reason.
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time | `.ci/run` took 110 min 48 s on eight cores shared with a layout and two long simulations, against the half-hour aim; most of it is the compile of 60 simulation builds (eleven top-level and fourteen decoder-core builds among them, each compiling the model's classes with optimisation), so the next step is to compile the variant builds without optimisation, as the parameter builds of the top level already are, and to measure CI alone on the machine |
+| CI wall time | `.ci/run` is past the half-hour aim: lint, test and elab alone took 89 min on a shared machine. Every test waits for the shared builds, and the two top-level builds compiled at -Os (default and r4_map8) each spend about 20 minutes in one C++ translation unit, while the other builds now compile at -O0. Splitting those units or starting each test when its own build is ready are the next steps |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Radix-4 closure | `make synth RADIX=4` (full size) has not been run, and hk_map at RADIX = 4 has not been laid out; at the layout build it is about 90,000 cells, past the 60,000 that this machine lays out, so it needs a reduced size or a split |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesizes to 41,380 cells against 43,149 before, and an eqy run to prove the two equivalent did not finish |
