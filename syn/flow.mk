@@ -29,7 +29,7 @@ SYN_UNIT_EXTRA_hk_dma_wr := rtl/dma/dma.f
 SYN_UNIT_EXTRA_hk_enc := rtl/qpp/qpp.f
 
 # Sub-modules of hk_rx. A sub-module taken as top is given the sizes that hk_tdec and its
-# parent derive from NUM_MAP and KMAX; $(call syn_unit_params,module,num_map,kmax)
+# parent derive from NUM_MAP, KMAX and LLR_W; $(call syn_unit_params,module,num_map,kmax,llr_w)
 SYN_UNIT_EXTRA_hk_ratematch_cmb := rtl/ratematch/ratematch.f
 SYN_UNIT_EXTRA_hk_ratematch_load := rtl/ratematch/ratematch.f rtl/iter/iter.f
 SYN_UNIT_EXTRA_hk_softbuf_ctrl := rtl/softbuf/softbuf.f
@@ -38,6 +38,13 @@ SYN_UNIT_PARAMS_hk_ratematch_load = BANK_W hk_iter_pkg::bank_w($(2)) \
   WORD_W hk_iter_pkg::load_word_w(hk_iter_pkg::seg_max($(3),$(2)))
 SYN_UNIT_PARAMS_hk_softbuf_data = WORDS hk_pkg::ncb_max($(3))/8
 syn_unit_params = $(SYN_UNIT_PARAMS_$(1))
+
+# sub-modules of hk_map, laid out alone at RADIX = 4, where the engine is past what this
+# machine lays out whole
+SYN_UNIT_EXTRA_hk_map_recursion := rtl/map/map.f
+SYN_UNIT_EXTRA_hk_map_llr := rtl/map/map.f
+SYN_UNIT_PARAMS_hk_map_recursion = BACKWARD 1
+SYN_UNIT_PARAMS_hk_map_llr = MET_W hk_pkg::met_w($(4),$(RADIX))
 
 # sub-modules of hk_regs_jobq, which take their sizes from the package
 SYN_JOBQ_PARTS := hk_job_table hk_job_end hk_cpl_writer hk_desc_check hk_job_issue hk_job_sweep \
@@ -49,7 +56,7 @@ $(foreach module,$(SYN_JOBQ_PARTS),$(eval SYN_UNIT_EXTRA_$(module) := rtl/regs_j
 syn_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \
   SYN_DESIGN=$(1) SYN_TOP=$(2) SYN_LISTS="$(3)" SYN_SOURCES="$(4)" \
-  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) RADIX=$(RADIX) SYN_PARAMS="$(call syn_unit_params,$(1),$(5),$(6))" $(8)
+  NUM_MAP=$(5) KMAX=$(6) LLR_W=$(7) RADIX=$(RADIX) SYN_PARAMS="$(call syn_unit_params,$(1),$(5),$(6),$(7))" $(8)
 
 # flow stages, then the timing report of the last one
 # $(call syn_run,design,top,lists,sources,num_map,kmax,llr_w,stage)
@@ -76,6 +83,14 @@ synth-unit:
 PNR_MODULES ?= hk_ring_ctrl hk_qpp hk_ratematch_cmb hk_tag_cam hk_job_sweep hk_job_issue \
   hk_desc_check hk_dma_rd hk_dma_wr hk_ratematch_load hk_crc_out hk_softbuf_ctrl hk_softbuf_data \
   hk_enc hk_cpl_writer hk_job_table hk_map hk_demap hk_iter
+
+# The radix-4 build lays out the units that RADIX changes at the layout build, hk_map as its
+# recursion and LLR units, because the whole engine is past 60,000 cells at RADIX = 4. The
+# check lane of hk_crc_out stays at 8 bits there, so it is the radix-2 module.
+PNR_MODULES_R4 := hk_qpp hk_map_recursion hk_map_llr hk_iter
+ifeq ($(RADIX),4)
+PNR_MODULES := $(PNR_MODULES_R4)
+endif
 PNR_VARIANT := map$(PNR_NUM_MAP)_k$(PNR_KMAX)_llr$(PNR_LLR_W)$(if $(filter 4,$(RADIX)),_r4)
 PNR_REPORT = $(PYTHON) scripts/pnr_report.py --work $(SYN_BUILD) --variant $(PNR_VARIANT) $(PNR_MODULES)
 
@@ -84,7 +99,7 @@ define pnr_module
 pnr-$(1):
 	$$(call syn_run,$(1),$$(call syn_unit_top,$(1)),$$(call syn_unit_lists,$(1)),$$(call syn_unit_wrapper,$(1)),$$(PNR_NUM_MAP),$$(PNR_KMAX),$$(PNR_LLR_W),final)
 endef
-$(foreach module,$(PNR_MODULES),$(eval $(call pnr_module,$(module))))
+$(foreach module,$(sort $(PNR_MODULES) $(PNR_MODULES_R4)),$(eval $(call pnr_module,$(module))))
 
 pnr:
 	failed=0; for module in $(PNR_MODULES); do \
