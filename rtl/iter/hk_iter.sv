@@ -43,14 +43,7 @@ module hk_iter #(
   // hi_start leads the first step by this many cycles
   localparam int START_LEAD = 1;
 
-  // bank port and its row for an engine lane address, the half being the low offset bit
-  function automatic logic [PORT_W-1:0] port_of(input logic [BANK_W-1:0] bank, input logic half);
-    if (LANES == 1) begin
-      return PORT_W'(bank);
-    end
-    return PORT_W'({bank, half});
-  endfunction
-
+  // row of an engine lane address in its bank port
   function automatic logic [PORT_OFS_W-1:0] port_row(input logic [OFS_W-1:0] offset);
     return PORT_OFS_W'(offset >> (LANES - 1));
   endfunction
@@ -280,8 +273,10 @@ module hk_iter #(
       assign port_active[PORT] = engine_active[engine];
 
       always_ff @(posedge clk) begin
-        r1_port[PORT] <= port_of(addr.rd_bank[engine][lane], addr.rd_ofs[engine][lane][0]);
-        r1_ofs[PORT]  <= port_row(addr.rd_ofs[engine][lane]);
+        r1_port[PORT] <= PORT_W'(port_of(
+            P_W'(addr.rd_bank[engine][lane]), addr.rd_ofs[engine][lane][0], LANES
+        ));
+        r1_ofs[PORT] <= port_row(addr.rd_ofs[engine][lane]);
       end
     end
   end
@@ -468,7 +463,9 @@ module hk_iter #(
       localparam int PORT = LANES * engine + lane;
 
       always_ff @(posedge clk) begin
-        w1_port[PORT] <= port_of(addr.wr_bank[engine][lane], addr.wr_ofs[engine][lane][0]);
+        w1_port[PORT] <= PORT_W'(port_of(
+            P_W'(addr.wr_bank[engine][lane]), addr.wr_ofs[engine][lane][0], LANES
+        ));
         w1_data[PORT] <= {
           port_row(addr.wr_ofs[engine][lane]), eng[engine].out_le[lane], eng[engine].out_hd[lane]
         };

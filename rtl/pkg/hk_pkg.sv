@@ -112,6 +112,16 @@ package hk_pkg;
     return bits <= 8 ? 8 : bits <= 16 ? 16 : 32;
   endfunction
 
+  // bank port of an engine lane address, for a bank index of up to P_W bits; at radix 4 a
+  // bank has an even and an odd half, and the half is the low bit of the offset
+  function automatic logic [P_W:0] port_of(input logic [P_W-1:0] bank, input logic half,
+                                           input int lanes);
+    if (lanes == 1) begin
+      return {1'b0, bank};
+    end
+    return {bank, half};
+  endfunction
+
   // job types and codes
   typedef logic [HANDLE_W-1:0] handle_t;
   typedef logic [TAG_W-1:0] tag_t;

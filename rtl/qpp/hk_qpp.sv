@@ -73,14 +73,6 @@ module hk_qpp #(
   logic  [COUNT_W-1:0]            rec_len;
   logic  [  WIN_W-1:0]            rec_win;
 
-  // at radix 4 the half is the low offset bit, because L is even
-  function automatic port_t port_of(input bank_t bank, input logic half);
-    if (LANES == 1) begin
-      return port_t'(bank);
-    end
-    return port_t'({bank, half});
-  endfunction
-
   // two active lanes on one bank port
   function automatic logic clash(input port_t [PORTS-1:0] port, input logic [PORTS-1:0] active);
     logic found;
@@ -135,6 +127,10 @@ module hk_qpp #(
 
   if (RADIX != 2 && RADIX != 4) begin : g_radix_check
     $error("hk_qpp: RADIX must be 2 or 4");
+  end
+
+  if (BANK_W > P_W) begin : g_bank_check
+    $error("hk_qpp: BANK_W must not exceed P_W");
   end
 
   if (RADIX == 2) begin : g_radix2
@@ -257,8 +253,11 @@ module hk_qpp #(
       assign rec_data[LANE*ADDR_W+:ADDR_W] = {pi_bank_q[j][i], pi_ofs_q[j][i]};
       assign addr.wr_bank[j][i] = wr_data[LANE*ADDR_W+OFS_W+:BANK_W];
       assign addr.wr_ofs[j][i] = wr_data[LANE*ADDR_W+:OFS_W];
-      assign rd_port[LANE] = port_of(pi_bank_q[j][i], pi_ofs_q[j][i][0]);
-      assign wr_port[LANE] = port_of(addr.wr_bank[j][i], addr.wr_ofs[j][i][0]);
+      // at radix 4 the half is the low offset bit, because L is even
+      assign rd_port[LANE] = port_t'(port_of(P_W'(pi_bank_q[j][i]), pi_ofs_q[j][i][0], LANES));
+      assign wr_port[LANE] = port_t'(port_of(
+          P_W'(addr.wr_bank[j][i]), addr.wr_ofs[j][i][0], LANES
+      ));
       assign port_active[LANE] = active_q[j];
     end
   end
