@@ -70,6 +70,21 @@ module hk_qpp_setup #(
   bank_t                     g_extra_q;
   bank_t                     g_step_q;
 
+  // sums mod P
+  bank_t                     pow_sum;
+  bank_t                     f1_mod_sum;
+  bank_t                     f2_mod_sum;
+  bank_t                     l_mod_sum;
+  bank_t                     prod_sum;
+  bank_t                     prod_m_sum;
+  bank_t                     hop_start;
+  bank_t                     hop_step_start;
+  bank_t                     g_step_start;
+  bank_t                     pi_bank_sum;
+  bank_t                     hop_sum;
+  bank_t                     g_extra_sum;
+  bank_t                     g_bank_sum;
+
   logic         [   K_W-1:0] g_plain;
   logic         [   K_W-1:0] d_plain;
   logic                      reduce_last;
@@ -77,28 +92,24 @@ module hk_qpp_setup #(
   bank_t                     quotient_bit;
   logic                      product_bit;
 
-  function automatic bank_t add_mod(input bank_t a, input bank_t b, input logic [BANK_W:0] modulus);
-    logic [BANK_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    if (sum >= modulus) begin
-      sum = sum - modulus;
-    end
-    return sum[BANK_W-1:0];
-  endfunction
-
-  function automatic logic [K_W-1:0] add_mod_k(input logic [K_W-1:0] a, input logic [K_W-1:0] b,
-                                               input logic [K_W-1:0] modulus);
-    logic [K_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    if (sum >= {1'b0, modulus}) begin
-      sum = sum - {1'b0, modulus};
-    end
-    return sum[K_W-1:0];
-  endfunction
-
   // start values in plain form
-  assign g_plain = add_mod_k(f1_q, f2_q, k_q);
-  assign d_plain = add_mod_k(f2_q, f2_q, k_q);
+  hk_qpp_mod_add #(
+      .WIDTH(K_W)
+  ) u_g_plain_add (
+      .a(f1_q),
+      .b(f2_q),
+      .modulus({1'b0, k_q}),
+      .result(g_plain)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(K_W)
+  ) u_d_plain_add (
+      .a(f2_q),
+      .b(f2_q),
+      .modulus({1'b0, k_q}),
+      .result(d_plain)
+  );
 
   // restoring division by L, one quotient bit per step
   assign divide_shift = STEP_W'(BANK_W - 1) - step_q;
@@ -171,6 +182,42 @@ module hk_qpp_setup #(
   end
 
   // residues mod P, one bit of f1, f2 and L per step
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_pow_add (
+      .a(pow_q),
+      .b(pow_q),
+      .modulus(p_q),
+      .result(pow_sum)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_f1_mod_add (
+      .a(f1_mod_q),
+      .b(pow_q),
+      .modulus(p_q),
+      .result(f1_mod_sum)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_f2_mod_add (
+      .a(f2_mod_q),
+      .b(pow_q),
+      .modulus(p_q),
+      .result(f2_mod_sum)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_l_mod_add (
+      .a(l_mod_q),
+      .b(pow_q),
+      .modulus(p_q),
+      .result(l_mod_sum)
+  );
+
   always_ff @(posedge clk) begin
     if (start) begin
       pow_q <= cfg_p == (BANK_W + 1)'(1) ? '0 : bank_t'(1);
@@ -178,20 +225,38 @@ module hk_qpp_setup #(
       f2_mod_q <= '0;
       l_mod_q <= '0;
     end else if (state_q == SETUP_REDUCE) begin
-      pow_q <= add_mod(pow_q, pow_q, p_q);
+      pow_q <= pow_sum;
       if (f1_q[step_q]) begin
-        f1_mod_q <= add_mod(f1_mod_q, pow_q, p_q);
+        f1_mod_q <= f1_mod_sum;
       end
       if (f2_q[step_q]) begin
-        f2_mod_q <= add_mod(f2_mod_q, pow_q, p_q);
+        f2_mod_q <= f2_mod_sum;
       end
       if (l_q[step_q]) begin
-        l_mod_q <= add_mod(l_mod_q, pow_q, p_q);
+        l_mod_q <= l_mod_sum;
       end
     end
   end
 
   // g(0) and d split into (bank, offset) while f2*L mod P is formed
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_prod_add (
+      .a(prod_q),
+      .b(product_term),
+      .modulus(p_q),
+      .result(prod_sum)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_prod_m_add (
+      .a(product_term),
+      .b(product_term),
+      .modulus(p_q),
+      .result(prod_m_sum)
+  );
+
   always_ff @(posedge clk) begin
     if (state_q == SETUP_PRODUCT) begin
       if (!g_try[REM_W-1]) begin
@@ -203,9 +268,9 @@ module hk_qpp_setup #(
         d_quo_q <= d_quo_q | quotient_bit;
       end
       if (product_bit) begin
-        prod_q <= add_mod(prod_q, product_term, p_q);
+        prod_q <= prod_sum;
       end
-      prod_m_q <= add_mod(product_term, product_term, p_q);
+      prod_m_q <= prod_m_sum;
     end else if (state_q == SETUP_REDUCE) begin
       g_rem_q <= REM_W'(g_plain);
       d_rem_q <= REM_W'(d_plain);
@@ -218,21 +283,84 @@ module hk_qpp_setup #(
   assign product_term = step_q == '0 ? f2_mod_q : prod_m_q;
 
   // increments between engine start points, all multiples of L
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_hop_start_add (
+      .a(f1_mod_q),
+      .b(prod_q),
+      .modulus(p_q),
+      .result(hop_start)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_hop_step_add (
+      .a(prod_q),
+      .b(prod_q),
+      .modulus(p_q),
+      .result(hop_step_start)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_g_step_add (
+      .a(f2_mod_q),
+      .b(f2_mod_q),
+      .modulus(p_q),
+      .result(g_step_start)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_pi_bank_add (
+      .a(pi_bank_q),
+      .b(hop_q),
+      .modulus(p_q),
+      .result(pi_bank_sum)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_hop_add (
+      .a(hop_q),
+      .b(hop_step_q),
+      .modulus(p_q),
+      .result(hop_sum)
+  );
+
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_g_extra_add (
+      .a(g_extra_q),
+      .b(g_step_q),
+      .modulus(p_q),
+      .result(g_extra_sum)
+  );
+
   always_ff @(posedge clk) begin
     if (state_q == SETUP_PREP) begin
       pi_bank_q <= '0;
-      hop_q <= add_mod(f1_mod_q, prod_q, p_q);
-      hop_step_q <= add_mod(prod_q, prod_q, p_q);
+      hop_q <= hop_start;
+      hop_step_q <= hop_step_start;
       g_extra_q <= '0;
-      g_step_q <= add_mod(f2_mod_q, f2_mod_q, p_q);
+      g_step_q <= g_step_start;
     end else if (state_q == SETUP_SWEEP) begin
-      pi_bank_q <= add_mod(pi_bank_q, hop_q, p_q);
-      hop_q <= add_mod(hop_q, hop_step_q, p_q);
-      g_extra_q <= add_mod(g_extra_q, g_step_q, p_q);
+      pi_bank_q <= pi_bank_sum;
+      hop_q <= hop_sum;
+      g_extra_q <= g_extra_sum;
     end
   end
 
   // per-engine start values
+  hk_qpp_mod_add #(
+      .WIDTH(BANK_W)
+  ) u_g_bank_add (
+      .a(g_quo_q),
+      .b(g_extra_q),
+      .modulus(p_q),
+      .result(g_bank_sum)
+  );
+
   for (genvar j = 0; j < NUM_MAP; j++) begin : g_engine
     always_ff @(posedge clk) begin
       if (start) begin
@@ -240,7 +368,7 @@ module hk_qpp_setup #(
         start_g_bank[j]  <= '0;
       end else if (state_q == SETUP_SWEEP && engine_q == (ENGINE_W + 1)'(j)) begin
         start_pi_bank[j] <= pi_bank_q;
-        start_g_bank[j]  <= add_mod(g_quo_q, g_extra_q, p_q);
+        start_g_bank[j]  <= g_bank_sum;
       end
     end
   end

@@ -62,15 +62,6 @@ module hk_qpp_setup_pair #(
   bank_t                     quad_f2_bank_q;
   ofs_t                      quad_f2_ofs_q;
 
-  function automatic bank_t add_mod(input bank_t a, input bank_t b, input logic [BANK_W:0] modulus);
-    logic [BANK_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    if (sum >= modulus) begin
-      sum = sum - modulus;
-    end
-    return sum[BANK_W-1:0];
-  endfunction
-
   assign sweep_last = count_q == COUNT_W'(NUM_MAP + 1);
 
   always_ff @(posedge clk) begin
@@ -198,10 +189,21 @@ module hk_qpp_setup_pair #(
 
   // the offsets of pi(jL + 1) and of both h are the same for every engine
   for (genvar j = 0; j < NUM_MAP; j++) begin : g_engine
+    bank_t odd_pi_sum;
+
+    hk_qpp_mod_add #(
+        .WIDTH(BANK_W)
+    ) u_odd_pi_add (
+        .a(start_pi_bank[j]),
+        .b(start_g_bank[j]),
+        .modulus(banks),
+        .result(odd_pi_sum)
+    );
+
     always_ff @(posedge clk) begin
       if (state_q == PAIR_SWEEP) begin
         if (count_q == COUNT_W'(j)) begin
-          odd_pi_bank[j] <= add_mod(start_pi_bank[j], start_g_bank[j], banks);
+          odd_pi_bank[j] <= odd_pi_sum;
         end
         if (count_q == COUNT_W'(j + 1)) begin
           even_h_bank[j] <= even_h_bank_sum;

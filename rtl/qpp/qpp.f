@@ -1,4 +1,5 @@
 rtl/qpp/hk_qpp_add.sv
+rtl/qpp/hk_qpp_mod_add.sv
 rtl/qpp/hk_qpp_setup.sv
 rtl/qpp/hk_qpp_setup_pair.sv
 rtl/qpp/hk_qpp_wrbuf.sv
