@@ -24,10 +24,10 @@ l32: depth 58
 smtbmc bitwuzla
 
 [script]
-l8: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-l16: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-l24: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=24 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-l32: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=32 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l8: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l16: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l24: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=24 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l32: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=32 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
 prep -top hk_qpp_formal
 memory_map
 opt -fast
@@ -38,6 +38,7 @@ rtl/if/hk_addr_if.sv
 rtl/common/hk_ram_macro_pkg.sv
 rtl/common/hk_ram_1r1w.sv
 rtl/qpp/hk_qpp_add.sv
+rtl/qpp/hk_qpp_mod_add.sv
 rtl/qpp/hk_qpp_setup.sv
 rtl/qpp/hk_qpp_wrbuf.sv
 rtl/qpp/hk_qpp.sv

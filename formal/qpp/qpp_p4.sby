@@ -22,9 +22,9 @@ l16f: depth 45
 smtbmc bitwuzla
 
 [script]
-l8: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-l16: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=0 -G ANY_PACE=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-l16f: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l8: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l16: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=0 -G ANY_PACE=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+l16f: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
 prep -top hk_qpp_formal
 memory_map
 opt -fast
@@ -35,6 +35,7 @@ rtl/if/hk_addr_if.sv
 rtl/common/hk_ram_macro_pkg.sv
 rtl/common/hk_ram_1r1w.sv
 rtl/qpp/hk_qpp_add.sv
+rtl/qpp/hk_qpp_mod_add.sv
 rtl/qpp/hk_qpp_setup.sv
 rtl/qpp/hk_qpp_wrbuf.sv
 rtl/qpp/hk_qpp.sv

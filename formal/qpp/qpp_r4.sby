@@ -32,12 +32,12 @@ p4_l16f: depth 53
 smtbmc bitwuzla
 
 [script]
-p2_l8: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-p2_l16: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-p2_l24: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=24 -G CHECK_REF=1 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-p4_l8: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-p4_l16: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=0 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
-p4_l16f: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+p2_l8: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+p2_l16: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+p2_l24: read_slang --top hk_qpp_formal -G NUM_MAP=2 -G SEG=24 -G CHECK_REF=1 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+p4_l8: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=8 -G CHECK_REF=1 -G ANY_PACE=1 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+p4_l16: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=0 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
+p4_l16f: read_slang --top hk_qpp_formal -G NUM_MAP=4 -G SEG=16 -G CHECK_REF=1 -G ANY_PACE=0 -G RADIX=4 -G WRITES=1 hk_pkg.sv hk_addr_if.sv hk_ram_macro_pkg.sv hk_ram_1r1w.sv hk_qpp_add.sv hk_qpp_mod_add.sv hk_qpp_setup.sv hk_qpp_setup_pair.sv hk_qpp_wrbuf.sv hk_qpp.sv hk_qpp_formal.sv
 prep -top hk_qpp_formal
 memory_map
 opt -fast
@@ -48,6 +48,7 @@ rtl/if/hk_addr_if.sv
 rtl/common/hk_ram_macro_pkg.sv
 rtl/common/hk_ram_1r1w.sv
 rtl/qpp/hk_qpp_add.sv
+rtl/qpp/hk_qpp_mod_add.sv
 rtl/qpp/hk_qpp_setup.sv
 rtl/qpp/hk_qpp_setup_pair.sv
 rtl/qpp/hk_qpp_wrbuf.sv
