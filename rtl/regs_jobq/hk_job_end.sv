@@ -28,6 +28,13 @@ module hk_job_end
   localparam int BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
   localparam int ROWS = DEPTH / BANKS;
   localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+  // the ends of one cycle have distinct handles, so there are no more of them than entries
+  localparam int PUSH_MAX = SOURCES < DEPTH ? SOURCES : DEPTH;
+
+  // the bank crossbar ORs the writers of a bank, so two ends of one cycle must never share one
+  if (PUSH_MAX > BANKS) begin : g_bank_check
+    $error("hk_job_end: more ends per cycle than queue banks");
+  end
 
   typedef struct packed {
     logic [SLOT_W-1:0] handle;
