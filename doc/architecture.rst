@@ -327,6 +327,9 @@ column names the module that instantiates each one.
      - hk_qpp
      - radix-4 start values of the odd-step generators and of h, one engine
        per cycle
+   * - hk_qpp_mod_add
+     - hk_qpp_setup, hk_qpp_setup_pair
+     - modular add of two residues below the modulus
    * - hk_qpp_add
      - hk_qpp, hk_qpp_lane
      - mixed-radix add with both wrap candidates formed at once
@@ -566,7 +569,9 @@ go in source order: validation, the units in port order, then hk_job_sweep.
 The queue has one entry per job slot and holds a handle at most once, so it
 never overflows. Its entries are interleaved over eight banks, and the ends of
 one cycle take consecutive entries, so each bank is written by at most one end
-per cycle. One entry leaves the queue per cycle. The job table then writes the
+per cycle. An elaboration check stops a build in which the ends of one cycle
+could outnumber the banks, and ``a_one_end_per_bank`` asserts the rule in
+simulation. One entry leaves the queue per cycle. The job table then writes the
 result into the slot, which is the only write of a slot's result, and
 hk_cpl_writer appends the job to its ring's list in the same cycle.
 

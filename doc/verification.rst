@@ -1044,11 +1044,12 @@ Rows 1 to 30 were drawn three to a unit. Rows 13 and 14 left when their lines
 moved into hk_dma_slots, and rows 31 and 32 were drawn in their place. Rows 33
 to 38 were drawn on files that the RADIX = 4 work added or widened: three on
 the radix-4 engine (hk_map_acs4 and hk_map_llr_lane, with ``map_r4_llr6`` as
-their test), two on the pair setup of hk_qpp (hk_qpp_setup_pair,
-``qpp_r4_m8``) and one on the CRC engine of the wide check lane
+their test), two on the modular add of the pair setup of hk_qpp (``qpp_r4_m8``), and one on the CRC engine of the wide check lane
 (hk_crc_engine, ``crc_out_chk32``). This gives six rows in hk_map, five in
-hk_qpp, four in hk_crc_out and three in every other unit. The results of
-``make mutants`` are given in the README.
+hk_qpp, four in hk_crc_out and three in every other unit. That add has since
+moved into hk_qpp_mod_add, which both setups use, so rows 36 and 37 now name
+its lines and change every modular add of the interleaver setup. The results
+of ``make mutants`` are given in the README.
 
 ``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to its
 own copy of the tree and runs the row's test there without coverage counters,

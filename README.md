@@ -295,8 +295,7 @@ weakness, with its reason.
 | Radix-4 closure | `make synth RADIX=4` (full size) has not been run, and hk_map at RADIX = 4 has not been laid out; at the layout build it is about 90,000 cells, past the 60,000 that this machine lays out, so it needs a reduced size or a split |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesizes to 41,380 cells against 43,149 before, and an eqy run to prove the two equivalent did not finish |
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
-| Repeated helpers of the interleaver | the modular add is written in both `hk_qpp_setup` and `hk_qpp_setup_pair`, and the (bank, half) port function in both `hk_qpp` and `hk_iter`; a shared copy was not made, because two rows of the planted-fault table name the lines of the first |
-| Size of `hk_iter.sv` | 621 lines of logic, past the guide of about 600 |
+| Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
 | Kill during the context read of hk_ratematch_cmb | a bench case written at the end of this work and not yet in the repository showed a hang: the first beat of a burst is offered, the rate matcher's context request is taken, the job is killed in the next cycle and the soft buffer releases it, so the kill is lifted three cycles later, before the context answer arrives; hk_ratematch_cmb checks the kill only when the answer arrives, then sets up the dead handle and waits for its beats, and every later burst stalls. Whether the context read can outlast the kill at the top level depends on the context latency against the record write, and no top-level test has shown it. The likely fix is a kill flag held while the context read is out, as hk_softbuf_bind keeps for a bind |
 | Soft buffer event port at KMAX = 8,192 | `make synth-unit UNIT=hk_rx` at the default sizes on commit 9a9de6f gives −19.9 ps with ports included (`rst_n` left out), from `u_softbuf.u_ctrl.u_bind.bind_proc_q` through the process table read and the operation chain of the soft buffer to `sb_evt` (about 30 gates, 30 % of the period budgeted to the output port); register to register +338.3 ps, and at KMAX = 1,024 the same path keeps +241.7 ps. The chain includes the refill order that the refill hold put on the event port (not bisected against the release tree, where this port kept +211.9 ps). A change that reads the bind and post entries of the process table and the kills of the slots' jobs from registers addressed a cycle ahead, and writes the post decision from the requests, gave +254.1 ps (ports included) and +497.3 ps (register to register) in the same synthesis and passed the rx bench, but it was not run through the top-level tests and CI in time and is not in this tree |
