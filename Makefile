@@ -77,10 +77,14 @@ lint:
 TESTS_FIRST := top_rings_1 top_rings_2 top_rings_3 top_spill top_reset_spill top_reset_rings
 TEST_ORDER = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
+# the two builds compiled at -Os take longest, so they start first
+SIMS_FIRST = $(TOP_SIM) $(RADIX_MAP8_SIM)
+SIM_ORDER = $(filter $(SIMS_FIRST),$(SHARED_SIMS)) $(filter-out $(SIMS_FIRST),$(SHARED_SIMS))
+
 # builds that several tests share are made first, so that tests can run side by side
 test:
 	@mkdir -p $(BUILD_DIR)
-	-@$(MAKE) --no-print-directory -j$(RUN_JOBS) $(SHARED_SIMS) >$(BUILD_DIR)/shared_builds.log 2>&1 || \
+	-@$(MAKE) --no-print-directory -j$(RUN_JOBS) $(SIM_ORDER) >$(BUILD_DIR)/shared_builds.log 2>&1 || \
 	  echo "shared builds failed, see $(BUILD_DIR)/shared_builds.log"
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh run $(BUILD_DIR) $(TEST_ORDER)
 

@@ -40,11 +40,17 @@ define top_build
 	  $(TOP_CHECKERS) $(call cover_files,$(TOP_RTL_LIST)) -f $(TOP_TB_LIST)
 endef
 
+# The builds compiled at -Os are cut into 16 C++ files, because Verilator otherwise
+# makes one file per build job, and the default build's largest file then took 180 s
+# of a 511 s compile at three jobs, against 39 s of 491 s in 16 files.
+TOP_BUILD_JOBS ?= $(JOBS)
+TOP_SPLIT_FLAGS = --output-groups 16 --build-jobs $(TOP_BUILD_JOBS)
+
 # the default configuration runs every test, and the smallest one that
 # layout uses runs two
 SHARED_SIMS += $(TOP_SIM)
 $(TOP_SIM): $(TOP_SOURCES)
-	$(call top_build,top,)
+	$(call top_build,top,$(TOP_SPLIT_FLAGS))
 
 SHARED_SIMS += $(TOP_SMALL_SIM)
 $(TOP_SMALL_SIM): $(TOP_SOURCES)

@@ -15,7 +15,7 @@ RADIX_PARAMS_r4_small := $(TOP_SMALL_PARAMS) -GRADIX=4
 
 # the eight-engine build runs most of the default build's tests, so it is
 # compiled as that build is
-RADIX_CFLAGS_r4_map8 :=
+RADIX_CFLAGS_r4_map8 := $(TOP_SPLIT_FLAGS)
 RADIX_CFLAGS_r4_map4 := $(TOP_VARIANT_CFLAGS)
 RADIX_CFLAGS_r4_map16 := $(TOP_VARIANT_CFLAGS)
 RADIX_CFLAGS_r4_map1 := $(TOP_VARIANT_CFLAGS)

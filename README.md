@@ -150,7 +150,7 @@ soak figure describes the release RTL only.
 | Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines, on the earlier tree named in the wall-time row | `formal` |
 | Tests | every test passes | 189 of 189, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
 | Random soak, eight rings, decode and encode jobs, errors and retransmissions, release tree a3cb623 | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | lint, test and elab took 89 min on eight cores shared with a layout and two other builds; the mutant, coverage and proof steps of that run had not ended when this table was written, and the previous full run, on a tree before the engine and interleaver regrouping that is not in the history, took 110 min 48 s (479 min of CPU time); not met, see Known issues | `.ci/run` |
+| Wall time of `.ci/run` | half an hour on eight cores | lint, test and elab took 89 min on eight cores shared with a layout and two other builds; the mutant, coverage and proof steps of that run had not ended when this table was written, and the previous full run, on a tree before the engine and interleaver regrouping that is not in the history, took 110 min 48 s (479 min of CPU time). The two -Os builds were cut into 16 C++ files after these runs, and no full run has been timed since; not met, see Known issues | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -290,7 +290,7 @@ weakness, with its reason.
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time | `.ci/run` is past the half-hour aim: lint, test and elab alone took 89 min on a shared machine. Every test waits for the shared builds, and the two top-level builds compiled at -Os (default and r4_map8) each spend about 20 minutes in one C++ translation unit, while the other builds now compile at -O0. Splitting those units or starting each test when its own build is ready are the next steps |
+| CI wall time | `.ci/run` is past the half-hour aim, and lint, test and elab alone took 89 min on a shared machine. The two top-level builds compiled at -Os (default and r4_map8) spent about 20 minutes each in one or two large C++ files, because Verilator makes one file per build job. They are now cut into 16 files, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`). With three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 24 shared builds are made, so starting each test when its own build is ready is the next step |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Radix-4 closure | `make synth RADIX=4` (full size) has not been run, and hk_map at RADIX = 4 has not been laid out; at the layout build it is about 90,000 cells, past the 60,000 that this machine lays out, so it needs a reduced size or a split |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesizes to 41,380 cells against 43,149 before, and an eqy run to prove the two equivalent did not finish |
