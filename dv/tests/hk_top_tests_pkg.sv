@@ -91,6 +91,7 @@ package hk_top_tests_pkg;
   typedef class hk_post_watch;
   typedef class hk_idle_watch;
   typedef class hk_inject_sample;
+  typedef class hk_kill_watch;
 
   class hk_top_tests;
 
@@ -146,6 +147,9 @@ package hk_top_tests_pkg;
         "refill_expire": refill_expire();
         "refill_window": refill_window();
         "refill_post_window": refill_post_window();
+        "abort_burst_window": abort_burst_window(1'b0);
+        "abort_retx_window": abort_burst_window(1'b1);
+        "expiry_burst_window": expiry_burst_window();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -208,6 +212,15 @@ package hk_top_tests_pkg;
     extern task refill_expire();
     extern task refill_window();
     extern task refill_post_window();
+
+    // kills against the header of a burst
+    extern task header_in_cycle(hk_kill_watch watch, hk_tb_burst burst, longint unsigned cycle);
+    extern task abort_in_cycle(hk_kill_watch watch, hk_tb_ring ring, longint unsigned cycle,
+                               int port_delay);
+    extern function hk_tb_job kill_side_job(real ebn0_db);
+    extern task kill_follow_up(hk_tb_job killed, int ring, string what, output bit hung);
+    extern task abort_burst_window(bit retx);
+    extern task expiry_burst_window();
     extern task rings();
     extern task reset_rings();
     extern task reset_spill_transfer(bit refill);
@@ -317,5 +330,6 @@ package hk_top_tests_pkg;
   `include "hk_test_radix.svh"
   `include "hk_test_qpp.svh"
   `include "hk_test_refill.svh"
+  `include "hk_test_kill_burst.svh"
 
 endpackage

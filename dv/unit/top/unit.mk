@@ -23,6 +23,7 @@ TOP_DIRECTED += retx spill_race refill_ecc spill_err refill_err spill_abort
 TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire refill_window \
   refill_post_window
 TOP_DIRECTED += enc_abort recover_expiry_burst
+TOP_DIRECTED += abort_burst_window abort_retx_window expiry_burst_window
 TOP_DIRECTED += global_regs idle inject
 TOP_RANDOM := random
 
