@@ -397,6 +397,24 @@ their cases as three tests each.
      - as ``top_refill_window``, with the abort in every cycle from 6 before
        to 8 after the specified posting time, so that some aborts come before
        the refill order and some after it
+   * - ``top_abort_burst_window``
+     - one decode job of ring 0 per offset, aborted in every cycle from 4
+       before to 24 after its burst header is accepted, while ring 1 has a
+       burst just before and one just after it on the stream: one ABORTED
+       record within 2,000 cycles, ring 1's jobs and a new job on the killed
+       job's process decoded as the model gives them, and the burst counted
+       in DROPPED only when the abort came no later than the header's lookup
+   * - ``top_abort_retx_window``
+     - as ``top_abort_burst_window``, with each killed job a retransmission
+       of an image that failed its CRC, so that the header's lookup reads a
+       stored process
+   * - ``top_expiry_burst_window``
+     - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
+       cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
+       bursts just before and after it: a job bound by its header decodes as
+       the model gives it, an expired one ends NO_BURST with its burst counted
+       in DROPPED, headers before the limit always bind and from 63 cycles
+       after it never do, and a new job on the same process then decodes
    * - ``top_reset_spill_write``, ``top_reset_refill``
      - reset while spill write bursts, or refill read beats, are in flight
    * - ``top_short``
