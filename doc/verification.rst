@@ -403,7 +403,9 @@ their cases as three tests each.
        burst just before and one just after it on the stream: one ABORTED
        record within 2,000 cycles, ring 1's jobs and a new job on the killed
        job's process decoded as the model gives them, and the burst counted
-       in DROPPED only when the abort came no later than the header's lookup
+       in DROPPED only when the abort came no later than the header's lookup.
+       A second pass sends the header right after ring 1's burst, without an
+       idle cycle, and aborts from 3 to 24 cycles after it
    * - ``top_abort_retx_window``
      - as ``top_abort_burst_window``, with each killed job a retransmission
        of an image that failed its CRC, so that the header's lookup reads a

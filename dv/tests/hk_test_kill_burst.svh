@@ -110,8 +110,8 @@ endtask
 
 // the access phase of the abort falls in the given cycle when port_delay is right
 task hk_top_tests::abort_in_cycle(hk_kill_watch watch, hk_tb_ring ring, longint unsigned cycle,
-                                  int port_delay);
-  @(negedge env.ctl.clk);
+                                  int port_delay, bit at_negedge = 1'b0);
+  if (!at_negedge) @(negedge env.ctl.clk);
   while (watch.now + longint'(port_delay) < cycle) @(negedge env.ctl.clk);
   env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
 endtask
@@ -147,14 +147,15 @@ endtask
 // just after it on the stream. The killed job must end with one ABORTED
 // record within the recovery bound, ring 1's jobs and a new job on the
 // killed job's process must decode as the model says, and the burst counts
-// as dropped only when the abort may have come before its lookup. With retx
-// set the killed job is a retransmission of an image that failed its CRC.
+// as dropped only when the abort may have come before its lookup. In the
+// first pass the stream is idle before the header, which is placed ahead. In
+// the second the header follows ring 1's burst without a gap, and the abort
+// is timed from the header once it is seen, so it starts at the lookup. With
+// retx set the killed job is a retransmission of an image that failed its
+// CRC.
 task hk_top_tests::abort_burst_window(bit retx);
   hk_kill_watch watch;
   hk_tb_ring ring;
-  bit covered[int];
-  int total;
-  int runs;
   int port_delay;
   longint worst;
   bit hung;
@@ -165,178 +166,222 @@ task hk_top_tests::abort_burst_window(bit retx);
   ring  = env.rings[0];
   watch = new(env);
   watch.start();
-
-  total = KILL_LAST - KILL_FIRST + 1;
-  runs = 0;
   worst = -1;
   hung = 1'b0;
 
   // cycles from the call of the abort write to its access phase, corrected by each run
   port_delay = 3;
 
-  while (covered.size() < total && runs < KILL_TRIES * total && !hung) begin
-    hk_job_cfg cfg;
-    hk_tb_job first;
-    hk_tb_job killed;
-    hk_tb_job leading;
-    hk_tb_job trailing;
-    hk_tb_job batch[$];
-    bit payload[$];
-    bit [31:0] dropped_before;
-    bit [31:0] dropped_after;
-    bit [31:0] value;
-    longint unsigned header;
-    int offset;
-    int seen;
-    int dropped;
-    int records_before;
-    int waited;
+  for (int pass = 0; pass < 2 && !hung; pass++) begin
+    bit covered[int];
+    int first_offset;
+    int total;
+    int runs;
 
-    offset = KILL_FIRST;
-    while (covered.exists(offset)) offset++;
+    first_offset = pass == 0 ? KILL_FIRST : KILL_BOUND_FROM;
+    total = KILL_LAST - first_offset + 1;
+    runs = 0;
+    while (covered.size() < total && runs < KILL_TRIES * total && !hung) begin
+      hk_job_cfg cfg;
+      hk_tb_job first;
+      hk_tb_job killed;
+      hk_tb_job leading;
+      hk_tb_job trailing;
+      hk_tb_job batch[$];
+      bit payload[$];
+      bit [31:0] dropped_before;
+      bit [31:0] dropped_after;
+      bit [31:0] value;
+      longint unsigned header;
+      int offset;
+      int seen;
+      int dropped;
+      int records_before;
+      int waited;
 
-    // the image that the retransmission combines into
-    cfg = env.decode_cfg(KILL_K, engines(), 3, 0, 0.5);
-    env.place(cfg);
-    if (retx) begin
-      cfg.max_half = 2;
-      random_payload(cfg, payload);
-      first = coded_job(cfg, payload, -1.0);
-      env.submit(first, 0);
-      batch = {first};
-      env.wait_jobs(batch, KILL_JOB_LIMIT, "first transmission");
-      if (first.expected.crc_ok) begin
-        hk_tb_log::note($sformatf("run %0d: first transmission passed its CRC, no image kept", runs
-                        ));
+      offset = first_offset;
+      while (covered.exists(offset)) offset++;
+
+      // the image that the retransmission combines into
+      cfg = env.decode_cfg(KILL_K, engines(), 3, 0, 0.5);
+      env.place(cfg);
+      if (retx) begin
+        cfg.max_half = 2;
+        random_payload(cfg, payload);
+        first = coded_job(cfg, payload, -1.0);
+        env.submit(first, 0);
+        batch = {first};
+        env.wait_jobs(batch, KILL_JOB_LIMIT, "first transmission");
+        if (first.expected.crc_ok) begin
+          hk_tb_log::note(
+              $sformatf(
+              "pass %0d run %0d: first transmission passed its CRC, no image kept", pass, runs));
+        end
+        killed = coded_job(retransmission(cfg), payload, 0.0);
+      end else begin
+        killed = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
       end
-      killed = coded_job(retransmission(cfg), payload, 0.0);
-    end else begin
-      killed = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
-    end
-    killed.auto_burst = 1'b0;
-    killed.expected   = env.model.record(killed.cfg, 0, ST_ABORTED);
-    env.model.invalidate(killed.cfg.proc);
+      killed.auto_burst = 1'b0;
+      killed.expected   = env.model.record(killed.cfg, 0, ST_ABORTED);
+      env.model.invalidate(killed.cfg.proc);
 
-    leading  = kill_side_job(4.0);
-    trailing = kill_side_job(4.0);
-    env.submit(killed, 0);
-    env.submit(leading, 1);
-    env.submit(trailing, 1);
-    env.wait_fetched(killed);
-    env.wait_fetched(leading);
-    env.wait_fetched(trailing);
+      // each job is submitted before the next is placed, so that they take other processes
+      env.submit(killed, 0);
+      leading = kill_side_job(4.0);
+      env.submit(leading, 1);
+      trailing = kill_side_job(4.0);
+      env.submit(trailing, 1);
+      env.wait_fetched(killed);
+      env.wait_fetched(leading);
+      env.wait_fetched(trailing);
 
-    env.apb.read(REG_DROPPED, dropped_before);
-    records_before = ring.records;
-    env.source.push(leading.burst);
-    env.wait_source();
-
-    // no polling on the register port while the abort is placed
-    ring.hold_cq = 1'b1;
-    env.rings[1].hold_cq = 1'b1;
-    env.wait_cycles(32);
-    watch.arm(ring.reg_addr(RING_CTRL));
-    header = watch.now + longint'(KILL_HEADER_LEAD);
-    fork
-      begin
-        header_in_cycle(watch, killed.burst, header);
-        env.source.push(trailing.burst);
+      env.apb.read(REG_DROPPED, dropped_before);
+      records_before = ring.records;
+      if (pass == 0) begin
+        env.source.push(leading.burst);
+        env.wait_source();
       end
-    join_none
-    abort_in_cycle(watch, ring, header + longint'(offset), port_delay);
-    ring.hold_cq = 1'b0;
-    env.rings[1].hold_cq = 1'b0;
 
-    batch = {killed};
-    env.wait_jobs(batch, KILL_JOB_LIMIT, $sformatf("job aborted at offset %0d", offset));
-    waited = 0;
-    while (watch.header(
-        killed
-    ) == 0 && waited < KILL_JOB_LIMIT) begin
-      env.wait_cycles(1);
-      waited++;
-    end
-    if (watch.kill == 0 || watch.header(killed) == 0) begin
-      hk_tb_log::error($sformatf(
-                       "run %0d, offset %0d: abort in cycle %0d, header in cycle %0d",
-                       runs,
-                       offset,
-                       watch.kill,
-                       watch.header(
-                           killed
-                       )
-                       ));
-      hung = 1'b1;
-      break;
-    end
-    seen = int'(longint'(watch.kill) - longint'(watch.header(killed)));
-    port_delay += int'(longint'(watch.kill) - longint'(header + longint'(offset)));
-    if (port_delay < 1) port_delay = 1;
-    recovery_measure($sformatf("abort %0d cycles from the header", seen), watch.bench(watch.kill),
-                     killed, worst);
+      // no polling on the register port while the abort is placed
+      ring.hold_cq = 1'b1;
+      env.rings[1].hold_cq = 1'b1;
+      env.wait_cycles(32);
+      watch.arm(ring.reg_addr(RING_CTRL));
+      if (pass == 0) begin
+        header = watch.now + longint'(KILL_HEADER_LEAD);
+        fork
+          begin
+            header_in_cycle(watch, killed.burst, header);
+            env.source.push(trailing.burst);
+          end
+        join_none
+      end else begin
+        fork
+          begin
+            env.source.send(leading.burst, 1'b0);
+            env.source.send(killed.burst, 1'b1);
+            env.source.push(trailing.burst);
+          end
+        join_none
+        waited = 0;
+        @(negedge env.ctl.clk);
+        while (watch.header(
+            killed
+        ) == 0 && waited < KILL_JOB_LIMIT) begin
+          @(negedge env.ctl.clk);
+          waited++;
+        end
+        header = watch.header(killed);
+      end
+      if (header != 0)
+        abort_in_cycle(watch, ring, header + longint'(offset), port_delay, pass == 1);
+      ring.hold_cq = 1'b0;
+      env.rings[1].hold_cq = 1'b0;
 
-    waited = 0;
-    do begin
-      env.wait_cycles(20);
-      env.apb.read(ring.reg_addr(RING_STATUS), value);
-      waited += 20;
-    end while (!value[0] && waited < 4000);
-    hk_tb_log::check(value[0] == 1'b1, $sformatf(
-                     "offset %0d: ring 0 RING_STATUS reads %08h after the abort", seen, value));
-    env.apb.write(ring.reg_addr(RING_STATUS), 32'h1);
-    env.apb.write(ring.reg_addr(RING_CTRL), ring.ctrl_value(1'b1));
+      batch = {killed};
+      env.wait_jobs(batch, KILL_JOB_LIMIT, $sformatf(
+                    "pass %0d: job aborted at offset %0d", pass, offset));
+      waited = 0;
+      while (watch.header(
+          killed
+      ) == 0 && waited < KILL_JOB_LIMIT) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (watch.kill == 0 || watch.header(killed) == 0) begin
+        hk_tb_log::error($sformatf(
+                         "pass %0d run %0d, offset %0d: abort in cycle %0d, header in cycle %0d",
+                         pass,
+                         runs,
+                         offset,
+                         watch.kill,
+                         watch.header(
+                             killed
+                         )
+                         ));
+        hung = 1'b1;
+        break;
+      end
+      seen = int'(longint'(watch.kill) - longint'(watch.header(killed)));
+      port_delay += int'(longint'(watch.kill) - longint'(header + longint'(offset)));
+      if (port_delay < 1) port_delay = 1;
+      recovery_measure($sformatf("pass %0d: abort %0d cycles from the header", pass, seen),
+                       watch.bench(watch.kill), killed, worst);
 
-    // ring 1 goes on past the killed burst
-    batch = {leading, trailing};
-    env.wait_jobs(batch, KILL_JOB_LIMIT, $sformatf(
-                  "ring 1 jobs around the abort %0d cycles from the header", seen));
-    if (!env.all_done(batch)) begin
-      hk_tb_log::error($sformatf(
-                       "offset %0d: abort in cycle %0d, header in cycle %0d, ring 1 stalls",
-                       seen,
-                       watch.bench(
-                           watch.kill
-                       ),
-                       watch.bench(
-                           watch.header(killed)
-                       )
-                       ));
-      hung = 1'b1;
-      break;
-    end
+      waited = 0;
+      do begin
+        env.wait_cycles(20);
+        env.apb.read(ring.reg_addr(RING_STATUS), value);
+        waited += 20;
+      end while (!value[0] && waited < 4000);
+      hk_tb_log::check(
+          value[0] == 1'b1, $sformatf(
+          "pass %0d offset %0d: ring 0 RING_STATUS reads %08h after the abort", pass, seen, value));
+      env.apb.write(ring.reg_addr(RING_STATUS), 32'h1);
+      env.apb.write(ring.reg_addr(RING_CTRL), ring.ctrl_value(1'b1));
 
-    kill_follow_up(killed, 0, $sformatf("new data after the abort %0d cycles from the header", seen
-                   ), hung);
-    if (hung) begin
-      hk_tb_log::error($sformatf("offset %0d: ring 0 stalls after the abort", seen));
-      break;
-    end
-
-    // one record for the killed job and one for the job after it
-    env.wait_cycles(200);
-    hk_tb_log::check(
-        ring.records - records_before == 2, $sformatf(
-        "offset %0d: %0d records on ring 0, 2 expected", seen, ring.records - records_before));
-
-    env.apb.read(REG_DROPPED, dropped_after);
-    dropped = int'(dropped_after - dropped_before);
-    hk_tb_log::check(dropped == 0 || (dropped == 1 && seen < KILL_BOUND_FROM), $sformatf(
-                     "offset %0d: DROPPED went up by %0d", seen, dropped));
-    env.dropped_expected += dropped;
-    hk_tb_log::note($sformatf(
-                    "run %0d: abort %0d cycles from the header, burst %s, call lead %0d",
-                    runs,
-                    seen,
-                    dropped != 0 ? "dropped" : "bound",
-                    port_delay
+      // ring 1 goes on past the killed burst
+      batch = {leading, trailing};
+      env.wait_jobs(batch, KILL_JOB_LIMIT, $sformatf(
+                    "pass %0d: ring 1 jobs around the abort %0d cycles from the header", pass, seen
                     ));
+      if (!env.all_done(batch)) begin
+        hk_tb_log::error($sformatf(
+                         "pass %0d offset %0d: abort in cycle %0d, header in cycle %0d, ring 1 stalls",
+                         pass,
+                         seen,
+                         watch.bench(
+                             watch.kill
+                         ),
+                         watch.bench(
+                             watch.header(killed)
+                         )
+                         ));
+        hung = 1'b1;
+        break;
+      end
 
-    if (seen >= KILL_FIRST && seen <= KILL_LAST) covered[seen] = 1'b1;
-    runs++;
+      kill_follow_up(killed, 0, $sformatf(
+                     "pass %0d: new data after the abort %0d cycles from the header", pass, seen),
+                     hung);
+      if (hung) begin
+        hk_tb_log::error($sformatf("pass %0d offset %0d: ring 0 stalls after the abort", pass, seen
+                         ));
+        break;
+      end
+
+      // one record for the killed job and one for the job after it
+      env.wait_cycles(200);
+      hk_tb_log::check(ring.records - records_before == 2, $sformatf(
+                       "pass %0d offset %0d: %0d records on ring 0, 2 expected",
+                       pass,
+                       seen,
+                       ring.records - records_before
+                       ));
+
+      env.apb.read(REG_DROPPED, dropped_after);
+      dropped = int'(dropped_after - dropped_before);
+      hk_tb_log::check(dropped == 0 || (dropped == 1 && seen < KILL_BOUND_FROM), $sformatf(
+                       "pass %0d offset %0d: DROPPED went up by %0d", pass, seen, dropped));
+      env.dropped_expected += dropped;
+      hk_tb_log::note($sformatf(
+                      "pass %0d run %0d: abort %0d cycles from the header, burst %s, call lead %0d",
+                      pass,
+                      runs,
+                      seen,
+                      dropped != 0 ? "dropped" : "bound",
+                      port_delay
+                      ));
+
+      if (seen >= first_offset && seen <= KILL_LAST) covered[seen] = 1'b1;
+      runs++;
+    end
+
+    hk_tb_log::check(
+        covered.size() == total, $sformatf(
+        "pass %0d: aborts hit %0d of the %0d offsets in %0d runs", pass, covered.size(), total, runs
+        ));
   end
-
-  hk_tb_log::check(covered.size() == total, $sformatf(
-                   "aborts hit %0d of the %0d offsets in %0d runs", covered.size(), total, runs));
   $display("RECOVERY abort_burst_window %0d", worst);
   env.wait_source();
   env.finish();

@@ -216,7 +216,7 @@ package hk_top_tests_pkg;
     // kills against the header of a burst
     extern task header_in_cycle(hk_kill_watch watch, hk_tb_burst burst, longint unsigned cycle);
     extern task abort_in_cycle(hk_kill_watch watch, hk_tb_ring ring, longint unsigned cycle,
-                               int port_delay);
+                               int port_delay, bit at_negedge = 1'b0);
     extern function hk_tb_job kill_side_job(real ebn0_db);
     extern task kill_follow_up(hk_tb_job killed, int ring, string what, output bit hung);
     extern task abort_burst_window(bit retx);
