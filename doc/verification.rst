@@ -405,7 +405,9 @@ their cases as three tests each.
        job's process decoded as the model gives them, and the burst counted
        in DROPPED only when the abort came no later than the header's lookup.
        A second pass sends the header right after ring 1's burst, without an
-       idle cycle, and aborts from 3 to 24 cycles after it
+       idle cycle, and aborts from 3 to 24 cycles after it. Both passes are
+       run again with a bus that answers in one cycle, so that the killed
+       job's record is written as early as the block allows
    * - ``top_abort_retx_window``
      - as ``top_abort_burst_window``, with each killed job a retransmission
        of an image that failed its CRC, so that the header's lookup reads a

@@ -150,9 +150,11 @@ endtask
 // as dropped only when the abort may have come before its lookup. In the
 // first pass the stream is idle before the header, which is placed ahead. In
 // the second the header follows ring 1's burst without a gap, and the abort
-// is timed from the header once it is seen, so it starts at the lookup. With
-// retx set the killed job is a retransmission of an image that failed its
-// CRC.
+// is timed from the header once it is seen, so it starts at the lookup. The
+// last two passes repeat these with a bus that answers in one cycle, so that
+// the killed job's record is written and its slot released as early as the
+// block allows. With retx set the killed job is a retransmission of an image
+// that failed its CRC.
 task hk_top_tests::abort_burst_window(bit retx);
   hk_kill_watch watch;
   hk_tb_ring ring;
@@ -172,15 +174,26 @@ task hk_top_tests::abort_burst_window(bit retx);
   // cycles from the call of the abort write to its access phase, corrected by each run
   port_delay = 3;
 
-  for (int pass = 0; pass < 2 && !hung; pass++) begin
+  for (int pass = 0; pass < 4 && !hung; pass++) begin
     bit covered[int];
+    bit back_to_back;
     int first_offset;
     int total;
     int runs;
 
-    first_offset = pass == 0 ? KILL_FIRST : KILL_BOUND_FROM;
+    back_to_back = pass % 2 == 1;
+    first_offset = back_to_back ? KILL_BOUND_FROM : KILL_FIRST;
+    if (pass == 2) begin
+      env.slave_cfg.latency_min  = 1;
+      env.slave_cfg.latency_max  = 1;
+      env.slave_cfg.ar_ready_pct = 100;
+      env.slave_cfg.aw_ready_pct = 100;
+      env.slave_cfg.w_ready_pct  = 100;
+      env.slave_cfg.r_valid_pct  = 100;
+      env.slave_cfg.b_valid_pct  = 100;
+    end
     total = KILL_LAST - first_offset + 1;
-    runs = 0;
+    runs  = 0;
     while (covered.size() < total && runs < KILL_TRIES * total && !hung) begin
       hk_job_cfg cfg;
       hk_tb_job first;
@@ -237,7 +250,7 @@ task hk_top_tests::abort_burst_window(bit retx);
 
       env.apb.read(REG_DROPPED, dropped_before);
       records_before = ring.records;
-      if (pass == 0) begin
+      if (!back_to_back) begin
         env.source.push(leading.burst);
         env.wait_source();
       end
@@ -247,7 +260,7 @@ task hk_top_tests::abort_burst_window(bit retx);
       env.rings[1].hold_cq = 1'b1;
       env.wait_cycles(32);
       watch.arm(ring.reg_addr(RING_CTRL));
-      if (pass == 0) begin
+      if (!back_to_back) begin
         header = watch.now + longint'(KILL_HEADER_LEAD);
         fork
           begin
@@ -274,7 +287,7 @@ task hk_top_tests::abort_burst_window(bit retx);
         header = watch.header(killed);
       end
       if (header != 0)
-        abort_in_cycle(watch, ring, header + longint'(offset), port_delay, pass == 1);
+        abort_in_cycle(watch, ring, header + longint'(offset), port_delay, back_to_back);
       ring.hold_cq = 1'b0;
       env.rings[1].hold_cq = 1'b0;
 
