@@ -60,7 +60,14 @@ module hk_softbuf_chk
     input proc_state_e [NUM_PROC-1:0]             table_state_q,
     input logic        [NUM_PROC-1:0][SLOT_W-1:0] table_slot_q,
     input logic                                   bind_busy_q,
+    input proc_t                                  bind_proc_q,
+    input proc_t                                  post_proc_q,
+    input proc_state_e [         1:0]             ahead_state_q,
+    input logic        [         1:0][SLOT_W-1:0] ahead_slot_q,
     input logic        [   SLOTS-1:0]             slot_fill_bound_q,
+    input logic        [   SLOTS-1:0]             slot_kill_q,
+    input logic                                   fill_kill_q,
+    input handle_t                                fill_handle_q,
 
     // spill and refill
     input logic                 spill_start,
@@ -240,6 +247,9 @@ module hk_softbuf_chk
     a_one_client :
     assert property (@(posedge clk) disable iff (!rst_n) !(cmb_inflight[s] && ld_inflight[s]));
 
+    a_slot_kill :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_kill_q[s] == kill_seen[slot_handle_q[s]]);
+
     a_clear_idle :
     assert property (@(posedge clk) disable iff (!rst_n) slot_clear[s] |-> !slot_busy[s] && !ram_en[s]);
 
@@ -369,6 +379,18 @@ module hk_softbuf_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         table_state_q[p] == PROC_SPILLING |-> spill_busy || spill_end_q);
   end
+
+  // registered reads of the process table and of the kills match the originals
+  a_bind_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_state_q[0] == table_state_q[bind_proc_q] && ahead_slot_q[0] == table_slot_q[bind_proc_q]);
+
+  a_post_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_state_q[1] == table_state_q[post_proc_q] && ahead_slot_q[1] == table_slot_q[post_proc_q]);
+
+  a_fill_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_kill_q == kill_seen[fill_handle_q]);
 
   // a refill reads only an image whose spill has had its last response
   a_refill_spilled :
@@ -520,7 +542,14 @@ bind hk_softbuf hk_softbuf_chk #(
     .table_state_q(u_ctrl.u_table.state_q),
     .table_slot_q(u_ctrl.u_table.slot_q),
     .bind_busy_q(u_ctrl.bind_busy_q),
+    .bind_proc_q(u_ctrl.bind_proc_q),
+    .post_proc_q(u_ctrl.post_proc_q),
+    .ahead_state_q(u_ctrl.u_table.ahead_state_q),
+    .ahead_slot_q(u_ctrl.u_table.ahead_slot_q),
     .slot_fill_bound_q(u_ctrl.slot_fill_bound_q),
+    .slot_kill_q(u_ctrl.slot_kill_q),
+    .fill_kill_q(u_ctrl.fill_kill_q),
+    .fill_handle_q(u_ctrl.fill_handle_q),
     .spill_start(spill_start),
     .spill_slot(spill_slot),
     .spill_proc(spill_proc),

@@ -4,7 +4,8 @@ module hk_proc_table
     localparam int PROCS  = hk_pkg::NUM_PROC,
     localparam int PROC_W = hk_pkg::PROC_W,
     localparam int SLOT_W = hk_pkg::SB_SLOT_W,
-    localparam int READS  = 5,
+    localparam int READS  = 3,
+    localparam int AHEAD  = 2,
     localparam int WRITES = 2
 ) (
     input logic clk,
@@ -13,6 +14,11 @@ module hk_proc_table
     input  logic        [READS-1:0][PROC_W-1:0] rd_proc,
     output proc_state_e [READS-1:0]             rd_state,
     output logic        [READS-1:0][SLOT_W-1:0] rd_slot,
+
+    // registered reads, addressed one cycle ahead with this cycle's writes passed through
+    input  logic        [AHEAD-1:0][PROC_W-1:0] ahead_proc,
+    output proc_state_e [AHEAD-1:0]             ahead_state_q,
+    output logic        [AHEAD-1:0][SLOT_W-1:0] ahead_slot_q,
 
     // port 0 wins when both name one process
     input logic        [WRITES-1:0]             wr_valid,
@@ -63,6 +69,26 @@ module hk_proc_table
     for (int port = 0; port < READS; port++) begin
       rd_state[port] = state_q[rd_proc[port]];
       rd_slot[port]  = slot_q[rd_proc[port]];
+    end
+  end
+
+  // An ahead read always equals the entry of the process it names in the next cycle, so its
+  // user sees no difference from a direct read and the table decode stays off its paths.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_state_q <= '{default: PROC_EMPTY};
+      ahead_slot_q  <= '0;
+    end else begin
+      for (int port = 0; port < AHEAD; port++) begin
+        ahead_state_q[port] <= state_q[ahead_proc[port]];
+        ahead_slot_q[port]  <= slot_q[ahead_proc[port]];
+        for (int write = WRITES - 1; write >= 0; write--) begin
+          if (wr_valid[write] && wr_proc[write] == ahead_proc[port]) begin
+            ahead_state_q[port] <= wr_state[write];
+            ahead_slot_q[port]  <= wr_slot[write];
+          end
+        end
+      end
     end
   end
 

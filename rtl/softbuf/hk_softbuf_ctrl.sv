@@ -91,6 +91,7 @@ module hk_softbuf_ctrl
 );
 
   localparam int READS = 5;
+  localparam int AHEAD = 2;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [SPILL_ADDR_W-1:0] spill_addr_t;
@@ -111,8 +112,9 @@ module hk_softbuf_ctrl
   logic        [    SLOTS-1:0]                   slot_fill_bound_q;
   logic        [    SLOTS-1:0]                   slot_fill_killed_q;
 
-  // process table
-  proc_t       [    READS-1:0]                   table_rd_proc;
+  // process table, bind and post reads registered
+  proc_t       [    AHEAD-1:0]                   table_ahead_proc;
+  proc_t       [READS-1:AHEAD]                   table_rd_proc;
   proc_state_e [    READS-1:0]                   table_rd_state;
   slot_t       [    READS-1:0]                   table_rd_slot;
 
@@ -198,6 +200,8 @@ module hk_softbuf_ctrl
   logic                                          op_post;
   logic                                          op_err;
   logic                                          op_corr;
+  logic                                          err_due;
+  logic                                          corr_due;
   slot_t                                         err_slot;
   slot_t                                         corr_slot;
   logic        [    SLOTS-1:0]                   err_ready;
@@ -213,6 +217,11 @@ module hk_softbuf_ctrl
 
   // kills and image releases seen
   logic        [JOB_SLOTS-1:0]                   kill_q;
+  logic        [    SLOTS-1:0]                   slot_kill_q;
+  logic                                          fill_kill_q;
+  logic                                          bind_kill_next;
+  logic                                          post_kill_next;
+  logic                                          fill_kill_next;
   logic                                          release_valid_q;
   proc_t                                         release_proc_q;
 
@@ -234,7 +243,7 @@ module hk_softbuf_ctrl
       .slot_image(slot_image_q),
       .slot_fill_bound(slot_fill_bound_q),
       .bind_handle(bind_handle_q),
-      .kill(kill_q),
+      .slot_kill(slot_kill_q),
       .is_image(is_image),
       .is_prep(is_prep),
       .is_bound(is_bound),
@@ -366,7 +375,7 @@ module hk_softbuf_ctrl
       .slot_killed_q(slot_killed_q),
       .slot_err_q(slot_err_q),
       .slot_corr_q(slot_corr_q),
-      .kill(kill_q),
+      .slot_kill(slot_kill_q),
       .close_any(close_any),
       .close_slot(close_slot),
       .err_ready(err_ready),
@@ -383,8 +392,8 @@ module hk_softbuf_ctrl
       .fill_killed(fill_killed),
       .fill_error(op_fill_error),
       .fill_handle(fill_handle_q),
-      .op_err(op_err),
-      .op_corr(op_corr),
+      .err_due(err_due),
+      .corr_due(corr_due),
       .bind_lost(bind_lost),
       .bind_handle_q(bind_handle_q),
       .bind_ack_status(bind_ack_status),
@@ -403,8 +412,11 @@ module hk_softbuf_ctrl
       .clk(clk),
       .rst_n(rst_n),
       .rd_proc(table_rd_proc),
-      .rd_state(table_rd_state),
-      .rd_slot(table_rd_slot),
+      .rd_state(table_rd_state[READS-1:AHEAD]),
+      .rd_slot(table_rd_slot[READS-1:AHEAD]),
+      .ahead_proc(table_ahead_proc),
+      .ahead_state_q(table_rd_state[AHEAD-1:0]),
+      .ahead_slot_q(table_rd_slot[AHEAD-1:0]),
       .wr_valid(table_wr_valid),
       .wr_proc(table_wr_proc),
       .wr_state(table_wr_state),
@@ -418,8 +430,10 @@ module hk_softbuf_ctrl
       .loc_rd_words(loc_rd_words)
   );
 
-  assign table_rd_proc[0] = bind_proc_q;
-  assign table_rd_proc[1] = post_proc_q;
+  // The bind and post decisions reach the event port, so their reads are addressed with the
+  // process their request register takes at the clock edge and come from registers.
+  assign table_ahead_proc[0] = bind_req_valid && bind_req_ready ? bind_req_proc : bind_proc_q;
+  assign table_ahead_proc[1] = post_valid && post_ready ? post_proc : post_proc_q;
   assign table_rd_proc[2] = release_proc_q;
   assign table_rd_proc[3] = spill_end_proc_q;
   assign table_rd_proc[4] = slot_proc_q[fill_slot_q];
@@ -433,7 +447,7 @@ module hk_softbuf_ctrl
 
   // a refill ends in a prefetched slot, or leaves the image where it was when its job never bound
   assign fill_live = table_rd_state[4] == PROC_FILLING;
-  assign fill_killed = slot_fill_killed_q[fill_slot_q] || kill_q[fill_handle_q];
+  assign fill_killed = slot_fill_killed_q[fill_slot_q] || fill_kill_q;
   assign fill_bound = slot_fill_bound_q[fill_slot_q];
   assign fill_ok = fill_live && !fill_killed && !fill_end_err_q;
 
@@ -447,8 +461,15 @@ module hk_softbuf_ctrl
   assign fill_post = op_post && post_refill && !kill[post_handle_q];
   assign fill_order = op_bind_fill || (op_post && post_refill);
 
+  // The kills of the jobs that the slots and the refill name reach the event port through the
+  // operation chain. Each is looked up from the kill port for the handle its register holds in
+  // the next cycle, so it equals kill_q at that handle and comes from one register.
+  assign bind_kill_next = kill[bind_handle_q];
+  assign post_kill_next = kill[post_handle_q];
+  assign fill_kill_next = op_bind_fill ? bind_kill_next : post_kill_next;
+
   // a failed prefetch ends its job with an error and lets go once the kill has come back
-  assign op_fill_release = rst_n && fill_owed_q && kill_q[fill_handle_q];
+  assign op_fill_release = rst_n && fill_owed_q && fill_kill_q;
 
   // release has no ready, and the refill order and release, close, bind and the end of a refill
   // own the event port in their cycle
@@ -457,18 +478,25 @@ module hk_softbuf_ctrl
   assign op_bind = rst_n && bind_go && !op_release && !op_close && !op_fill_release;
   assign op_bind_fill = rst_n && bind_fill_go && !op_release && !op_close;
   assign op_drop = rst_n && bind_drop_ready && !op_release && !op_close;
-  assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
-      && !op_drop && !op_fill_release;
+  assign op_fill_end = rst_n && fill_end_q && !op_release && !op_close && !op_fill_release && !bind_go
+      && !bind_fill_go && !bind_drop_ready;
   assign op_fill_error = op_fill_end && !fill_killed && fill_end_err_q && !fill_bound;
   assign op_spill_end = rst_n && spill_end_q && !op_release && !op_close && !op_bind && !op_bind_fill
       && !op_drop && !op_fill_end;
   assign op_spill = rst_n && bind_spill_go && !op_release && !op_close && !op_fill_end && !op_spill_end;
-  assign op_post = rst_n && post_go && !op_release && !op_close && !op_bind && !op_bind_fill && !op_drop
-      && !op_fill_end && !op_spill_end && !op_spill;
-  assign op_err = rst_n && |err_ready && !op_fill_release && !op_close && !op_bind && !fill_order
-      && !op_fill_end;
-  assign op_corr = rst_n && |corr_ready && !op_fill_release && !op_close && !op_bind && !fill_order
-      && !op_fill_end && !op_err;
+
+  // A post yields to every operation above. It is written from their requests, not from the
+  // operations, so that the refill order and the event port stay a few gates behind the
+  // decisions. A refill release holds back both a bind and the end of a refill.
+  assign op_post = rst_n && post_go && !op_release && !op_close && !bind_fill_go && !bind_drop_ready
+      && !bind_spill_go && !spill_end_q && (op_fill_release || (!bind_go && !fill_end_q));
+
+  // the event unit gives a refill order the port first, so its picks leave the order out
+  assign err_due = rst_n && |err_ready && !op_fill_release && !op_close && !op_bind && !op_fill_end;
+  assign corr_due = rst_n && |corr_ready && !op_fill_release && !op_close && !op_bind && !op_fill_end
+      && !err_due;
+  assign op_err = err_due && !fill_order;
+  assign op_corr = corr_due && !fill_order;
 
   // engine orders
   assign spill_start = op_spill || (op_post && post_spill);
@@ -543,6 +571,7 @@ module hk_softbuf_ctrl
         slot_handle_q[s] <= '0;
         slot_corr_q[s]   <= '0;
       end
+      slot_kill_q        <= '0;
       slot_image_q       <= '0;
       slot_failed_q      <= '0;
       slot_ended_q       <= '0;
@@ -555,6 +584,7 @@ module hk_softbuf_ctrl
         logic touched;
         logic [CORR_COUNT_W-1:0] corr_add;
         touched = 1'b0;
+        slot_kill_q[s] <= kill[slot_handle_q[s]];
 
         // table operations
         if (op_release && release_resident && release_slot == slot_t'(s) && !is_bound[s]) begin
@@ -577,6 +607,7 @@ module hk_softbuf_ctrl
             slot_state_q[s]  <= SLOT_BOUND;
             slot_proc_q[s]   <= bind_proc_q;
             slot_handle_q[s] <= bind_handle_q;
+            slot_kill_q[s]   <= bind_kill_next;
             slot_image_q[s]  <= 1'b1;
             slot_failed_q[s] <= 1'b0;
             slot_ended_q[s]  <= 1'b0;
@@ -596,6 +627,7 @@ module hk_softbuf_ctrl
           slot_state_q[s] <= SLOT_PREP;
           slot_proc_q[s] <= post_proc_q;
           slot_handle_q[s] <= post_handle_q;
+          slot_kill_q[s] <= post_kill_next;
           slot_fill_bound_q[s] <= 1'b0;
           touched = 1'b1;
         end
@@ -612,6 +644,7 @@ module hk_softbuf_ctrl
           slot_state_q[s]       <= SLOT_FILL;
           slot_proc_q[s]        <= op_bind_fill ? bind_proc_q : post_proc_q;
           slot_handle_q[s]      <= fill_handle;
+          slot_kill_q[s]        <= fill_kill_next;
           slot_image_q[s]       <= 1'b0;
           slot_addr_q[s]        <= loc_rd_addr;
           slot_words_q[s]       <= loc_rd_words;
@@ -619,7 +652,7 @@ module hk_softbuf_ctrl
           slot_fill_killed_q[s] <= 1'b0;
           touched = 1'b1;
         end else if (is_fill[s]) begin
-          if (kill_q[slot_handle_q[s]]) slot_fill_killed_q[s] <= 1'b1;
+          if (slot_kill_q[s]) slot_fill_killed_q[s] <= 1'b1;
           if (bind_busy_q && bind_handle_q == slot_handle_q[s] && bind_proc_q == slot_proc_q[s]
               && !slot_fill_killed_q[s]) begin
             slot_fill_bound_q[s] <= 1'b1;
@@ -641,12 +674,12 @@ module hk_softbuf_ctrl
           slot_state_q[s] <= SLOT_CLOSE;
           slot_ended_q[s] <= 1'b1;
         end
-        if (is_bound[s] && kill_q[slot_handle_q[s]]) begin
+        if (is_bound[s] && slot_kill_q[s]) begin
           slot_state_q[s]  <= SLOT_CLOSE;
           slot_killed_q[s] <= 1'b1;
           slot_err_q[s]    <= 1'b0;
         end
-        if (is_close[s] && kill_q[slot_handle_q[s]]) begin
+        if (is_close[s] && slot_kill_q[s]) begin
           slot_killed_q[s] <= 1'b1;
         end
 
@@ -654,7 +687,7 @@ module hk_softbuf_ctrl
         if ((is_bound[s] || is_close[s])
             && ((cmb_uncorr && cmb_ecc_slot == slot_t'(s)) || (ld_uncorr && ld_ecc_slot == slot_t'(s)))) begin
           slot_failed_q[s] <= 1'b1;
-          if (!slot_failed_q[s] && is_bound[s] && !kill_q[slot_handle_q[s]]) slot_err_q[s] <= 1'b1;
+          if (!slot_failed_q[s] && is_bound[s] && !slot_kill_q[s]) slot_err_q[s] <= 1'b1;
         end
         if (op_err && err_slot == slot_t'(s)) begin
           slot_err_q[s] <= 1'b0;
@@ -662,7 +695,7 @@ module hk_softbuf_ctrl
 
         corr_add = CORR_COUNT_W'(cmb_corr && cmb_ecc_slot == slot_t'(s))
             + CORR_COUNT_W'(ld_corr && ld_ecc_slot == slot_t'(s));
-        if (!(is_bound[s] || is_close[s]) || kill_q[slot_handle_q[s]] || slot_killed_q[s]) begin
+        if (!(is_bound[s] || is_close[s]) || slot_kill_q[s] || slot_killed_q[s]) begin
           slot_corr_q[s] <= '0;
         end else begin
           slot_corr_q[s] <= slot_corr_q[s] + corr_add - CORR_COUNT_W'(op_corr && corr_slot == slot_t'(s));
@@ -677,7 +710,9 @@ module hk_softbuf_ctrl
       spill_end_q <= 1'b0;
       fill_end_q  <= 1'b0;
       fill_owed_q <= 1'b0;
+      fill_kill_q <= 1'b0;
     end else begin
+      fill_kill_q <= fill_start ? fill_kill_next : kill[fill_handle_q];
       if (spill_done) begin
         spill_end_q <= 1'b1;
       end else if (op_spill_end) begin

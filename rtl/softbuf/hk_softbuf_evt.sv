@@ -9,14 +9,14 @@ module hk_softbuf_evt
     input logic rst_n,
 
     // slot records
-    input logic    [    SLOTS-1:0]                   is_bound,
-    input logic    [    SLOTS-1:0]                   is_close,
-    input logic    [    SLOTS-1:0]                   slot_busy,
-    input handle_t [    SLOTS-1:0]                   slot_handle_q,
-    input logic    [    SLOTS-1:0]                   slot_killed_q,
-    input logic    [    SLOTS-1:0]                   slot_err_q,
-    input logic    [    SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q,
-    input logic    [JOB_SLOTS-1:0]                   kill,
+    input logic    [SLOTS-1:0]                   is_bound,
+    input logic    [SLOTS-1:0]                   is_close,
+    input logic    [SLOTS-1:0]                   slot_busy,
+    input handle_t [SLOTS-1:0]                   slot_handle_q,
+    input logic    [SLOTS-1:0]                   slot_killed_q,
+    input logic    [SLOTS-1:0]                   slot_err_q,
+    input logic    [SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q,
+    input logic    [SLOTS-1:0]                   slot_kill,
 
     // slots with an event due
     output logic              close_any,
@@ -37,8 +37,8 @@ module hk_softbuf_evt
     input logic    fill_killed,
     input logic    fill_error,
     input handle_t fill_handle,
-    input logic    op_err,
-    input logic    op_corr,
+    input logic    err_due,
+    input logic    corr_due,
     input logic    bind_lost,
     input handle_t bind_handle_q,
     input status_e bind_ack_status,
@@ -73,7 +73,7 @@ module hk_softbuf_evt
     close_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       close_ready[s] = is_close[s] && !slot_busy[s]
-          && (slot_killed_q[s] || (!kill[slot_handle_q[s]] && slot_corr_q[s] == '0));
+          && (slot_killed_q[s] || (!slot_kill[s] && slot_corr_q[s] == '0));
       if (close_ready[s]) begin
         close_any  = 1'b1;
         close_slot = slot_t'(s);
@@ -86,9 +86,9 @@ module hk_softbuf_evt
     err_slot  = '0;
     corr_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      err_ready[s] = is_bound[s] && slot_err_q[s] && !kill[slot_handle_q[s]];
+      err_ready[s] = is_bound[s] && slot_err_q[s] && !slot_kill[s];
       corr_ready[s] = (is_bound[s] || is_close[s]) && !slot_killed_q[s] && slot_corr_q[s] != '0
-          && !kill[slot_handle_q[s]];
+          && !slot_kill[s];
       if (err_ready[s]) err_slot = slot_t'(s);
       if (corr_ready[s]) corr_slot = slot_t'(s);
     end
@@ -116,11 +116,11 @@ module hk_softbuf_evt
       evt.kind   = fill_killed ? EVT_RELEASED : fill_error ? EVT_ERROR : EVT_PASS;
       evt.handle = fill_handle;
       evt.status = fill_error ? ST_AXI_ERR : ST_OK;
-    end else if (op_err) begin
+    end else if (err_due) begin
       evt.kind   = EVT_ERROR;
       evt.handle = slot_handle_q[err_slot];
       evt.status = ST_ECC_ERR;
-    end else if (op_corr) begin
+    end else if (corr_due) begin
       evt.kind   = EVT_ECC_CORR;
       evt.handle = slot_handle_q[corr_slot];
     end else begin

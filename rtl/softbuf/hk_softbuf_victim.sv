@@ -15,12 +15,12 @@ module hk_softbuf_victim
     input logic [SLOT_W-1:0] used_slot,
 
     // slot records
-    input slot_state_e [    SLOTS-1:0] slot_state,
-    input handle_t     [    SLOTS-1:0] slot_handle,
-    input logic        [    SLOTS-1:0] slot_image,
-    input logic        [    SLOTS-1:0] slot_fill_bound,
-    input handle_t                     bind_handle,
-    input logic        [JOB_SLOTS-1:0] kill,
+    input slot_state_e [SLOTS-1:0] slot_state,
+    input handle_t     [SLOTS-1:0] slot_handle,
+    input logic        [SLOTS-1:0] slot_image,
+    input logic        [SLOTS-1:0] slot_fill_bound,
+    input handle_t                 bind_handle,
+    input logic        [SLOTS-1:0] slot_kill,
 
     // slot classes
     output logic [SLOTS-1:0] is_image,
@@ -58,7 +58,7 @@ module hk_softbuf_victim
       is_close[s] = slot_state[s] == SLOT_CLOSE;
       is_fill[s] = slot_state[s] == SLOT_FILL;
       prep_hit[s] = is_prep[s] && slot_handle[s] == bind_handle;
-      prep_killed[s] = is_prep[s] && kill[slot_handle[s]];
+      prep_killed[s] = is_prep[s] && slot_kill[s];
       if ((is_prep[s] || is_fill[s]) && !slot_fill_bound[s]) prep_count++;
     end
   end
