@@ -72,8 +72,8 @@ module hk_proc_table
     end
   end
 
-  // An ahead read always equals the entry of the process it names in the next cycle, so its
-  // user sees no difference from a direct read and the table decode stays off its paths.
+  // An ahead read holds the entry of the process named a cycle earlier, with that cycle's write,
+  // so it equals a direct read when its user names the process it is about to register.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ahead_state_q <= '{default: PROC_EMPTY};
