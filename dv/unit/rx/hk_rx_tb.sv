@@ -353,13 +353,14 @@ module hk_rx_tb;
     repeat (j.exp_lt.size()) j.got_lt.push_back(EMPTY);
   endfunction
 
-  // kill as the job queue does, and make every holder release in time
-  task automatic kill_job(rx_job j);
+  // Kill as the job queue does, from the next negative edge or, when called at one with now
+  // set, from that edge, and make every holder release in time.
+  task automatic kill_job(rx_job j, bit now = 0);
     int p;
     bit loaded;
     if (j.killed || j.finished) return;
     j.killed = 1;
-    j.kill_time = cycle + 1;
+    j.kill_time = now ? cycle : cycle + 1;
     p = j.cfg.proc;
     loaded = j.loaded;
 
@@ -374,7 +375,7 @@ module hk_rx_tb;
     end else if (j.refilled) begin
       in_memory[p] = 1;
     end
-    @(negedge clk);
+    if (!now) @(negedge clk);
     kill_vec[j.handle] = 1'b1;
     j.rm_held_at_kill  = j.rm_holds;
     j.sb_held_at_kill  = j.sb_holds;
@@ -384,6 +385,47 @@ module hk_rx_tb;
       begin
         @(negedge clk);
         if (j.loaded && !loaded) keep_image(j);
+      end
+    join_none
+  endtask
+
+  // kill seen from the cycle that starts the given number of cycles after the next clock edge
+  task automatic kill_later(rx_job j, int cycles);
+    fork
+      begin
+        repeat (cycles) @(negedge clk);
+        kill_job(j);
+      end
+    join_none
+  endtask
+
+  // Kill raised in the cycle in which the soft buffer writes the job's handle into a slot, by a
+  // prefetch, a bind or a bind that orders a refill. The kill reaches the soft buffer's decisions
+  // only a cycle later, so the write still happens.
+  typedef enum int {
+    AT_PREFETCH,
+    AT_BIND,
+    AT_BIND_FILL
+  } slot_write_e;
+
+  function automatic bit slot_write(slot_write_e kind, int h);
+    case (kind)
+      AT_PREFETCH:
+      return u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_found
+          && u_softbuf.u_ctrl.post_handle_q == handle_t'(h);
+      AT_BIND:
+      return u_softbuf.u_ctrl.op_bind && !u_softbuf.u_ctrl.bind_lost
+          && u_softbuf.u_ctrl.bind_handle_q == handle_t'(h);
+      default: return u_softbuf.u_ctrl.op_bind_fill && u_softbuf.u_ctrl.bind_handle_q == handle_t'(h);
+    endcase
+  endfunction
+
+  task automatic kill_at_slot_write(rx_job j, slot_write_e kind);
+    fork
+      begin
+        do @(negedge clk);
+        while (!j.killed && !j.finished && !(j.handle >= 0 && slot_write(kind, j.handle)));
+        kill_job(j, 1);
       end
     join_none
   endtask
@@ -790,6 +832,7 @@ module hk_rx_tb;
     @(negedge clk);
     bind_bus.req_valid = 1'b0;
     if (j.kill_at_bind) kill_job(j);
+    if (j.kill_after_bind >= 0) kill_later(j, j.kill_after_bind);
     while (rst_n && !j.killed) begin
       @(posedge clk);
       if (bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(j.handle)) break;
@@ -1004,7 +1047,10 @@ module hk_rx_tb;
       EVT_TAKE: begin
         check(!(from_softbuf ? j.sb_holds : j.rm_holds), $sformatf(
               "%s: second take of job %0d", unit, j.id));
-        check(!killed, $sformatf("%s: take of killed job %0d", unit, j.id));
+        // Only a prefetch order must see the kill in the cycle it rises. Once a burst has asked
+        // for its slot, the soft buffer acts on the kill a cycle late, as the rate matcher does.
+        check(!(from_softbuf && j.bound ? kill_seen[e.handle] : killed), $sformatf(
+              "%s: take of killed job %0d", unit, j.id));
         if (from_softbuf) begin
           j.sb_holds  = 1;
           j.sb_passed = 0;
@@ -1925,6 +1971,103 @@ module hk_rx_tb;
     release_all();
   endtask
 
+  // With every slot holding an image, a post spills one and prefetches nothing. The burst starts
+  // once that spill has ended, so that the bind finds the slot free and writes the job's handle
+  // over that of the slot's last job. The job is killed in the cycle of that write.
+  task automatic kill_in_spilled_slot(bit retx);
+    int earlier;
+    longint limit;
+    rx_job j;
+    rx_job jobs[$];
+    for (int p = 50; p < 54; p++) run_one(make_job(small_cfg(p, 0), 0));
+    new_process(54);
+    check(in_memory[50], "process 50 spilled");
+    j = make_job(retx ? small_retx(50) : small_cfg(55, 0), 0);
+    earlier = spill_log.size();
+    post(j);
+    limit = cycle + 100000;
+    while ((spill_log.size() == earlier || spilling[spill_log[$]]) && cycle < limit) @(posedge clk);
+    check(spill_log.size() > earlier, "the post spilled an image");
+    kill_at_slot_write(j, retx ? AT_BIND_FILL : AT_BIND);
+    jobs = '{j};
+    burst_q.push_back(j);
+    wait_done(jobs, 200000);
+    check(j.killed && j.finished, retx ? "kill at the bind that orders the refill" :
+                                         "kill at the bind into a spilled slot");
+    release_all();
+  endtask
+
+  // A job is killed in the cycle in which the soft buffer writes its handle into a slot: a
+  // prefetch, a bind into the prefetched slot, a bind into a slot that held another job, and a
+  // bind that orders a refill.
+  task automatic test_slot_kill();
+    int at_prefetch;
+    int at_bind;
+    int at_bind_fill;
+    rx_job j;
+    test_name = "slot_kill";
+    knobs(0, 100, 100);
+    release_all();
+    at_prefetch  = reach[REACH_KILL_AT_PREFETCH];
+    at_bind      = reach[REACH_KILL_AT_BIND];
+    at_bind_fill = reach[REACH_KILL_AT_BIND_FILL];
+
+    j = make_job(small_cfg(48, 0), 0);
+    kill_at_slot_write(j, AT_PREFETCH);
+    run_one_killed(j);
+    check(j.killed && j.finished && !j.bound, "kill at the prefetch");
+    release_all();
+
+    j = make_job(small_cfg(49, 0), 0);
+    kill_at_slot_write(j, AT_BIND);
+    run_one_killed(j);
+    check(j.killed && j.finished, "kill at the bind into the prefetched slot");
+    release_all();
+
+    // a new job may draw the handle that the slot held before, which is no change, so that case
+    // is tried again
+    for (int attempt = 0; attempt < 3 && reach[REACH_KILL_AT_BIND] == at_bind; attempt++) begin
+      kill_in_spilled_slot(0);
+    end
+    kill_in_spilled_slot(1);
+
+    check(reach[REACH_KILL_AT_PREFETCH] > at_prefetch, "a kill in the cycle of a prefetch");
+    check(reach[REACH_KILL_AT_BIND] > at_bind, "a kill in the cycle of a bind into another slot");
+    check(reach[REACH_KILL_AT_BIND_FILL] > at_bind_fill, "a kill in the cycle of a refill bind");
+  endtask
+
+  // A burst is killed while the rate matcher waits for the job's context, and the kill is
+  // lifted as soon as no unit holds the job, which may be before the context arrives. The job
+  // that follows must still be combined and loaded.
+  task automatic test_ctx_kill();
+    localparam int WINDOW = 40;
+    int delay_max;
+    int at_ctx_kill;
+    rx_job j;
+    rx_job next;
+    rx_job jobs[$];
+    test_name = "ctx_kill";
+    knobs(0, 100, 100);
+    release_all();
+    delay_max = ctx_delay_max;
+    ctx_delay_max = 24;
+    at_ctx_kill = ctx_kills;
+    for (int t = 0; t <= WINDOW; t++) begin
+      j = make_job(small_cfg(56, 0), 0);
+      j.kill_after_bind = t;
+      jobs = '{j};
+      run_jobs(jobs, 20000);
+      check(j.finished, $sformatf("kill %0d cycles after the bind request", t));
+      next = make_job(small_cfg(57, 0), 0);
+      jobs = '{next};
+      run_jobs(jobs, 20000);
+      expect_loaded(next);
+      release_all();
+    end
+    ctx_delay_max = delay_max;
+    check(ctx_kills > at_ctx_kill, "a kill while the rate matcher waits for a context");
+  endtask
+
   // request acceptance, refill beat gaps and refill read latency of the memory
   task automatic memory_pace(int ready_pct, int gap_pct, int latency_max);
     dma_ready_pct = ready_pct;
@@ -2051,10 +2194,16 @@ module hk_rx_tb;
     REACH_REFILL_BIND,
     REACH_REFILL_WAIT,
     REACH_ODD_SPILL,
+    REACH_KILL_AT_PREFETCH,
+    REACH_KILL_AT_BIND,
+    REACH_KILL_AT_BIND_FILL,
     REACH_COUNT
   } reach_e;
 
   int reach[REACH_COUNT];
+
+  // cycles in which the rate matcher waits for the context of a killed job, for ctx_kill alone
+  int ctx_kills;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -2092,6 +2241,16 @@ module hk_rx_tb;
           && u_softbuf.u_ctrl.table_rd_state[0] == hk_softbuf_pkg::PROC_SPILLING)
         reach[REACH_REFILL_WAIT]++;
       if (u_softbuf.spill_start && u_softbuf.spill_words[0]) reach[REACH_ODD_SPILL]++;
+      if (u_softbuf.u_ctrl.op_post && u_softbuf.u_ctrl.post_found
+          && kill_vec[u_softbuf.u_ctrl.post_handle_q])
+        reach[REACH_KILL_AT_PREFETCH]++;
+      if (u_softbuf.u_ctrl.op_bind && !u_softbuf.u_ctrl.bind_lost
+          && kill_vec[u_softbuf.u_ctrl.bind_handle_q] && u_softbuf.u_ctrl.bind_handle_q
+          != u_softbuf.u_ctrl.slot_handle_q[u_softbuf.u_ctrl.bind_slot])
+        reach[REACH_KILL_AT_BIND]++;
+      if (u_softbuf.u_ctrl.op_bind_fill && kill_vec[u_softbuf.u_ctrl.bind_handle_q])
+        reach[REACH_KILL_AT_BIND_FILL]++;
+      if (u_ratematch.u_cmb.state_q == 3'd2 && u_ratematch.u_cmb.killed) ctx_kills++;
     end
   end
 
@@ -2207,6 +2366,8 @@ module hk_rx_tb;
     if (tests == "all" || tests == "spill") test_spill();
     if (tests == "all" || tests == "spill_errors") test_spill_errors();
     if (tests == "all" || tests == "refill_kill") test_refill_kill();
+    if (tests == "all" || tests == "slot_kill") test_slot_kill();
+    if (tests == "ctx_kill") test_ctx_kill();
     if (tests == "all" || tests == "spill_random") test_spill_random(random_count);
     if (tests == "all" || tests == "spill_time") test_spill_time();
     settle();

@@ -57,6 +57,7 @@ package hk_rx_tb_pkg;
     int kill_at_symbol = -1;
     int kill_at_word = -1;
     bit kill_at_bind;
+    int kill_after_bind = -1;
 
     function new(int id, hk_job_cfg cfg);
       this.id  = id;

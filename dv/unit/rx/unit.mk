@@ -7,9 +7,33 @@ RX_SOURCES := $(RX_CHECKERS) $(RX_TB)/hk_rx_tb_pkg.sv $(RX_TB)/hk_rx_tb.sv
 # the decoder load interface has a signal named abort, which Verilator flags as a C++ word
 RX_FLAGS := -Wno-SYMRSVDWORD
 
-TESTS += rx rx_w5 rx_w8 rx_softbuf
+TESTS += rx rx_ctx_kill rx_w5 rx_w8 rx_softbuf
 
-$(eval $(call vl_test,rx,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS)))
+# The default build is made once, with the shared builds, and runs the full sequence and
+# ctx_kill, which is left out of it.
+RX_SIM := $(BUILD_DIR)/rx/obj/sim
+RX_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.svh \
+  dv/coverage/*/*.sv $(RX_TB)/*.sv)
+SHARED_SIMS += $(RX_SIM)
+
+$(RX_SIM): $(RX_DEPS)
+	@mkdir -p $(BUILD_DIR)/rx
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_rx_tb \
+	  --Mdir $(BUILD_DIR)/rx/obj -o sim \
+	  $(addprefix -f ,$(RX_LISTS) dv/model/model.f $(MACRO_FILES) $(SVA_COMMON)) $(RX_SOURCES) \
+	  $(call cover_files,$(RX_LISTS) dv/model/model.f)
+
+# $(call rx_run,test,run arguments)
+define rx_run
+.PHONY: run-$(1)
+run-$(1): $(RX_SIM)
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
+	$(RX_SIM) $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(2)
+endef
+
+$(eval $(call rx_run,rx,))
+$(eval $(call rx_run,rx_ctx_kill,+tests=ctx_kill))
 $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=5 -GKMAX=1024,+random=20))
 $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=8 -GKMAX=2048,+random=20))
 
