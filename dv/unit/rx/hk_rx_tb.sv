@@ -105,6 +105,8 @@ module hk_rx_tb;
   int word_pct;
   bit hold_last;
   int ctx_delay_max;
+  int rm_ctx_delay;
+  int next_handle = -1;
   bit llr_busy;
 
   // spill memory and where each process's image is, as the bench expects it
@@ -442,7 +444,8 @@ module hk_rx_tb;
 
   // job queue side
   task automatic post(rx_job j);
-    j.handle = free_handle();
+    j.handle = next_handle >= 0 ? next_handle : free_handle();
+    next_handle = -1;
     by_handle[j.handle] = j;
     spill_addr_of[j.cfg.proc] = j.cfg.spill_addr;
     @(negedge clk);
@@ -485,7 +488,8 @@ module hk_rx_tb;
         if (j == null) begin
           fail($sformatf("%s context read of free handle %0d", port, bus.req_handle));
         end else begin
-          delay = rand_range(1, ctx_delay_max);
+          delay = port == "rate matcher" && rm_ctx_delay > 0 ? rm_ctx_delay :
+              rand_range(1, ctx_delay_max);
           @(negedge clk);
           bus.req_ready = 1'b0;
           repeat (delay - 1) @(negedge clk);
@@ -1693,6 +1697,90 @@ module hk_rx_tb;
 
   hk_job_cfg first_of[int];
 
+  // The burst's first beat waits for the rate matcher's context, and the job is killed in the
+  // cycle after that context request is taken. Every holder releases it, so the kill is lifted a
+  // few cycles later, before the context answer arrives. With reuse set, a new job is posted on
+  // the same handle and its burst follows before the answer. The answer of the killed job must
+  // set up nothing, and the bursts that follow must be combined and loaded.
+  task automatic ctx_lift_case(bit reuse);
+    localparam int ANSWER_DELAY = 40;
+    longint taken_at;
+    longint lifted_at;
+    longint answer_at;
+    longint reused_at;
+    longint limit;
+    rx_job j;
+    rx_job again;
+    rx_job jobs[$];
+    j = make_job(small_cfg(58, 0), 0);
+    taken_at = -1;
+    lifted_at = -1;
+    answer_at = -1;
+    reused_at = -1;
+    rm_ctx_delay = ANSWER_DELAY;
+    fork
+      begin
+        do @(posedge clk);
+        while (!(rst_n && j.handle >= 0 && ctx_bus.req_valid && ctx_bus.req_ready
+            && ctx_bus.req_handle == handle_t'(j.handle)));
+        taken_at = cycle;
+        kill_job(j);
+        do @(posedge clk); while (!j.finished);
+        lifted_at = cycle;
+        do @(posedge clk); while (!ctx_bus.rsp_valid);
+        answer_at = cycle;
+      end
+    join_none
+    post(j);
+    burst_q.push_back(j);
+    limit = cycle + 20000;
+    while (lifted_at < 0 && cycle < limit) @(posedge clk);
+    check(lifted_at >= 0, "killed job released while its context read is out");
+
+    if (reuse && lifted_at >= 0) begin
+      next_handle = j.handle;
+      again = make_job(small_cfg(59, 0), 0);
+      post(again);
+      reused_at = cycle;
+      check(again.handle == j.handle, "new job posted on the released handle");
+      burst_q.push_back(again);
+    end
+
+    while (answer_at < 0 && cycle < limit) @(posedge clk);
+    rm_ctx_delay = 0;
+    check(answer_at >= 0, "context answer of the killed job");
+    check(taken_at >= 0 && lifted_at > taken_at && answer_at > lifted_at, $sformatf(
+          "kill lifted before the context answer (taken %0d lifted %0d answer %0d)",
+          taken_at,
+          lifted_at,
+          answer_at
+          ));
+    if (reuse && again != null) begin
+      check(reused_at >= 0 && reused_at < answer_at, $sformatf(
+            "handle reused before the context answer (reused %0d answer %0d)",
+            reused_at,
+            answer_at
+            ));
+      jobs = '{again};
+      wait_done(jobs, 20000);
+      expect_loaded(again);
+    end
+
+    jobs = {};
+    for (int p = 60; p < 63; p++) jobs.push_back(make_job(small_cfg(p, 0), 0));
+    run_jobs(jobs, 40000);
+    foreach (jobs[i]) expect_loaded(jobs[i]);
+    release_all();
+  endtask
+
+  task automatic test_ctx_lift();
+    test_name = "ctx_lift";
+    knobs(0, 100, 100);
+    release_all();
+    ctx_lift_case(0);
+    ctx_lift_case(1);
+  endtask
+
   function automatic hk_job_cfg small_cfg(int proc, int modulation);
     hk_job_cfg c;
     int k;
@@ -2368,6 +2456,7 @@ module hk_rx_tb;
     if (tests == "all" || tests == "refill_kill") test_refill_kill();
     if (tests == "all" || tests == "slot_kill") test_slot_kill();
     if (tests == "ctx_kill") test_ctx_kill();
+    if (tests == "all" || tests == "ctx_lift") test_ctx_lift();
     if (tests == "all" || tests == "spill_random") test_spill_random(random_count);
     if (tests == "all" || tests == "spill_time") test_spill_time();
     settle();

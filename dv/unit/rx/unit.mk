@@ -10,7 +10,7 @@ RX_FLAGS := -Wno-SYMRSVDWORD
 TESTS += rx rx_ctx_kill rx_w5 rx_w8 rx_softbuf
 
 # The default build is made once, with the shared builds, and runs the full sequence and
-# ctx_kill, which is left out of it.
+# ctx_kill, which is left out of it. rx_ctx_lift runs one case of the full sequence alone.
 RX_SIM := $(BUILD_DIR)/rx/obj/sim
 RX_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.svh \
   dv/coverage/*/*.sv $(RX_TB)/*.sv)
@@ -34,6 +34,7 @@ endef
 
 $(eval $(call rx_run,rx,))
 $(eval $(call rx_run,rx_ctx_kill,+tests=ctx_kill))
+$(eval $(call rx_run,rx_ctx_lift,+tests=ctx_lift))
 $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=5 -GKMAX=1024,+random=20))
 $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=8 -GKMAX=2048,+random=20))
 
