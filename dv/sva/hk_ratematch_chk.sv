@@ -43,6 +43,7 @@ module hk_ratematch_chk
     input handle_t [ SLOTS-1:0]             rec_handle_q,
     input logic    [ SLOTS-1:0][SLOT_W-1:0] rec_rank_q,
     input logic                             cmb_busy,
+    input logic                             cfg_write,
     input logic    [SLOT_W-1:0]             cmb_slot,
     input logic                             take,
     input logic                             load_busy,
@@ -68,13 +69,15 @@ module hk_ratematch_chk
   localparam logic [2:0] REC_DONE = 3'd5;
   localparam logic [2:0] LD_DRAIN = 3'd4;
 
-  int                   queued_records;
-  int                   loading_records;
-  int                   queued_requests;
-  logic                 ctx_waiting_q;
+  int                      queued_records;
+  int                      loading_records;
+  int                      queued_requests;
+  logic                    ctx_waiting_q;
+  handle_t                 ctx_handle_q;
+  logic                    ctx_killed_q;
 
   // kills as the rate matcher takes them, a cycle late
-  logic [JOB_SLOTS-1:0] kill_seen;
+  logic    [JOB_SLOTS-1:0] kill_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,6 +106,21 @@ module hk_ratematch_chk
     end else if (ctx_rsp_valid) begin
       ctx_waiting_q <= 1'b0;
     end
+  end
+
+  // kill of the job whose context read is out, seen in any cycle since the request was taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_killed_q <= 1'b0;
+    end else if (ctx_req_valid && ctx_req_ready) begin
+      ctx_killed_q <= kill_seen[ctx_req_handle];
+    end else if (ctx_waiting_q && kill_seen[ctx_handle_q]) begin
+      ctx_killed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_req_valid && ctx_req_ready) ctx_handle_q <= ctx_req_handle;
   end
 
   // LLR stream from the demapper
@@ -156,6 +174,12 @@ module hk_ratematch_chk
 
   a_ctx_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_rsp_valid |-> ctx_waiting_q);
+
+  // the answer for a job killed while its context read was out sets up no record and leaves the
+  // engine idle, even when the kill has been lifted since
+  a_ctx_kill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_rsp_valid && (ctx_killed_q || kill_seen[ctx_handle_q]) |-> !cfg_write ##1 !cmb_busy);
 
   // decoder load port
   a_start_hold :
@@ -293,6 +317,7 @@ bind hk_ratematch hk_ratematch_chk #(
     .rec_handle_q(rec_handle_q),
     .rec_rank_q(rec_rank_q),
     .cmb_busy(cmb_busy),
+    .cfg_write(cfg_write),
     .cmb_slot(cmb_slot),
     .take(take),
     .load_busy(load_busy),

@@ -86,6 +86,8 @@ module hk_ratematch_cmb
   logic                                                              took_q;
   logic                                                              got_last_q;
   logic                                                              killed;
+  logic                                                              killed_q;
+  logic                                                              job_killed;
   logic                                                              drop_beat;
   logic                                                              beat_match;
 
@@ -150,6 +152,21 @@ module hk_ratematch_cmb
   assign drop_beat = llr_valid && kill_q[llr_handle];
   assign beat_match = llr_handle == handle_q && llr_slot == slot_q;
 
+  // A kill is held from the context request until the engine idles. The job is taken only with
+  // its first beat, so the soft buffer may release a job killed during the context read, and its
+  // kill can be lifted and its handle reused before the answer comes.
+  assign job_killed = killed || killed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      killed_q <= 1'b0;
+    end else if (state_q == CMB_IDLE) begin
+      killed_q <= 1'b0;
+    end else if (killed) begin
+      killed_q <= 1'b1;
+    end
+  end
+
   // job sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -168,10 +185,10 @@ module hk_ratematch_cmb
           else if (killed) state_q <= CMB_IDLE;
         end
         CMB_CTX_WAIT: begin
-          if (ctx_rsp_valid) state_q <= killed ? CMB_IDLE : CMB_SETUP;
+          if (ctx_rsp_valid) state_q <= job_killed ? CMB_IDLE : CMB_SETUP;
         end
         CMB_SETUP: begin
-          if (killed) state_q <= CMB_IDLE;
+          if (job_killed) state_q <= CMB_IDLE;
           else if (cols_done) state_q <= CMB_RUN;
         end
         CMB_RUN: begin
@@ -206,7 +223,7 @@ module hk_ratematch_cmb
   assign ctx_req_valid = rst_n && state_q == CMB_CTX_REQ;
   assign ctx_req_handle = handle_q;
 
-  assign cfg_write = rst_n && state_q == CMB_CTX_WAIT && ctx_rsp_valid && !killed;
+  assign cfg_write = rst_n && state_q == CMB_CTX_WAIT && ctx_rsp_valid && !job_killed;
   assign cfg_data = '{
           k: ctx_rsp_ctx.k,
           filler: ctx_rsp_ctx.filler,
@@ -218,7 +235,7 @@ module hk_ratematch_cmb
       };
   assign cols_start = cfg_write;
   assign unused_fields = ^{ctx_rsp_ctx, queue_count};
-  assign walk_start = rst_n && state_q == CMB_SETUP && !killed && cols_done;
+  assign walk_start = rst_n && state_q == CMB_SETUP && !job_killed && cols_done;
   assign walk_drop = state_q == CMB_DRAIN;
 
   hk_ratematch_cols #(
