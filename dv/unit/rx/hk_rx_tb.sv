@@ -1725,10 +1725,16 @@ module hk_rx_tb;
             && ctx_bus.req_handle == handle_t'(j.handle)));
         taken_at = cycle;
         kill_job(j);
-        do @(posedge clk); while (!j.finished);
-        lifted_at = cycle;
-        do @(posedge clk); while (!ctx_bus.rsp_valid);
-        answer_at = cycle;
+        fork
+          begin
+            do @(posedge clk); while (!j.finished);
+            lifted_at = cycle;
+          end
+          begin
+            do @(posedge clk); while (!ctx_bus.rsp_valid);
+            answer_at = cycle;
+          end
+        join
       end
     join_none
     post(j);
@@ -1748,6 +1754,8 @@ module hk_rx_tb;
 
     while (answer_at < 0 && cycle < limit) @(posedge clk);
     rm_ctx_delay = 0;
+    $display("ctx_lift: context request taken in cycle %0d, kill lifted in %0d, answer in %0d",
+             taken_at, lifted_at, answer_at);
     check(answer_at >= 0, "context answer of the killed job");
     check(taken_at >= 0 && lifted_at > taken_at && answer_at > lifted_at, $sformatf(
           "kill lifted before the context answer (taken %0d lifted %0d answer %0d)",
