@@ -98,6 +98,12 @@ A kill is lifted only when its handle is released, and the handle comes back
 to these units only with a new descriptor and burst, long after the lifted
 kill has reached their registers.
 
+hk_ratematch_cmb takes a job only with the first beat of its burst, after it
+has read the job's context, so the soft buffer can release a job that is
+killed while that read is out, and its kill can be lifted and its handle
+reused before the answer arrives. The combiner therefore keeps a kill seen
+during the read until it is idle again and drops the answer.
+
 Interfaces
 ~~~~~~~~~~
 
@@ -643,6 +649,11 @@ engine ends, spill and post. A refill order sends its TAKE event in its own
 cycle, ahead of error and corrected-word events. Kills and image releases are
 taken one cycle late, so that no input port reaches the event port through this
 chain. The one exception is the kill that drops a prefetch order (see Refill).
+The process table entries that a bind or a post acts on are read a cycle
+ahead, addressed by the process that the request register takes next, with a
+write of the same cycle passed through. Each slot, and the refill, keeps the
+kill of its job in a register that is loaded with the handle. The operation
+chain therefore starts at flops.
 hk_softbuf_spill and hk_softbuf_refill move images on slots that no other
 client uses.
 

@@ -7,8 +7,8 @@ below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5, and a
 review of the finished RTL and tests added R1 to R4, and a reading of the
 specification against the RTL before the release added R5 and R6. A review of
-the released RTL added R7 to R9, and the review of the radix-4 plan added 13 to
-17. The last column names the tests that cover each finding. Every one of them runs in
+the released RTL added R7 to R9, a reading of the receive path added R10, and
+the review of the radix-4 plan added 13 to 17. The last column names the tests that cover each finding. Every one of them runs in
 ``make test``, and a test that still fails is listed in the known issues of the
 README.
 
@@ -289,6 +289,23 @@ README.
        brute-force permutation test), top_qpp (K with one, two and three odd
        primes, decode and encode, each condition failing alone), top_qpp_cases
        (this case on decode and encode jobs, ending INVALID with code 10)
+   * - R10
+     - The first beat of a burst is offered, the rate matcher's context
+       request is taken, and the job is killed in the next cycle. The soft
+       buffer releases the job, which no unit holds yet, and its kill is
+       lifted three cycles later, before the context answer arrives.
+       hk_ratematch_cmb looked at the kill only with the answer, set up the
+       dead handle and waited for its beats.
+     - hang of every later burst, and data corruption when the handle is
+       reused by a new job before the answer (the old burst combined with the
+       new job's context)
+     - A kill seen from the context request until the combiner is idle is
+       held, and the answer of a killed job is dropped without a setup.
+     - rx (the case above, with and without a reused handle, failing before
+       the fix), rx_ctx_kill, ``a_ctx_kill_held`` of the rate matcher checker,
+       top_abort_burst_window, top_abort_retx_window and
+       top_expiry_burst_window (kills around the header at the top level,
+       which did not reach the case before the fix)
    * - 13
      - K = 8,192, P = 16, W = 64, CRC stop on, a block that never passes. A
        radix-4 half-iteration takes about 313 cycles and an 8-bit check

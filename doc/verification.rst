@@ -213,10 +213,16 @@ their cases as three tests each.
        ECC, image release, reset, random and concurrent jobs, spill, refill
        and their failures (among them a double-bit word found by the load
        pass while a read waits), a posted retransmission killed in every cycle
-       of a window around the order of its prefetch refill, and the time of a
+       of a window around the order of its prefetch refill, a job killed while
+       the rate matcher waits for its context and released before the answer
+       (also alone as ``rx_ctx_lift``, outside CI), and the time of a
        maximum-size spill and refill (``rx`` at the default build, ``rx_w5``
        at LLR_W = 5 and KMAX = 1,024, ``rx_w8`` at LLR_W = 8 and
        KMAX = 2,048, where the K = 6,144 cases are left out)
+   * - ``rx_ctx_kill``
+     - hk_rx_tb
+     - kills in every cycle around the one in which the soft buffer writes a
+       bound or posted job's handle into a slot, at the default build
    * - ``rx_softbuf``
      - hk_sb_tb
      - hk_softbuf alone, with combines that meet their own writes, a posted
@@ -1021,7 +1027,12 @@ hold on a posted job from the soft buffer alone, and hk_softbuf_chk asserts
 that a refill takes its job in the cycle of its order (``a_refill_take``),
 that a prefetch is ordered only for a job whose kill is low
 (``a_refill_live_job``), and that the job stays held while its refill read is
-open (``a_refill_held``).
+open (``a_refill_held``). The same checker holds the early reads of the
+process table equal to the entries that a bind and a post act on
+(``a_bind_read``, ``a_post_read``) and the kill registers of the slots and the
+refill equal to the kill of their handles (``a_slot_kill``, ``a_fill_kill``).
+hk_ratematch_chk asserts that a job killed during the context read gets no
+setup (``a_ctx_kill_held``).
 
 The proofs show that no job gets a second record and that no slot is reused
 before its one record is written. ``jobq_live`` adds the other half, that the

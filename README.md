@@ -144,6 +144,7 @@ soak figure describes the release RTL only.
 | 8PSK combining at K = 6,144 | one symbol per cycle | 6,148 symbols in 6,148 cycles | `test` (rx) |
 | Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6, memory always ready) | | 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles | `test` (rx, spill_time) |
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
+| Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | hk_map at RADIX = 4 and the default sizes: register to register +864.4 ps (an LLR lane's scaling product), ports included +471.1 ps; at LLR_W = 8 +827.9 ps, into the forward unit's ACS; the backward recursion alone at the layout build +986.7 ps into its ACS (commit 03235ad, hk_map unchanged since) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
 | Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (3,232 of 3,270), branches 97.6 % (2,581 of 2,644), all 66 cover points of the test plan hit, no exclusions, on the earlier tree named in the wall-time row | `coverage` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10), on the earlier tree named in the wall-time row | `mutants` |
@@ -191,6 +192,8 @@ figure of the release tree.
 | hk_iter | 193,216 | 21,979 | 112 | +931.6 ps |
 | hk_iter, NUM_MAP = 16 | 293,692 | 35,466 | 112 | +826.3 ps (ports included +210.9 ps) |
 | hk_qpp | 11,064 | 884 | 4 | +1,035.3 ps |
+| hk_map, RADIX = 4, commit 03235ad | 86,060 | 9,641 | 11 | +864.4 ps (ports included +471.1 ps) |
+| hk_map, RADIX = 4, LLR_W = 8, commit 03235ad | 110,774 | 11,577 | 14 | +827.9 ps (ports included +438.5 ps) |
 | hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024, commit 9a9de6f | 84,189 | 13,508 | 10 | +475.3 ps (ports included +241.7 ps) |
 | hk_rx, KMAX = 8,192, commit 9a9de6f | 149,800 | 24,404 | 54 | +338.3 ps (ports included −19.9 ps, `rst_n` left out, see Known issues) |
 | hk_dma_rd | 16,062 | 2,724 | 0 | +1,005.1 ps |
@@ -297,8 +300,7 @@ weakness, with its reason.
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
 | Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
-| Kill during the context read of hk_ratematch_cmb | a bench case written at the end of this work and not yet in the repository showed a hang: the first beat of a burst is offered, the rate matcher's context request is taken, the job is killed in the next cycle and the soft buffer releases it, so the kill is lifted three cycles later, before the context answer arrives; hk_ratematch_cmb checks the kill only when the answer arrives, then sets up the dead handle and waits for its beats, and every later burst stalls. Whether the context read can outlast the kill at the top level depends on the context latency against the record write, and no top-level test has shown it. The likely fix is a kill flag held while the context read is out, as hk_softbuf_bind keeps for a bind |
-| Soft buffer event port at KMAX = 8,192 | `make synth-unit UNIT=hk_rx` at the default sizes on commit 9a9de6f gives −19.9 ps with ports included (`rst_n` left out), from `u_softbuf.u_ctrl.u_bind.bind_proc_q` through the process table read and the operation chain of the soft buffer to `sb_evt` (about 30 gates, 30 % of the period budgeted to the output port); register to register +338.3 ps, and at KMAX = 1,024 the same path keeps +241.7 ps. The chain includes the refill order that the refill hold put on the event port (not bisected against the release tree, where this port kept +211.9 ps). A change that reads the bind and post entries of the process table and the kills of the slots' jobs from registers addressed a cycle ahead, and writes the post decision from the requests, gave +254.1 ps (ports included) and +497.3 ps (register to register) in the same synthesis and passed the rx bench, but it was not run through the top-level tests and CI in time and is not in this tree |
+| Soft buffer event port at KMAX = 8,192 | `make synth-unit UNIT=hk_rx` at the default sizes on commit 9a9de6f gave −19.9 ps with ports included (`rst_n` left out), from `u_softbuf.u_ctrl.u_bind.bind_proc_q` through the process table read and the operation chain of the soft buffer to `sb_evt`. The soft buffer now reads the process table entries of a bind or a post a cycle ahead and keeps the kills of the slots' jobs in registers; on a side branch with the same soft buffer RTL this gave +254.1 ps (ports included) and +497.3 ps (register to register) in the same synthesis. The unit synthesis has not been run on this tree |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register; in the same synthesis this path takes 504.1 ps and keeps +329.1 ps (+375.5 ps at KMAX = 1,024) |
 | ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
