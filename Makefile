@@ -64,7 +64,7 @@ endef
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 
-# coverage, formal, mutants, synth, pnr and model each bring a flow.mk in their own folder
+# coverage, formal, mutants, gate-level and synthesis rules each bring a flow.mk in their own folder
 include $(sort $(wildcard */flow.mk dv/*/flow.mk))
 
 .PHONY: all lint test elab clean

@@ -337,7 +337,7 @@ column names the module that instantiates each one.
      - hk_qpp_setup, hk_qpp_setup_pair
      - modular add of two residues below the modulus
    * - hk_qpp_add
-     - hk_qpp, hk_qpp_lane
+     - hk_qpp, hk_qpp_lane, hk_qpp_setup_pair
      - mixed-radix add with both wrap candidates formed at once
    * - hk_qpp_wrbuf
      - hk_qpp
@@ -463,8 +463,11 @@ column names the module that instantiates each one.
 
 The shared modules are in ``rtl/common``: the RAM wrappers hk_ram_sp and
 hk_ram_1r1w with the macro instances hk_ram_sp_macro and hk_ram_1r1w_macro,
-hk_fifo (in flops, or in hk_ram_1r1w above 4,096 bits), hk_skid, and the
-SECDED coder hk_secded_enc and hk_secded_dec. ``rtl/macros`` holds the
+hk_fifo (in flops, or in hk_ram_1r1w above 4,096 bits), hk_skid, the
+SECDED coder hk_secded_enc and hk_secded_dec, the kill register hk_kill_reg of
+hk_ratematch, hk_ratematch_cmb, hk_ratematch_load and hk_softbuf_ctrl, and
+hk_ecc_arm, which holds an ECC_INJECT arming for hk_softbuf_data and
+hk_iter_ext. ``rtl/macros`` holds the
 simulation models of the platform macros, built on hk_macro_sp_model and
 hk_macro_rf_model.
 

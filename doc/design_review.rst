@@ -9,7 +9,7 @@ review of the finished RTL and tests added R1 to R4, and a reading of the
 specification against the RTL before the release added R5 and R6. A review of
 the released RTL added R7 to R9, a reading of the receive path added R10, and
 the review of the radix-4 plan added 13 to 17. The last column names the tests that cover each finding. Every one of them runs in
-``make test``, and a test that still fails is listed in the known issues of the
+``make test`` or, where it is a proof (jobq_*, qpp_*), in ``make formal``, and a test that still fails is listed in the known issues of the
 README.
 
 .. list-table::
@@ -275,7 +275,7 @@ README.
        build, short of the 60,000 aimed at (README, Known issues).
      - jobq_* unit tests with checks of every ring count against a count of
        the slots, jobq_big, jobq_small, jobq_live, top_recover_* (figures
-       unchanged or lower), top_rings
+       unchanged or lower), top_rings_1 to top_rings_3
    * - R9
      - K = 96, F1 = 1, F2 = 2 passed validation (F1 odd, F2 even), although
        π(x) mod 3 never takes the value 2, so π is not a permutation.
@@ -356,7 +356,7 @@ README.
        included.
      - the tests of R9, top_r4_map8_qpp and top_r4_map8_qpp_cases (the same
        at RADIX = 4), qpp_r4_m8, qpp_r4_m4, qpp_r4_m16, qpp_r4_m1_k1024,
-       formal qpp_r4 (permutation and (bank, half) freedom at two and four
+       formal qpp_r4_p2_* and qpp_r4_p4_* (permutation and (bank, half) freedom at two and four
        engines)
    * - 17
      - K = 64, F1 = 7, F2 = 16, x = 1. The three-operand two-step update
@@ -367,7 +367,7 @@ README.
        π(x + 2) = π(x) + h(x) and h(x + 2) = h(x) + 8F2 mod K, two-operand
        mixed-radix adds with both wrap candidates formed in parallel.
      - qpp_r4_* (this case at P = 1, 2, 4 and 8 against the polynomial),
-       formal qpp_r4, ``a_polynomial`` of the hk_qpp checker, and
+       formal qpp_r4_p2_* and qpp_r4_p4_*, ``a_polynomial`` of the hk_qpp checker, and
        top_r4_map8_qpp_cases (this case decoded at P = 1, 2, 4 and 8 and
        encoded, against the model)
 

@@ -215,14 +215,16 @@ their cases as three tests each.
        pass while a read waits), a posted retransmission killed in every cycle
        of a window around the order of its prefetch refill, a job killed while
        the rate matcher waits for its context and released before the answer
-       (also alone as ``rx_ctx_lift``, outside CI), and the time of a
+       (also alone as ``rx_ctx_lift``, outside CI), kills in every cycle
+       around the one in which the soft buffer writes a bound or posted job's
+       handle into a slot, and the time of a
        maximum-size spill and refill (``rx`` at the default build, ``rx_w5``
        at LLR_W = 5 and KMAX = 1,024, ``rx_w8`` at LLR_W = 8 and
        KMAX = 2,048, where the K = 6,144 cases are left out)
    * - ``rx_ctx_kill``
      - hk_rx_tb
-     - kills in every cycle around the one in which the soft buffer writes a
-       bound or posted job's handle into a slot, at the default build
+     - a bound job killed in each cycle from 0 to 40 after its bind request,
+       while the rate matcher waits for its context, at the default build
    * - ``rx_softbuf``
      - hk_sb_tb
      - hk_softbuf alone, with combines that meet their own writes, a posted
@@ -1331,9 +1333,13 @@ The radix-4 engine is synthesized alone with
 ``make synth-unit UNIT=hk_map RADIX=4`` (work folder suffix ``_r4``), at the
 default L_MAX = 1,024. Its recursions must close one cycle at 480 MHz with
 10 % of the period left (208.3 ps) register to register at the slow corner.
-The figures below come from the synthesis stage (``sta_synth.txt``), with the
-all-paths figure taken without ``rst_n``. hk_map at RADIX = 4 has not been
-laid out.
+The figures below come from the synthesis stage (``sta_synth.txt``) on commit
+03235ad, after the engine's modules were regrouped, with the all-paths figure
+taken without ``rst_n``. At about 86,000 cells the engine is past what a
+24 GB machine lays out, so ``make pnr RADIX=4`` lays out the units that RADIX
+changes (``PNR_MODULES_R4`` in ``syn/flow.mk``) with hk_map as its backward
+recursion (hk_map_recursion, 18,358 cells at the layout build) and its LLR
+unit (hk_map_llr, 37,895 cells).
 
 .. list-table::
    :header-rows: 1
@@ -1348,24 +1354,27 @@ laid out.
      - Setup, WC, all paths (ps)
    * - 6
      - 11
-     - 90,236
+     - 86,060
      - 9,641
      - 11
-     - +898.9
-     - +477.7
+     - +864.4
+     - +471.1
    * - 8
      - 13
-     - 106,397
+     - 110,774
      - 11,577
      - 14
-     - +793.3
-     - +472.2
+     - +827.9
+     - +438.5
 
-At both widths the worst register-to-register path runs from a load select of
-a recursion, through the radix-4 ACS, into a metric register (1,175 ps at
-LLR_W = 6, 1,266 ps at LLR_W = 8). The same tree at RADIX = 2 and LLR_W = 6
-gives 41,380 cells, 5,896 flops, 9 macros and +1,063.9 ps register to register,
-so the radix-4 engine is about 2.2 times the radix-2 one in cells.
+At LLR_W = 6 the worst register-to-register path is the scaling product of
+an LLR lane, and the ACS paths keep more (+986.7 ps into the backward ACS in
+``make synth-unit UNIT=hk_map_recursion RADIX=4`` at the layout build). At
+LLR_W = 8 the worst path runs from the forward unit's step token through the
+radix-4 ACS into a metric register. On an earlier tree, before the
+regrouping, the same build at RADIX = 2 and LLR_W = 6 gave 41,380 cells, 5,896
+flops, 9 macros and +1,063.9 ps register to register, so the radix-4 engine is
+about twice the radix-2 one in cells.
 
 Gate-level checks
 -----------------

@@ -39,8 +39,7 @@ SYN_UNIT_PARAMS_hk_ratematch_load = BANK_W hk_iter_pkg::bank_w($(2)) \
 SYN_UNIT_PARAMS_hk_softbuf_data = WORDS hk_pkg::ncb_max($(3))/8
 syn_unit_params = $(SYN_UNIT_PARAMS_$(1))
 
-# sub-modules of hk_map, laid out alone at RADIX = 4, where the engine is past what this
-# machine lays out whole
+# sub-modules of hk_map, laid out alone at RADIX = 4, where the engine is past 60,000 cells
 SYN_UNIT_EXTRA_hk_map_recursion := rtl/map/map.f
 SYN_UNIT_EXTRA_hk_map_llr := rtl/map/map.f
 SYN_UNIT_PARAMS_hk_map_recursion = BACKWARD 1

@@ -74,7 +74,7 @@ at both radices. The top-level tests run at eleven builds.
 | map3 | 3 | 4,096 | 7 | 2 | directed, random, kmax, saturate |
 | map12 | 12 | 2,048 | 6 | 2 | directed, random, kmax |
 | map16 | 16 | 8,192 | 5 | 2 | directed, random, short, crc_first, saturate, global_regs, crc_cost |
-| r4_map8 | 8 | 8,192 | 6 | 4 | directed, random, rings, short, crc_first, saturate, kmax, stop_rules, stop_mirror, ecc, recover_ecc_ext, reset, crc_cost, radix_throughput, half_iter |
+| r4_map8 | 8 | 8,192 | 6 | 4 | directed, random, rings, short, crc_first, saturate, kmax, stop_rules, stop_mirror, stop_limit, qpp, qpp_cases, ecc, recover_ecc_ext, reset, crc_cost, radix_throughput, half_iter |
 | r4_map4 | 4 | 8,192 | 6 | 4 | directed, random, radix_throughput |
 | r4_map16 | 16 | 8,192 | 8 | 4 | directed, random, short, crc_first, saturate, crc_cost |
 | r4_map1 | 1 | 1,024 | 5 | 4 | directed, random, saturate |
@@ -84,9 +84,9 @@ at both radices. The top-level tests run at eleven builds.
 
 Every command runs from the repository root. CI runs `.ci/run`, which calls
 
-    make lint test elab mutants coverage formal RUN_JOBS=N MUTANT_JOBS=N
+    make lint test elab mutants coverage formal RUN_JOBS=N MUTANT_JOBS=N TOP_BUILD_JOBS=M
 
-with N the number of cores, at most eight. The seeds of one test run side by
+with N the number of cores, at most eight, and M half of N. The seeds of one test run side by
 side.
 
 | Target | Runs |
@@ -205,7 +205,7 @@ figure of the release tree.
 `make pnr` lays out the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6)
 module by module from `syn/config.mk` and `syn/constraint.sdc`, because the
 whole block is far past 40,000 cells (474,853 cells after synthesis at that
-build). hk_rx and hk_regs_jobq are past the 60,000 cells that this machine
+build). hk_rx and hk_regs_jobq are past the 60,000 cells that a 24 GB machine
 can lay out, so they are laid out as their largest sub-modules, named in
 `PNR_MODULES` of `syn/flow.mk`. `make pnr-report` reads the flow's reports
 and fails on an unrouted net, a router DRC violation, negative setup or hold
@@ -223,15 +223,15 @@ unit sizes at the layout build are in the Layout section of
 | hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
 | hk_dma_rd | 17,395 | 17,733, 0 | 0 | +397.9 ps | +33.3 ps | +667.9 ps | +49.7 ps | a3cb623 |
 | hk_ratematch_cmb | 12,349 | 12,790, 0 | 0 | +32.0 ps | +50.1 ps | +544.6 ps | +46.6 ps | 9a9de6f |
-| hk_ratematch_load | 17,914 | 18,087, 0 | 0 | +517.2 ps | +37.2 ps | +687.9 ps | +50.2 ps | a3cb623 |
+| hk_ratematch_load | 18,033 | 18,211, 0 | 0 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 03235ad |
+| hk_crc_out | 23,750 | 23,829, 0 | 0 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
 
 Every module in the table passes `make pnr-report` on the tree in its last
 column. The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
-unchanged since. hk_qpp has been regrouped since 9a9de6f (its radix-2 and
+unchanged since. hk_ratematch_cmb has changed since (it holds a kill seen during
+its context read, one register and its gating). hk_qpp has been regrouped since 9a9de6f (its radix-2 and
 radix-4 generators share one loop), with the same flops and cell count at
 RADIX = 2 in a Yosys comparison, and has not been laid out again.
-hk_ratematch_load has changed since its layout (the shared kill register), so
-its row describes the older RTL.
 
 hk_enc was laid out on commit 65976cc (32,400 cells, every net routed, no
 router DRC violation, setup +114.1 ps at WC and +504.2 ps at BC, hold +43.1 ps
@@ -252,7 +252,7 @@ input delay of the ports (5 % of the period) is counted from the ideal clock.
 In the whole block these inputs come from flops on the same clock tree. The other modules of `PNR_MODULES`
 (hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table,
 hk_map, hk_demap, hk_iter) were not laid out, because at about 30,000 cells an
-hour on this machine, and far less while other builds share it, their layouts
+hour on a machine with eight cores, and far less while other builds share it, their layouts
 did not fit in the time given to them. Their synthesis figures at the layout
 build, from the first stage of the same flow, are in the Layout section of
 `doc/verification.rst`.
@@ -293,9 +293,9 @@ weakness, with its reason.
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time | `.ci/run` is past the half-hour aim, and lint, test and elab alone took 89 min on a shared machine. The two top-level builds compiled at -Os (default and r4_map8) spent about 20 minutes each in one or two large C++ files, because Verilator makes one file per build job. They are now cut into 16 files, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`). With three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 24 shared builds are made, so starting each test when its own build is ready is the next step |
+| CI wall time | `.ci/run` is past the half-hour aim, and lint, test and elab alone took 89 min on a shared machine. The two top-level builds compiled at -Os (default and r4_map8) spent about 20 minutes each in one or two large C++ files, because Verilator makes one file per build job. They are now cut into 16 files, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`). With three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 25 shared builds are made, so starting each test when its own build is ready is the next step |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
-| Radix-4 closure | `make synth RADIX=4` (full size) has not been run, and hk_map at RADIX = 4 has not been laid out; at the layout build it is about 90,000 cells, past the 60,000 that this machine lays out, so it needs a reduced size or a split |
+| Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion (18,358 cells) and its LLR unit (37,895 cells); the figures of those layouts are in the Layout section where they have finished |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesizes to 41,380 cells against 43,149 before, and an eqy run to prove the two equivalent did not finish |
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
 | Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
