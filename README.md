@@ -176,7 +176,7 @@ by 0.2 ps.
 
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
 named). These runs came before some of the release changes, so each row gives
-its tree. The hk_rx rows are from commit 9a9de6f, the hk_iter, hk_regs_jobq
+its tree. The hk_rx rows name their commits, the hk_iter, hk_regs_jobq
 and hk_dma rows from commit c933399 or an earlier tree with the same RTL of that
 unit (before the per-write ECC injection arming,
 the VERSION register and the DMA idle term), and the others from earlier trees
@@ -195,7 +195,7 @@ figure of the release tree.
 | hk_map, RADIX = 4, commit 03235ad | 86,060 | 9,641 | 11 | +864.4 ps (ports included +471.1 ps) |
 | hk_map, RADIX = 4, LLR_W = 8, commit 03235ad | 110,774 | 11,577 | 14 | +827.9 ps (ports included +438.5 ps) |
 | hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024, commit 9a9de6f | 84,189 | 13,508 | 10 | +475.3 ps (ports included +241.7 ps) |
-| hk_rx, KMAX = 8,192, commit 9a9de6f | 149,800 | 24,404 | 54 | +338.3 ps (ports included −19.9 ps, `rst_n` left out, see Known issues) |
+| hk_rx, KMAX = 8,192, commit a62411d | 150,096 | 24,420 | 54 | +307.0 ps (ports included +212.3 ps, `rst_n` left out, see Known issues) |
 | hk_dma_rd | 16,062 | 2,724 | 0 | +1,005.1 ps |
 | hk_dma_wr | 19,940 | 3,259 | 12 | +1,192.2 ps |
 | hk_regs_jobq | 130,614 | 15,553 | 12 | +511.6 ps (all paths, `rst_n` included, +89.6 ps) |
@@ -286,7 +286,7 @@ weakness, with its reason.
 | Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), two of them (hk_qpp and hk_ratematch_load) on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
-| `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −193.0 ps in the `hk_rx` unit synthesis at KMAX = 8,192, through the operation chain of the soft buffer to `sb_evt` (`make synth-unit UNIT=hk_rx` on commit 9a9de6f; +56.6 ps at KMAX = 1,024); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
+| `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −76.6 ps in the `hk_rx` unit synthesis at KMAX = 8,192 (`make synth-unit UNIT=hk_rx` on commit a62411d; −193.0 ps on commit 9a9de6f, before the soft buffer's early reads, and +56.6 ps at KMAX = 1,024 there); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then at most 4,096 bits and falls to flops in the wrapper (up to about 49,000 flops) |
 | One completion per job | the proofs show at most one record per job, no early slot reuse, and a record within 18 cycles of a job's end at two slots (`jobq_live`, depth 28, under the environment limits stated in `doc/verification.rst`); that every accepted job ends is shown by simulation, the recovery tests and `a_abort_record_in_time` only |
@@ -300,8 +300,7 @@ weakness, with its reason.
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
 | Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
-| Soft buffer event port at KMAX = 8,192 | `make synth-unit UNIT=hk_rx` at the default sizes on commit 9a9de6f gave −19.9 ps with ports included (`rst_n` left out), from `u_softbuf.u_ctrl.u_bind.bind_proc_q` through the process table read and the operation chain of the soft buffer to `sb_evt`. The soft buffer now reads the process table entries of a bind or a post a cycle ahead and keeps the kills of the slots' jobs in registers; on a side branch with the same soft buffer RTL this gave +254.1 ps (ports included) and +497.3 ps (register to register) in the same synthesis. The unit synthesis has not been run on this tree |
-| Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register; in the same synthesis this path takes 504.1 ps and keeps +329.1 ps (+375.5 ps at KMAX = 1,024) |
+| Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register. It is the worst port path of `make synth-unit UNIT=hk_rx` at KMAX = 8,192 on commit a62411d, `kill` to `sb_evt_valid`, 621 ps after the input delay with +212.3 ps left, just past the 208.3 ps routing margin (+329.1 ps on commit 9a9de6f, where the bind path to the event port was worse at −19.9 ps) |
 | ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the case with stability at n and a CRC pass at n + 1 is found by a search with the model, which only succeeds often enough at K = 512, so the mirror case is tested at that size only |
