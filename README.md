@@ -176,8 +176,8 @@ by 0.2 ps.
 
 Each unit alone (`make synth-unit UNIT=<module>`, default parameters unless
 named). These runs came before some of the release changes, so each row gives
-its tree. The hk_rx rows name their commits, the hk_iter, hk_regs_jobq
-and hk_dma rows from commit c933399 or an earlier tree with the same RTL of that
+its tree. The hk_rx and radix-4 hk_map rows name their commits. The hk_iter,
+hk_regs_jobq and hk_dma rows are from commit c933399 or an earlier tree with the same RTL of that
 unit (before the per-write ECC injection arming,
 the VERSION register and the DMA idle term), and the others from earlier trees
 on which the RTL of that unit was as released. The full-size run above is the
