@@ -216,7 +216,7 @@ unit sizes at the layout build are in the Layout section of
 | Module | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | hk_ring_ctrl | 1,814 | 1,860, 0 | 0 | +285.9 ps | +47.6 ps | +584.8 ps | +59.8 ps | 9a9de6f |
-| hk_qpp | 4,645 | 4,775, 0 | 0 | +640.3 ps | +46.5 ps | +745.0 ps | +19.3 ps | 9a9de6f |
+| hk_qpp | 4,515 | 4,646, 0 | 0 | +672.6 ps | +44.8 ps | +766.2 ps | +15.2 ps | c9037fe |
 | hk_desc_check | 9,616 | 9,792, 0 | 0 | +394.7 ps | +39.2 ps | +630.3 ps | +50.0 ps | 9a9de6f |
 | hk_tag_cam | 6,580 | 6,656, 0 | 0 | +171.4 ps | +26.0 ps | +523.4 ps | +53.0 ps | c933399 |
 | hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
@@ -229,10 +229,7 @@ unit sizes at the layout build are in the Layout section of
 Every module in the table passes `make pnr-report` on the tree in its last
 column. The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
 unchanged since. hk_ratematch_cmb has changed since (it holds a kill seen during
-its context read, one register and its gating). hk_qpp has been regrouped since 9a9de6f (its radix-2 and
-radix-4 generators share one loop), with the same flops and cell count at
-RADIX = 2 in a Yosys comparison, and has not been laid out again.
-
+its context read, one register and its gating). 
 hk_enc was laid out on commit 65976cc (32,400 cells, every net routed, no
 router DRC violation, setup +114.1 ps at WC and +504.2 ps at BC, hold +43.1 ps
 at WC) and fails `make pnr-report` on −10.0 ps hold at BC, from a flop to the
@@ -250,8 +247,8 @@ from its ports, and each of them needs about 190 ps of delay, because the
 clock reaches the flops through the tree's insertion delay while the minimum
 input delay of the ports (5 % of the period) is counted from the ideal clock.
 In the whole block these inputs come from flops on the same clock tree. The other modules of `PNR_MODULES`
-(hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table,
-hk_map, hk_demap, hk_iter) were not laid out, because at about 30,000 cells an
+(hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map,
+hk_demap, hk_iter) were not laid out, because at about 30,000 cells an
 hour on a machine with eight cores, and far less while other builds share it, their layouts
 did not fit in the time given to them. Their synthesis figures at the layout
 build, from the first stage of the same flow, are in the Layout section of
@@ -283,7 +280,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 9 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), two of them (hk_qpp and hk_ratematch_load) on RTL that has changed since; hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time; the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), hk_ratematch_cmb on RTL that has changed since (the held context kill); hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time (a layout of about 20,000 cells took 80 min beside CI and another layout); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −76.6 ps in the `hk_rx` unit synthesis at KMAX = 8,192 (`make synth-unit UNIT=hk_rx` on commit a62411d; −193.0 ps on commit 9a9de6f, before the soft buffer's early reads, and +56.6 ps at KMAX = 1,024 there); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
