@@ -52,8 +52,8 @@ README.
        for completions, unissued requests of a killed job dropped, AW only
        with the burst's data held, default time limit 800 cycles.
      - dma_hung (a region that never answers, other clients keep moving,
-       804 cycles from kill to the last write's end) and top_silent at the
-       top level
+       804 cycles from kill to the last write's end on commit 7914353) and
+       top_silent at the top level
    * - 4
      - A retransmission posted right after its process was chosen for spill
        refilled an image that was still being written.
@@ -122,7 +122,8 @@ README.
      - The load pass at K = 6,144 is 2,400 words, not 2,304.
      - budget error
      - Figure corrected. The budget still holds.
-     - rx (load pass of 2,518 cycles at K = 6,144) and top_throughput
+     - rx (load pass of 2,518 cycles at K = 6,144 on commit 7914353) and
+       top_throughput
    * - S1
      - Eight rings with four posted jobs each filled 32 job slots. Ring 0's
        bursts then found its next descriptors unfetched while its earlier jobs
@@ -272,7 +273,9 @@ README.
        cycle, and the completion writer follows one list link per cycle. ECC
        events are counted from the soft buffer and decoder ports only, the
        units that own ECC memories. The unit is 117,560 cells at the layout
-       build, short of the 60,000 aimed at (README, Known issues).
+       build (``make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6``
+       on commit 9a9de6f), short of the 60,000 aimed at (README, Known
+       issues).
      - jobq_* unit tests with checks of every ring count against a count of
        the slots, jobq_big, jobq_small, jobq_live, top_recover_* (figures
        unchanged or lower), top_rings_1 to top_rings_3
@@ -343,7 +346,8 @@ README.
      - None needed. The combine and load paths of hk_ratematch are
        independent and the soft buffer serves a combine and a load on
        different slots in one cycle, so burst n + 1 combines while burst n
-       loads (887 shared cycles for two bursts at K = 6,144).
+       loads (887 shared cycles for two bursts at K = 6,144, measured by rx
+       in the CI run of the README on commit 00cd56e).
      - rx (overlap of combine and load asserted), top_r4_map8_radix_throughput
        (at least 0.90 bits per clock)
    * - 16

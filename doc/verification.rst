@@ -575,15 +575,15 @@ target. The tests
 that simulate no RTL (the model self-tests and the register header check) are
 named in ``dv/coverage/flow.mk``.
 
-The counters slow simulation by about a quarter. The top-level throughput run
-took 18.9 s of CPU time instrumented against 15.4 s without, and the
-instrumented top-level simulation is 7.1 MB against 4.2 MB, which lengthens its
-C++ build. ``COVERAGE=0`` builds without the counters, and the mutant runs use
-it.
+The counters slow simulation by about a quarter. On an earlier tree the
+top-level throughput run took 18.9 s of CPU time instrumented against 15.4 s
+without, and the instrumented top-level simulation was 7.1 MB against 4.2 MB,
+which lengthens its C++ build. ``COVERAGE=0`` builds without the counters,
+and the mutant runs use it.
 
-A run of every test of ``make test`` in CI on the release tree gave these
-figures. Every cover point of the test plan was hit, and no line or branch is
-excluded.
+A run of every test of ``make test`` in CI on the release tree (commit
+a3cb623) gave these figures. Every cover point of the test plan was hit, and
+no line or branch is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -630,7 +630,10 @@ excluded.
      - 1,957 of 2,013, 97.2 %
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
-on its own too.
+on its own too. The later run of the README's measured results, on a tree
+before the MAP engine and interleaver regrouping that is not in the history,
+gave 3,232 of 3,270 lines (98.8 %) and 2,581 of 2,644 branches (97.6 %) over
+the whole of ``rtl/``.
 
 Test plan
 ---------
@@ -973,8 +976,9 @@ the harness also writes the window back after the reads and checks the
 (bank, half) pairs of the writes directly, and its depth covers reset, setup,
 the reads, the three cycles before the first replayed pair and the writes. The
 times are the wall-clock seconds of each entry in one run of
-``make formal RUN_JOBS=2``, which took 488 s on a shared machine while other
-builds ran. The RADIX = 4 entries were timed in a later run, two at a time.
+``make formal RUN_JOBS=2`` on commit 9c6adb3, which took 488 s on a shared
+machine while other builds ran. The RADIX = 4 entries were timed in a later
+run on commit 9a9de6f, two at a time.
 The job queue entries were timed before the soft buffer's take of a posted job
 was added to their environment.
 
@@ -1157,9 +1161,9 @@ Layout
 LLR_W = 6) with the stock OpenROAD flow on ASAP7, from the one
 ``syn/config.mk`` and ``syn/constraint.sdc``. The whole hk_tdec at this build
 is far past 40,000 cells, so it is laid out unit by unit. Each unit is taken
-through its flat lint wrapper, as in ``make synth-unit``. A layout of 60,000
-cells takes about 18 GB, so the two units past that size are laid out as their
-largest sub-modules:
+through its flat lint wrapper, as in ``make synth-unit``. On an earlier tree a
+layout of 60,000 cells took about 18 GB, so the two units past that size are
+laid out as their largest sub-modules:
 
 - hk_rx as hk_ratematch_cmb, hk_ratematch_load, hk_softbuf_ctrl and
   hk_softbuf_data;
@@ -1172,58 +1176,75 @@ that ``make synth-unit`` takes on their own (``SYN_JOBQ_PARTS`` in
 lay it out.
 
 The cell counts at the layout build come from
-``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6``, on the release
-tree for hk_dma_rd and hk_iter and on earlier trees for the others (hk_dma_wr,
-hk_rx and hk_regs_jobq changed a little since).
+``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6`` on the tree in the
+last column. Commit 1c81a6d has the RTL of commit 15a40bb, and a3cb623 is the
+release tree. The hk_regs_jobq row is from the restructured unit, whose flops
+and macros were not recorded in that run. Before the restructure, on commit
+1c81a6d, it was 132,292 cells, 15,960 flops and 12 macros. Since its run
+hk_regs_jobq has changed only in the bound on ends per cycle of hk_job_end. The
+files of hk_dma_rd, hk_enc and hk_demap are unchanged since their runs, and the
+other units have changed since. hk_map_lint takes neither NUM_MAP nor KMAX, so
+hk_map at one LLR_W and RADIX is the same design at every build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 10 10
+   :widths: 18 12 10 10 12
 
    * - Unit
      - Cells
      - Flops
      - Macros
+     - Tree
    * - hk_qpp
      - 4,511
      - 377
      - 2
+     - 1c81a6d
    * - hk_dma_rd
      - 15,920
      - 2,724
      - 0
+     - a3cb623
    * - hk_dma_wr
      - 19,940
      - 3,259
      - 12
+     - 1c81a6d
    * - hk_crc_out
      - 24,681
      - 3,478
      - 0
+     - 1c81a6d
    * - hk_enc
      - 27,977
      - 5,052
      - 5
+     - 1c81a6d
    * - hk_map
      - 43,558
      - 5,896
      - 9
+     - 1c81a6d
    * - hk_demap
      - 50,499
      - 4,439
      - 0
+     - 1c81a6d
    * - hk_iter
      - 56,483
      - 5,925
      - 28
+     - a3cb623
    * - hk_rx
      - 91,271
      - 14,616
      - 28
+     - 1c81a6d
    * - hk_regs_jobq
-     - 132,292
-     - 15,960
-     - 12
+     - 117,560
+     - not recorded
+     - not recorded
+     - 9a9de6f
 
 The logic of hk_rx and hk_regs_jobq outside the named sub-modules, and the
 wiring between units, is not laid out. A sub-module taken as top gets the sizes that
@@ -1280,9 +1301,12 @@ is read no sooner than three cycles after its last beat is taken, so the extra
 cycle is never seen, and ``a_read_after_write`` in hk_dma_intake_chk asserts
 that no beat is read in the cycle in which its delayed write lands.
 
-The modules below were not laid out. Their figures come from the synthesis
-stage of the same flow at the layout build (``sta_synth.txt``), where the
-all-paths figure includes ``rst_n``.
+The modules below were not laid out in the release runs of ``make pnr``, on
+commits c933399 and a3cb623. Their figures come from the synthesis stage of
+those runs at the layout build (``sta_synth.txt``), where the all-paths figure
+includes ``rst_n``. Which of the two commits each module ran on was not
+recorded. hk_enc and hk_demap are unchanged since, and the others have
+changed. hk_crc_out was laid out later, on commit 03235ad (README, Layout).
 
 .. list-table::
    :header-rows: 1
@@ -1371,10 +1395,13 @@ At LLR_W = 6 the worst register-to-register path is the scaling product of
 an LLR lane, and the ACS paths keep more (+986.7 ps into the backward ACS in
 ``make synth-unit UNIT=hk_map_recursion RADIX=4`` at the layout build). At
 LLR_W = 8 the worst path runs from the forward unit's step token through the
-radix-4 ACS into a metric register. On an earlier tree, before the
-regrouping, the same build at RADIX = 2 and LLR_W = 6 gave 41,380 cells, 5,896
-flops, 9 macros and +1,063.9 ps register to register, so the radix-4 engine is
-about twice the radix-2 one in cells.
+radix-4 ACS into a metric register. On commit 9a9de6f, after the radix-4 work
+had moved the LLR unit into per-lane modules and before the regrouping, the
+same build at RADIX = 2 and LLR_W = 6 gave 41,380 cells, 5,896 flops, 9 macros
+and +1,063.9 ps register to register, so the radix-4 engine is about twice the
+radix-2 one in cells. The 43,558 cells in the tables above are the engine as
+released, before the radix-4 work, and the regrouped radix-2 engine has no
+recorded synthesis.
 
 Gate-level checks
 -----------------
