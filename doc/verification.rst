@@ -1161,9 +1161,10 @@ Layout
 LLR_W = 6) with the stock OpenROAD flow on ASAP7, from the one
 ``syn/config.mk`` and ``syn/constraint.sdc``. The whole hk_tdec at this build
 is far past 40,000 cells, so it is laid out unit by unit. Each unit is taken
-through its flat lint wrapper, as in ``make synth-unit``. On an earlier tree a
-layout of 60,000 cells took about 18 GB, so the two units past that size are
-laid out as their largest sub-modules:
+through its flat lint wrapper, as in ``make synth-unit``. Detail routing of
+hk_crc_out (23,750 cells, commit 03235ad) peaked at about 7.5 GB, so a layout
+of 60,000 cells is expected to need about 18 GB or more, and the two units
+past that size are laid out as their largest sub-modules:
 
 - hk_rx as hk_ratematch_cmb, hk_ratematch_load, hk_softbuf_ctrl and
   hk_softbuf_data;

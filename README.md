@@ -185,7 +185,7 @@ figure of the release tree.
 
 | Unit | Cells | Flops | Macros | Register-to-register slack |
 | --- | --- | --- | --- | --- |
-| hk_map | 42,278 | 5,896 | 9 | +1,032.8 ps |
+| hk_map, commit 7914353 | 42,278 | 5,896 | 9 | +1,032.8 ps |
 | hk_demap | 50,499 | 4,439 | 0 | +587.5 ps |
 | hk_crc_out | 24,681 | 3,478 | 0 | +1,173.6 ps |
 | hk_enc | 18,624 | 3,059 | 19 | +749.3 ps |
@@ -281,7 +281,7 @@ weakness, with its reason.
 | Item | Reason |
 | --- | --- |
 | Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), hk_ratematch_cmb on RTL that has changed since (the held context kill); hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); hk_softbuf_ctrl, hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time (a layout of about 20,000 cells took 80 min beside CI and another layout); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
-| Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6`, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
+| Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6` on commit 9a9de6f, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −76.6 ps in the `hk_rx` unit synthesis at KMAX = 8,192 (`make synth-unit UNIT=hk_rx` on commit a62411d; −193.0 ps on commit 9a9de6f, before the soft buffer's early reads, and +56.6 ps at KMAX = 1,024 there); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
 | Hard-decision buffers of hk_iter | HD buffers × KMAX bits are kept in flops (24,576 at NUM_MAP = 16), because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
@@ -293,7 +293,7 @@ weakness, with its reason.
 | CI wall time | `.ci/run` is past the half-hour aim, and lint, test and elab alone took 89 min on a shared machine. The two top-level builds compiled at -Os (default and r4_map8) spent about 20 minutes each in one or two large C++ files, because Verilator makes one file per build job. They are now cut into 16 files, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`). With three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 25 shared builds are made, so starting each test when its own build is ready is the next step |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion (18,358 cells) and its LLR unit (37,895 cells); the figures of those layouts are in the Layout section where they have finished |
-| hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesizes to 41,380 cells against 43,149 before, and an eqy run to prove the two equivalent did not finish |
+| hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
 | Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
