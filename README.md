@@ -298,6 +298,9 @@ weakness, with its reason.
 | Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register. It is the worst port path of `make synth-unit UNIT=hk_rx` at KMAX = 8,192 on commit a62411d, `kill` to `sb_evt_valid`, 621 ps after the input delay with +212.3 ps left, just past the 208.3 ps routing margin (+329.1 ps on commit 9a9de6f, where the bind path to the event port was worse at −19.9 ps) |
+| Kill during the rate matcher's context read at the top level | the hang and data corruption of design-review row R10 are shown and fixed in the rx bench; top_abort_burst_window, top_abort_retx_window and top_expiry_burst_window sweep kills around a burst header and pass, but their killed jobs' records come 12 or more cycles after the kill, so none of them lifts a kill before the context answer, and the fix is tested at the unit level only |
+| Abort against a header lookup | the specification gives no delay from an ABORT write to the kill of a posted job, so top_abort_burst_window accepts a dropped or a bound burst for aborts up to two cycles after the header is accepted and requires a bound burst from three cycles on |
+| TAKE check of the rx bench | the bench judges the soft buffer's TAKE of a bound job against the kill as the unit registers it, one cycle after the job table raises it, as the architecture states; a TAKE in the cycle of a raw kill is therefore not flagged for bound jobs (prefetch orders are still checked against the raw kill) |
 | ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the case with stability at n and a CRC pass at n + 1 is found by a search with the model, which only succeeds often enough at K = 512, so the mirror case is tested at that size only |
