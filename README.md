@@ -11,7 +11,8 @@ This is release 1.0 of the block. Its VERSION register (offset 0x01C) reads
 0x00000100, the value that `sw/include/hk_tdec_regs.h` gives as
 `HK_VERSION_RESET`. The first feature after the release, radix-4 engines
 (build parameter RADIX = 4), is built and tested but not yet closed, because
-its layout and full-size synthesis have not been run (see Known issues). The
+only part of its layout and none of its full-size synthesis have run (see
+Known issues). The
 default build stays at RADIX = 2.
 
 The ports, registers, descriptors and the bit-exact code and decoder arithmetic
@@ -58,7 +59,7 @@ faults in `doc/verification.rst`. Software uses `sw/include/hk_tdec_regs.h`.
 | Max-log-MAP engine for 4, 8 or 16 states, windows of 32 to 64, NII seeds, termination | built, unit-tested, tested at the top level |
 | Half-iteration scheduler, extrinsic memories with SECDED, stop rules | built, decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16, tested at the top level |
 | CRC check lane of 8, 16 or 32 bits per cycle by build, output lane, output packing, per-ring statistics | built, unit-tested at each check width, tested at the top level |
-| Radix-4 engines (RADIX = 4): two trellis steps per engine and cycle, two QPP generators per engine, decoder memories split by position parity | built, unit-tested, decoder-core bench and top-level tests at five builds bit-exact against the model, bounded proofs of the interleaver at 2 and 4 engines; layout and full-size synthesis not run |
+| Radix-4 engines (RADIX = 4): two trellis steps per engine and cycle, two QPP generators per engine, decoder memories split by position parity | built, unit-tested, decoder-core bench and top-level tests at five builds bit-exact against the model, bounded proofs of the interleaver at 2 and 4 engines, engine synthesis with its ACS inside one cycle; of its layout only the backward recursion has run, and full-size synthesis has not |
 | Forward-link encoder and label stream | built, unit-tested, looped back through AWGN into the decoder at the top level |
 
 Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
@@ -115,10 +116,10 @@ and does not fail the run. Every such test is also listed below.
 
 ## Measured results
 
-Figures from `make test`, `lint` and `elab` are from seed 1 of one run of
-`.ci/run` on a clean clone of commit 00cd56e with an empty HOME, unless a row
-says otherwise. Later commits change documents, comments of the
-build rules and the gate-level flow, which CI does not run. `model-target2` and
+Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
+are from seed 1 of one run of `.ci/run` on a clean clone of commit a62411d
+with an empty HOME, unless a row says otherwise. Later commits change
+documents and comments only. `model-target2` and
 `soak` were run on commit a3cb623, the release tree, and were not run again on
 this tree. The model's decoder has not changed since, while the RTL has (the
 job queue, the refill hold, the CRC check lane and the radix-4 work), so the
@@ -146,12 +147,12 @@ soak figure describes the release RTL only.
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | hk_map at RADIX = 4 and the default sizes: register to register +864.4 ps (an LLR lane's scaling product), ports included +471.1 ps; at LLR_W = 8 +827.9 ps, into the forward unit's ACS; the backward recursion alone at the layout build +986.7 ps into its ACS (commit 03235ad, hk_map unchanged since) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 98.8 % (3,232 of 3,270), branches 97.6 % (2,581 of 2,644), all 66 cover points of the test plan hit, no exclusions, on the earlier tree named in the wall-time row | `coverage` |
-| Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10), on the earlier tree named in the wall-time row | `mutants` |
-| Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines, on the earlier tree named in the wall-time row | `formal` |
-| Tests | every test passes | 189 of 189, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 99.0 % (3,202 of 3,234), branches 97.9 % (2,563 of 2,619), all 66 cover points of the test plan hit, no exclusions | `coverage` |
+| Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
+| Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines | `formal` |
+| Tests | every test passes | 193 of 193, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
 | Random soak, eight rings, decode and encode jobs, errors and retransmissions, release tree a3cb623 | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | lint, test and elab took 89 min on eight cores shared with a layout and two other builds; the mutant, coverage and proof steps of that run had not ended when this table was written, and the previous full run, on a tree before the engine and interleaver regrouping that is not in the history, took 110 min 48 s (479 min of CPU time). The two -Os builds were cut into 16 C++ files after these runs, and no full run has been timed since; not met, see Known issues | `.ci/run` |
+| Wall time of `.ci/run` | half an hour on eight cores | 69 min 59 s (338 min of CPU time) on eight cores shared with two layouts for most of the run; lint had ended within 5 min of the start, test within 51 min and elab within 61 min, and mutants, coverage and formal took the rest; not met, see Known issues | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -227,7 +228,17 @@ unit sizes at the layout build are in the Layout section of
 | hk_crc_out | 23,750 | 23,829, 0 | 0 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
 
 Every module in the table passes `make pnr-report` on the tree in its last
-column. The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
+column.
+
+`make pnr RADIX=4` lays out the modules that RADIX changes at the layout build
+(`PNR_MODULES_R4`: hk_qpp, hk_map_recursion, hk_map_llr and hk_iter), hk_map
+as its backward recursion and its LLR unit because the whole engine is 86,060
+cells. Only the recursion has been laid out.
+
+| Module, RADIX = 4 | Cells | Routed nets, unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| hk_map_recursion | 18,355 | 18,591, 0 | 0 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
+ The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
 unchanged since. hk_ratematch_cmb has changed since (it holds a kill seen during
 its context read, one register and its gating). 
 hk_enc was laid out on commit 65976cc (32,400 cells, every net routed, no
@@ -290,9 +301,9 @@ weakness, with its reason.
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time | `.ci/run` is past the half-hour aim, and lint, test and elab alone took 89 min on a shared machine. The two top-level builds compiled at -Os (default and r4_map8) spent about 20 minutes each in one or two large C++ files, because Verilator makes one file per build job. They are now cut into 16 files, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`). With three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 25 shared builds are made, so starting each test when its own build is ready is the next step |
+| CI wall time | `.ci/run` is past the half-hour aim: 69 min 59 s on eight cores shared with two layouts (commit a62411d). The two top-level builds compiled at -Os (default and r4_map8) are now cut into 16 C++ files each, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`); with three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 25 shared builds are made, and the 193 tests take most of the remaining time, so starting each test when its own build is ready and shortening the longest top-level runs are the next steps |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
-| Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion (18,358 cells) and its LLR unit (37,895 cells); the figures of those layouts are in the Layout section where they have finished |
+| Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section), while the LLR unit, hk_qpp and hk_iter at RADIX = 4 have not been laid out |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
 | Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
