@@ -630,10 +630,10 @@ no line or branch is excluded.
      - 1,957 of 2,013, 97.2 %
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
-on its own too. The later run of the README's measured results, on a tree
-before the MAP engine and interleaver regrouping that is not in the history,
-gave 3,232 of 3,270 lines (98.8 %) and 2,581 of 2,644 branches (97.6 %) over
-the whole of ``rtl/``.
+on its own too. The later run of the README's measured results, on commit
+a62411d with the radix-4 engines, gave 3,202 of 3,234 lines (99.0 %) and
+2,563 of 2,619 branches (97.9 %) over the whole of ``rtl/``, with every unit
+above 93 % in both.
 
 Test plan
 ---------
