@@ -103,7 +103,7 @@ side.
 | `soak` | `top_rings` on `SOAK_SEEDS` with `SOAK_JOBS` jobs each (default 10 seeds of 2,000 jobs), outside CI |
 | `synth-unit UNIT=<module>` | synthesis and a post-synthesis timing report of one unit (`hk_rx` for the receive path, `hk_dma_rd` and `hk_dma_wr` for the DMA halves), `RADIX=4` for the radix-4 engine |
 | `synth` | full-size synthesis and its timing report (`RADIX=4` for the radix-4 build) |
-| `pnr`, `pnr-<module>`, `pnr-report` | layout of the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6) module by module, one module, or the report of the finished layouts |
+| `pnr`, `pnr-<module>`, `pnr-report` | layout of the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6) module by module, one module, or the report of the finished layouts (`RADIX=4` for the modules that RADIX changes) |
 | `gate` | `top_directed` on the synthesized netlist of the layout build, and a reset from X in Icarus |
 | `clean` | removes `build/` |
 
