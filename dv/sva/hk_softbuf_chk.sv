@@ -41,55 +41,60 @@ module hk_softbuf_chk
     input logic                     inject_armed,
 
     // internal state
-    input slot_state_e [   SLOTS-1:0]             slot_state_q,
-    input proc_t       [   SLOTS-1:0]             slot_proc_q,
-    input handle_t     [   SLOTS-1:0]             slot_handle_q,
-    input logic        [   SLOTS-1:0]             slot_image_q,
-    input logic        [   SLOTS-1:0]             slot_killed_q,
-    input logic        [   SLOTS-1:0][SLOT_W-1:0] lru_rank_q,
-    input logic        [   SLOTS-1:0]             slot_busy,
-    input logic        [   SLOTS-1:0]             slot_clear,
-    input logic                                   c4_valid_q,
-    input logic        [  SLOT_W-1:0]             c4_slot_q,
-    input logic                                   l4_valid_q,
-    input logic        [  SLOT_W-1:0]             l4_slot_q,
-    input logic                                   cmb_fire,
-    input logic                                   rd_fire,
-    input logic        [   SLOTS-1:0]             cmb_inflight,
-    input logic        [   SLOTS-1:0]             ld_inflight,
-    input proc_state_e [NUM_PROC-1:0]             table_state_q,
-    input logic        [NUM_PROC-1:0][SLOT_W-1:0] table_slot_q,
-    input logic                                   bind_busy_q,
-    input proc_t                                  bind_proc_q,
-    input proc_t                                  post_proc_q,
-    input proc_state_e [         1:0]             ahead_state_q,
-    input logic        [         1:0][SLOT_W-1:0] ahead_slot_q,
-    input logic        [   SLOTS-1:0]             slot_fill_bound_q,
-    input logic        [   SLOTS-1:0]             slot_kill_q,
-    input logic                                   fill_kill_q,
-    input handle_t                                fill_handle_q,
+    input slot_state_e [   SLOTS-1:0]                    slot_state_q,
+    input proc_t       [   SLOTS-1:0]                    slot_proc_q,
+    input handle_t     [   SLOTS-1:0]                    slot_handle_q,
+    input logic        [   SLOTS-1:0]                    slot_image_q,
+    input logic        [   SLOTS-1:0]                    slot_killed_q,
+    input logic        [   SLOTS-1:0][       SLOT_W-1:0] lru_rank_q,
+    input logic        [   SLOTS-1:0]                    slot_busy,
+    input logic        [   SLOTS-1:0]                    slot_clear,
+    input logic                                          c4_valid_q,
+    input logic        [  SLOT_W-1:0]                    c4_slot_q,
+    input logic                                          l4_valid_q,
+    input logic        [  SLOT_W-1:0]                    l4_slot_q,
+    input logic                                          cmb_fire,
+    input logic                                          rd_fire,
+    input logic        [   SLOTS-1:0]                    cmb_inflight,
+    input logic        [   SLOTS-1:0]                    ld_inflight,
+    input proc_state_e [NUM_PROC-1:0]                    table_state_q,
+    input logic        [NUM_PROC-1:0][       SLOT_W-1:0] table_slot_q,
+    input logic                                          bind_busy_q,
+    input proc_t                                         bind_proc_q,
+    input proc_t                                         post_proc_q,
+    input proc_state_e [         1:0]                    ahead_state_q,
+    input logic        [         1:0][       SLOT_W-1:0] ahead_slot_q,
+    input logic        [NUM_PROC-1:0][ SPILL_ADDR_W-1:0] loc_addr_q,
+    input logic        [NUM_PROC-1:0][IMAGE_WORDS_W-1:0] loc_words_q,
+    input logic        [         1:0][ SPILL_ADDR_W-1:0] ahead_addr_q,
+    input logic        [         1:0][IMAGE_WORDS_W-1:0] ahead_words_q,
+    input logic        [   SLOTS-1:0]                    slot_fill_bound_q,
+    input logic        [   SLOTS-1:0]                    slot_kill_q,
+    input logic                                          fill_kill_q,
+    input handle_t                                       fill_handle_q,
 
     // spill and refill
-    input logic                 spill_start,
-    input logic    [SLOT_W-1:0] spill_slot,
-    input proc_t                spill_proc,
-    input logic                 spill_busy,
-    input logic                 spill_end_q,
-    input logic                 spill_drained,
-    input logic    [SLOT_W-1:0] spill_drained_slot,
-    input logic                 fill_start,
-    input logic    [SLOT_W-1:0] fill_slot,
-    input handle_t              fill_handle,
-    input logic                 fill_bound_order,
-    input logic                 fill_end_q,
-    input handle_t              refill_req_handle,
-    input proc_t                fill_proc,
-    input logic                 fill_busy,
-    input logic                 sp_valid,
-    input logic    [SLOT_W-1:0] sp_slot,
-    input logic                 fill_valid,
-    input logic    [SLOT_W-1:0] fill_wr_slot,
-    input logic    [ SLOTS-1:0] ram_en,
+    input logic                        spill_start,
+    input logic    [       SLOT_W-1:0] spill_slot,
+    input proc_t                       spill_proc,
+    input logic                        spill_busy,
+    input logic                        spill_end_q,
+    input logic                        spill_drained,
+    input logic    [       SLOT_W-1:0] spill_drained_slot,
+    input logic                        fill_start,
+    input logic    [       SLOT_W-1:0] fill_slot,
+    input handle_t                     fill_handle,
+    input logic                        fill_bound_order,
+    input logic    [ SPILL_ADDR_W-1:0] fill_addr,
+    input logic    [IMAGE_WORDS_W-1:0] fill_words,
+    input logic                        fill_end_q,
+    input handle_t                     refill_req_handle,
+    input logic                        fill_busy,
+    input logic                        sp_valid,
+    input logic    [       SLOT_W-1:0] sp_slot,
+    input logic                        fill_valid,
+    input logic    [       SLOT_W-1:0] fill_wr_slot,
+    input logic    [        SLOTS-1:0] ram_en,
 
     // bank read data and its consumers
     input logic [ SLOTS-1:0]             ram_we,
@@ -389,13 +394,38 @@ module hk_softbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_state_q[1] == table_state_q[post_proc_q] && ahead_slot_q[1] == table_slot_q[post_proc_q]);
 
+  // A process in these states has had its location written by a spill since reset. Its
+  // registered copies are checked from the cycle after the spill start, ahead of any refill.
+  function automatic logic located(input proc_state_e state);
+    return state inside {PROC_SPILLING, PROC_SPILLED, PROC_LOST, PROC_FILLING};
+  endfunction
+
+  a_bind_location :
+  assert property (@(posedge clk) disable iff (!rst_n) located(
+      table_state_q[bind_proc_q]
+  ) |-> ahead_addr_q[0] == loc_addr_q[bind_proc_q] && ahead_words_q[0] == loc_words_q[bind_proc_q]);
+
+  a_post_location :
+  assert property (@(posedge clk) disable iff (!rst_n) located(
+      table_state_q[post_proc_q]
+  ) |-> ahead_addr_q[1] == loc_addr_q[post_proc_q] && ahead_words_q[1] == loc_words_q[post_proc_q]);
+
   a_fill_kill :
   assert property (@(posedge clk) disable iff (!rst_n) fill_kill_q == kill_seen[fill_handle_q]);
 
-  // a refill reads only an image whose spill has had its last response
+  // the process of a refill order
+  proc_t fill_proc;
+
+  assign fill_proc = fill_bound_order ? bind_proc_q : post_proc_q;
+
+  // a refill reads only an image whose spill has had its last response, from where it went
   a_refill_spilled :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_start |-> table_state_q[fill_proc] == PROC_SPILLED);
+
+  a_refill_location :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_start |-> fill_addr == loc_addr_q[fill_proc] && fill_words == loc_words_q[fill_proc]);
 
   a_fill_one :
   assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> !fill_busy);
@@ -546,6 +576,10 @@ bind hk_softbuf hk_softbuf_chk #(
     .post_proc_q(u_ctrl.post_proc_q),
     .ahead_state_q(u_ctrl.u_table.ahead_state_q),
     .ahead_slot_q(u_ctrl.u_table.ahead_slot_q),
+    .loc_addr_q(u_ctrl.u_table.loc_addr_q),
+    .loc_words_q(u_ctrl.u_table.loc_words_q),
+    .ahead_addr_q(u_ctrl.u_table.ahead_addr_q),
+    .ahead_words_q(u_ctrl.u_table.ahead_words_q),
     .slot_fill_bound_q(u_ctrl.slot_fill_bound_q),
     .slot_kill_q(u_ctrl.slot_kill_q),
     .fill_kill_q(u_ctrl.fill_kill_q),
@@ -561,9 +595,10 @@ bind hk_softbuf hk_softbuf_chk #(
     .fill_slot(fill_slot),
     .fill_handle(fill_handle),
     .fill_bound_order(u_ctrl.op_bind_fill),
+    .fill_addr(fill_addr),
+    .fill_words(fill_words),
     .fill_end_q(u_ctrl.fill_end_q),
     .refill_req_handle(refill.req_handle),
-    .fill_proc(u_ctrl.loc_rd_proc),
     .fill_busy(fill_busy),
     .sp_valid(spill_rd_valid),
     .sp_slot(spill_rd_slot),

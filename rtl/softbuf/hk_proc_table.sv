@@ -26,14 +26,13 @@ module hk_proc_table
     input proc_state_e [WRITES-1:0]             wr_state,
     input logic        [WRITES-1:0][SLOT_W-1:0] wr_slot,
 
-    // where a spilled image was written
-    input  logic                     loc_wr_valid,
-    input  logic [       PROC_W-1:0] loc_wr_proc,
-    input  logic [ SPILL_ADDR_W-1:0] loc_wr_addr,
-    input  logic [IMAGE_WORDS_W-1:0] loc_wr_words,
-    input  logic [       PROC_W-1:0] loc_rd_proc,
-    output logic [ SPILL_ADDR_W-1:0] loc_rd_addr,
-    output logic [IMAGE_WORDS_W-1:0] loc_rd_words
+    // where a spilled image was written, read ahead like the state
+    input  logic                                        loc_wr_valid,
+    input  logic [       PROC_W-1:0]                    loc_wr_proc,
+    input  logic [ SPILL_ADDR_W-1:0]                    loc_wr_addr,
+    input  logic [IMAGE_WORDS_W-1:0]                    loc_wr_words,
+    output logic [        AHEAD-1:0][ SPILL_ADDR_W-1:0] ahead_addr_q,
+    output logic [        AHEAD-1:0][IMAGE_WORDS_W-1:0] ahead_words_q
 );
 
   proc_state_e [PROCS-1:0]                    state_q;
@@ -92,7 +91,18 @@ module hk_proc_table
     end
   end
 
-  assign loc_rd_addr  = loc_addr_q[loc_rd_proc];
-  assign loc_rd_words = loc_words_q[loc_rd_proc];
+  // Locations have no reset, so their ahead reads load in reset too and match the table from
+  // the first cycle after it.
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < AHEAD; port++) begin
+      if (rst_n && loc_wr_valid && loc_wr_proc == ahead_proc[port]) begin
+        ahead_addr_q[port]  <= loc_wr_addr;
+        ahead_words_q[port] <= loc_wr_words;
+      end else begin
+        ahead_addr_q[port]  <= loc_addr_q[ahead_proc[port]];
+        ahead_words_q[port] <= loc_words_q[ahead_proc[port]];
+      end
+    end
+  end
 
 endmodule

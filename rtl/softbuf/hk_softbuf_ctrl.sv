@@ -163,9 +163,8 @@ module hk_softbuf_ctrl
   proc_t       [          1:0]                   table_wr_proc;
   proc_state_e [          1:0]                   table_wr_state;
   slot_t       [          1:0]                   table_wr_slot;
-  proc_t                                         loc_rd_proc;
-  spill_addr_t                                   loc_rd_addr;
-  words_t                                        loc_rd_words;
+  spill_addr_t [    AHEAD-1:0]                   table_ahead_addr;
+  words_t      [    AHEAD-1:0]                   table_ahead_words;
 
   // post request and decision
   handle_t                                       post_handle_q;
@@ -425,13 +424,13 @@ module hk_softbuf_ctrl
       .loc_wr_proc(spill_proc),
       .loc_wr_addr(spill_addr),
       .loc_wr_words(spill_words),
-      .loc_rd_proc(loc_rd_proc),
-      .loc_rd_addr(loc_rd_addr),
-      .loc_rd_words(loc_rd_words)
+      .ahead_addr_q(table_ahead_addr),
+      .ahead_words_q(table_ahead_words)
   );
 
-  // The bind and post decisions reach the event port, so their reads are addressed with the
-  // process their request register takes at the clock edge and come from registers.
+  // The bind and post decisions reach the event port, and the refill location follows the order
+  // to the refill engine, so their reads are addressed with the process their request register
+  // takes at the clock edge and come from registers.
   assign table_ahead_proc[0] = bind_req_valid && bind_req_ready ? bind_req_proc : bind_proc_q;
   assign table_ahead_proc[1] = post_valid && post_ready ? post_proc : post_proc_q;
   assign table_rd_proc[2] = release_proc_q;
@@ -508,9 +507,8 @@ module hk_softbuf_ctrl
   assign fill_start = op_bind_fill || fill_post;
   assign fill_slot = op_bind_fill ? bind_slot : free_slot;
   assign fill_handle = op_bind_fill ? bind_handle_q : post_handle_q;
-  assign loc_rd_proc = bind_fill_go ? bind_proc_q : post_proc_q;
-  assign fill_addr = loc_rd_addr;
-  assign fill_words = loc_rd_words;
+  assign fill_addr = bind_fill_go ? table_ahead_addr[0] : table_ahead_addr[1];
+  assign fill_words = bind_fill_go ? table_ahead_words[0] : table_ahead_words[1];
 
   // process table writes
   always_comb begin
@@ -646,8 +644,8 @@ module hk_softbuf_ctrl
           slot_handle_q[s]      <= fill_handle;
           slot_kill_q[s]        <= fill_kill_next;
           slot_image_q[s]       <= 1'b0;
-          slot_addr_q[s]        <= loc_rd_addr;
-          slot_words_q[s]       <= loc_rd_words;
+          slot_addr_q[s]        <= fill_addr;
+          slot_words_q[s]       <= fill_words;
           slot_fill_bound_q[s]  <= op_bind_fill;
           slot_fill_killed_q[s] <= 1'b0;
           touched = 1'b1;
