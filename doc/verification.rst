@@ -230,6 +230,11 @@ their cases as three tests each.
      - hk_softbuf alone, with combines that meet their own writes, a posted
        job held from the order of its refill until the read has ended, and the
        refill of a job killed while it waits for the bus
+   * - ``rx_softbuf_lost``
+     - hk_sb_tb
+     - a retransmission of a process whose spill failed, killed in the cycle
+       its slot request is taken, and the next retransmission of the process,
+       which must end with BUF_LOST
    * - ``qpp_m8``, ``qpp_m1_k1024``, ``qpp_m2_k2048``, ``qpp_m16``
      - hk_qpp_tb
      - addresses against the interleaver polynomial with random read and

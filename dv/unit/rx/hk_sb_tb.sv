@@ -117,14 +117,16 @@ module hk_sb_tb;
   assign refill_bus.done_valid  = refill_done;
   assign refill_bus.done_err    = refill_done_err;
 
-  // spill writes are taken at once and answered a few cycles after the last beat
+  // spill writes are taken at once and answered a few cycles after the last beat, failing when
+  // the case asks for it
   logic [3:0] spill_answer_q;
+  logic spill_fail;
 
   assign spill_bus.req_ready  = 1'b1;
   assign spill_bus.data_ready = 1'b1;
   assign spill_bus.done_valid = spill_answer_q == 4'd1;
   assign spill_bus.done_spill = 1'b1;
-  assign spill_bus.done_err   = 1'b0;
+  assign spill_bus.done_err   = spill_fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -487,8 +489,74 @@ module hk_sb_tb;
           "refilled image resident");
   endtask
 
+  // a bind request that may meet the kill of its job in its handshake cycle
+  task automatic bind_request(int handle, int proc, bit new_data, bit killed, output bit acked,
+                              output bit err, output status_e status);
+    @(negedge clk);
+    bind_bus.req_valid = 1'b1;
+    bind_bus.req_handle = handle_t'(handle);
+    bind_bus.req_proc = proc_t'(proc);
+    bind_bus.req_new_data = new_data;
+    if (killed) kill_mask[handle] = 1'b1;
+    do @(posedge clk); while (!bind_bus.req_ready);
+    @(negedge clk);
+    bind_bus.req_valid = 1'b0;
+    acked = 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      if (bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(handle)) begin
+        acked = 1'b1;
+        err = bind_bus.ack_err;
+        status = bind_bus.ack_status;
+      end
+    end
+  endtask
+
+  // A retransmission of a process whose spill failed is aborted while its slot request is open.
+  // Only a BUF_LOST end or a NEW_DATA bind clears the lost mark, so the next retransmission of
+  // the process must still end with BUF_LOST.
+  task automatic test_lost_abort();
+    int slot;
+    bit acked;
+    bit err;
+    status_e status;
+
+    // one image in each slot, that of process 1 the oldest
+    for (int p = 1; p <= 4; p++) begin
+      bind_job(p, p, slot);
+      end_job(p, slot);
+    end
+
+    // a new job finds no slot and spills process 1, whose write fails
+    spill_fail = 1'b1;
+    post_job(5, 5, 1'b1);
+    repeat (3000) begin
+      @(posedge clk);
+      if (u_softbuf.u_ctrl.u_table.state_q[1] == hk_softbuf_pkg::PROC_LOST) break;
+    end
+    check(u_softbuf.u_ctrl.u_table.state_q[1] == hk_softbuf_pkg::PROC_LOST,
+          "process 1 lost by a failed spill");
+    spill_fail = 1'b0;
+
+    // the aborted retransmission gets no answer and is let go
+    bind_request(10, 1, 1'b0, 1'b1, acked, err, status);
+    check(!acked, "no answer for the aborted retransmission");
+    check(count_events(EVT_TAKE, 10) == 0, "aborted retransmission not taken");
+    @(negedge clk);
+    kill_mask[10] = 1'b0;
+
+    bind_request(11, 1, 1'b0, 1'b0, acked, err, status);
+    check(acked && err && status == ST_BUF_LOST, $sformatf(
+          "next retransmission of the lost process ends with BUF_LOST (answer %0d, error %0d, %s)",
+          acked,
+          err,
+          status.name()
+          ));
+  endtask
+
   initial begin
     int slot;
+    string tests;
     errors = 0;
     checks = 0;
     rst_n = 1'b0;
@@ -507,35 +575,42 @@ module hk_sb_tb;
     inject_arm = 1'b0;
     inject_double = 1'b0;
     inject_mem = ECC_MEM_SOFTBUF;
+    spill_fail = 1'b0;
     foreach (image[j, w, lane]) image[j][w][lane] = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    bind_job(1, 1, slot);
-    slot_of[0] = slot;
-    bind_job(2, 2, slot);
-    slot_of[1] = slot;
-    check(slot_of[0] != slot_of[1], "two slots");
+    // +tests=lost_abort runs that case alone
+    if (!$value$plusargs("tests=%s", tests)) tests = "all";
+    if (tests == "lost_abort") begin
+      test_lost_abort();
+    end else begin
+      bind_job(1, 1, slot);
+      slot_of[0] = slot;
+      bind_job(2, 2, slot);
+      slot_of[1] = slot;
+      check(slot_of[0] != slot_of[1], "two slots");
 
-    // job 1 combines on one slot while job 2 is read from the other, then the roles swap
-    fork
-      combine_traffic(0, 3000);
-      begin
-        repeat (50) @(negedge clk);
-        read_traffic(1, 2000);
-      end
-    join
-    fork
-      combine_traffic(1, 3000);
-      read_traffic(0, 2000);
-    join
-    read_traffic(1, 600);
-    repeat (10) @(posedge clk);
-    check(expect_q.size() == 0, "every read answered");
-    check(hazard_stalls > 0, "combine requests met the read-after-write hazard");
+      // job 1 combines on one slot while job 2 is read from the other, then the roles swap
+      fork
+        combine_traffic(0, 3000);
+        begin
+          repeat (50) @(negedge clk);
+          read_traffic(1, 2000);
+        end
+      join
+      fork
+        combine_traffic(1, 3000);
+        read_traffic(0, 2000);
+      join
+      read_traffic(1, 600);
+      repeat (10) @(posedge clk);
+      check(expect_q.size() == 0, "every read answered");
+      check(hazard_stalls > 0, "combine requests met the read-after-write hazard");
 
-    test_inject_spacing();
-    test_refill_kill();
+      test_inject_spacing();
+      test_refill_kill();
+    end
 
     $display(
         "hk_sb_tb LLR_W %0d: %0d combines, %0d reads, %0d hazard stalls, %0d injections, %0d checks, %0d errors",

@@ -7,7 +7,7 @@ RX_SOURCES := $(RX_CHECKERS) $(RX_TB)/hk_rx_tb_pkg.sv $(RX_TB)/hk_rx_tb.sv
 # the decoder load interface has a signal named abort, which Verilator flags as a C++ word
 RX_FLAGS := -Wno-SYMRSVDWORD
 
-TESTS += rx rx_ctx_kill rx_w5 rx_w8 rx_softbuf
+TESTS += rx rx_ctx_kill rx_w5 rx_w8 rx_softbuf rx_softbuf_lost
 
 # The default build is made once, with the shared builds, and runs the full sequence and
 # ctx_kill, which is left out of it. rx_ctx_lift runs one case of the full sequence alone.
@@ -38,8 +38,30 @@ $(eval $(call rx_run,rx_ctx_lift,+tests=ctx_lift))
 $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=5 -GKMAX=1024,+random=20))
 $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=8 -GKMAX=2048,+random=20))
 
-# the soft buffer alone, with combine requests that meet the read-after-write hazard
-$(eval $(call vl_test,rx_softbuf,hk_sb_tb,$(RX_LISTS),$(filter-out %ratematch_chk.sv,$(RX_CHECKERS)) $(RX_TB)/hk_sb_tb.sv,$(RX_FLAGS)))
+# The soft buffer alone, with combine requests that meet the read-after-write hazard. One build
+# runs the full sequence and, as rx_softbuf_lost, the aborted retransmission of a lost process.
+SB_SIM := $(BUILD_DIR)/rx_softbuf/obj/sim
+SB_SOURCES := $(filter-out %ratematch_chk.sv,$(RX_CHECKERS)) $(RX_TB)/hk_sb_tb.sv
+SHARED_SIMS += $(SB_SIM)
+
+$(SB_SIM): $(RX_DEPS)
+	@mkdir -p $(BUILD_DIR)/rx_softbuf
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_sb_tb \
+	  --Mdir $(BUILD_DIR)/rx_softbuf/obj -o sim \
+	  $(addprefix -f ,$(RX_LISTS) $(MACRO_FILES) $(SVA_COMMON)) $(SB_SOURCES) \
+	  $(call cover_files,$(RX_LISTS))
+
+# $(call sb_run,test,run arguments)
+define sb_run
+.PHONY: run-$(1)
+run-$(1): $(SB_SIM)
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
+	$(SB_SIM) $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(2)
+endef
+
+$(eval $(call sb_run,rx_softbuf,))
+$(eval $(call sb_run,rx_softbuf_lost,+tests=lost_abort))
 
 # rate matcher and soft buffer joined, at the default and the extreme widths and sizes
 RX_LINT := default w5_k1024 w8_k2048
