@@ -735,6 +735,21 @@ only after ABORT_DONE is set, even when ENABLE is set again before then.
 RING_HEAD is not moved back, so the descriptors that it has not passed are
 fetched then. Other rings are not affected.
 
+The ring's jobs leave the tag lookup with the write. With the write completing
+in cycle a (``psel``, ``penable``, ``pwrite`` and ``pready`` high), a lookup in
+cycle a or earlier binds a posted job of the ring, and a lookup in cycle a + 1
+or later finds none. The header of a burst accepted in cycle h is looked up in
+cycle h + 2 (see Validation and posting). A header accepted in cycle a − 2 or
+earlier therefore binds the job, which ends ABORTED, and the rest of its burst
+is accepted and discarded without a count in DROPPED. A header accepted in
+cycle a − 1 or later is dropped and counted in DROPPED, and the job ends
+ABORTED without having bound (see Soft buffer for the process image in both
+cases). A job of the ring that is posted after the write never matches a tag.
+
+The DUP_TAG check uses the same cut-off. A decode job of another ring with the
+tag of one of the ring's posted jobs ends with DUP_TAG when it would be posted
+in cycle a or earlier, and is posted when that cycle is a + 1 or later.
+
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job
 releases every resource within 200 cycles: its unissued DMA requests are
@@ -1545,6 +1560,12 @@ Ordering and collisions
      - the ended job keeps its status
    * - abort while a burst of the ring is arriving
      - the job ends ABORTED and the rest of the burst is discarded
+   * - an ABORT write and the lookup of a header with the tag of one of the
+       ring's posted jobs in one cycle
+     - the burst binds the job, which ends ABORTED (see Abort)
+   * - an ABORT write and the posting of a decode job of another ring with the
+       tag of one of the ring's posted jobs in one cycle
+     - the new job ends with DUP_TAG
    * - completion queue full
      - the ring's records wait in order of job end, the ring stops fetching,
        other rings go on

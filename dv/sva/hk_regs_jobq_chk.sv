@@ -26,12 +26,15 @@ module hk_regs_jobq_chk
     input logic      [ NUM_UNITS-1:0] ctx_rsp_valid,
     input logic                       lookup_valid,
     input logic                       lookup_ready,
+    input tag_t                       lookup_tag,
     input logic                       rsp_valid,
     input logic                       rsp_hit,
     input handle_t                    rsp_handle,
     input logic      [ JOB_SLOTS-1:0] bind_match,
     input logic                       bind_valid,
     input handle_t                    bind_handle,
+    input tag_t                       dup_tag,
+    input logic                       dup_hit,
     input logic                       job_valid,
     input logic                       job_ready,
     input handle_t                    job_handle,
@@ -76,6 +79,7 @@ module hk_regs_jobq_chk
     input logic                       final_valid,
     input outcome_e                   final_outcome,
     input handle_t                    final_handle,
+    input tag_t                       final_tag,
     input logic      [ JOB_SLOTS-1:0] posted,
     input logic                       sweep_valid,
     input handle_t                    sweep_handle,
@@ -314,6 +318,66 @@ module hk_regs_jobq_chk
         |-> post_age[h] <= post_limit + POST_AGE_W'(EXPIRY_SPAN));
   end
 
+  // abort against the tag lookup
+  logic [NUM_RINGS-1:0] abort_write;
+  logic [JOB_SLOTS-1:0] abort_seen;
+  tag_t                 job_tag         [JOB_SLOTS];
+  tag_t                 lookup_tag_q;
+  logic [JOB_SLOTS-1:0] lookup_expected;
+  logic                 dup_expected;
+
+  // abort writes as seen on the register port
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      abort_write[r] = psel && penable && pready && pwrite && !pslverr && pwdata[1]
+          && paddr == RING_REGS_BASE + APB_ADDR_W'(r * RING_REGS_STRIDE) + RING_CTRL;
+    end
+  end
+
+  // jobs that a ring holds at its abort write, a slot allocated in that cycle included
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_seen <= '0;
+    end else begin
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        if (alloc_valid && alloc_handle == HANDLE_W'(h)) begin
+          abort_seen[h] <= abort_write[alloc_ring];
+        end else if (busy[h] && abort_write[ring_of[h]]) begin
+          abort_seen[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid && lookup_ready) begin
+      lookup_tag_q <= lookup_tag;
+    end
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      if (final_valid && final_outcome == OUTCOME_POST && final_handle == HANDLE_W'(h)) begin
+        job_tag[h] <= final_tag;
+      end
+    end
+  end
+
+  // a posted job matches its tag up to the cycle of its ring's abort write and never after
+  always_comb begin
+    dup_expected = 1'b0;
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      lookup_expected[h] = lookup_q && posted[h] && !abort_seen[h] && job_tag[h] == lookup_tag_q;
+      dup_expected = dup_expected || (posted[h] && !abort_seen[h] && job_tag[h] == dup_tag);
+    end
+  end
+
+  a_abort_leaves_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (bind_match & abort_seen) == '0);
+
+  a_lookup_until_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_match == lookup_expected);
+
+  a_dup_until_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) dup_hit == dup_expected);
+
   // the second stage parses the same staging words and entry as the first
   a_check_words_held :
   assert property (@(posedge clk) disable iff (!rst_n) check_parsed |-> !check_capture && !check_pop);
@@ -496,12 +560,15 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .ctx_rsp_valid(ctx_rsp_valid),
     .lookup_valid(tag.lookup_valid),
     .lookup_ready(tag.lookup_ready),
+    .lookup_tag(tag.lookup_tag),
     .rsp_valid(tag.rsp_valid),
     .rsp_hit(tag.rsp_hit),
     .rsp_handle(tag.rsp_handle),
     .bind_match(bind_match),
     .bind_valid(bind_valid),
     .bind_handle(bind_handle),
+    .dup_tag(dup_tag),
+    .dup_hit(dup_hit),
     .job_valid(enc_job.valid),
     .job_ready(enc_job.ready),
     .job_handle(enc_job.handle),
@@ -543,6 +610,7 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .final_valid(final_valid),
     .final_outcome(final_outcome),
     .final_handle(final_handle),
+    .final_tag(final_tag),
     .posted(posted),
     .sweep_valid(sweep_valid),
     .sweep_handle(sweep_handle),

@@ -107,6 +107,7 @@ module hk_regs_jobq
   cpl_info_t                            info;
 
   // lookups and hand-over
+  logic        [         JOB_SLOTS-1:0] lookup_posted;
   logic        [         JOB_SLOTS-1:0] bind_match;
   logic                                 bind_valid;
   handle_t                              bind_handle;
@@ -315,12 +316,21 @@ module hk_regs_jobq
       .info(info)
   );
 
+  // The abort walk ends one job per cycle and may reach a posted job many cycles after the
+  // write. Its tag is taken out of the lookup in the cycle after the write instead, so that a
+  // header racing the abort sees one fixed cut-off.
+  always_comb begin
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      lookup_posted[h] = posted[h] && !ring_aborting[ring_of[h]];
+    end
+  end
+
   // tag lookup
   hk_tag_cam u_tag_cam (
       .clk(clk),
       .rst_n(rst_n),
       .live(live),
-      .entry_valid(posted),
+      .entry_valid(lookup_posted),
       .insert_valid(final_valid && final_outcome == OUTCOME_POST),
       .insert_handle(final_handle),
       .insert_tag(final_tag),
