@@ -316,9 +316,8 @@ module hk_regs_jobq
       .info(info)
   );
 
-  // The abort walk ends one job per cycle and may reach a posted job many cycles after the
-  // write. Its tag is taken out of the lookup in the cycle after the write instead, so that a
-  // header racing the abort sees one fixed cut-off.
+  // Posted jobs of an aborting ring leave the lookup in the cycle after the write, because the
+  // abort walk ends one job per cycle and can reach them many cycles later.
   always_comb begin
     for (int h = 0; h < JOB_SLOTS; h++) begin
       lookup_posted[h] = posted[h] && !ring_aborting[ring_of[h]];
