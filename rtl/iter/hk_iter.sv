@@ -35,18 +35,7 @@ module hk_iter #(
   // at radix 4 every interleaved memory has an even and an odd half per bank, and the
   // crossbars connect engine lanes to these bank ports
   localparam int PORTS = NUM_MAP * LANES;
-  localparam int PORT_W = BANK_W + LANES - 1;
   localparam int PORT_OFS_W = OFS_W - LANES + 1;
-
-  // step data reaches the engines this many cycles after rd_adv
-  localparam int READ_STAGES = 5;
-  // hi_start leads the first step by this many cycles
-  localparam int START_LEAD = 1;
-
-  // row of an engine lane address in its bank port
-  function automatic logic [PORT_OFS_W-1:0] port_row(input logic [OFS_W-1:0] offset);
-    return PORT_OFS_W'(offset >> (LANES - 1));
-  endfunction
 
   // load side
   logic                                  ld_valid;
@@ -246,92 +235,56 @@ module hk_iter #(
       .rel_grant(dec_rel_grant)
   );
 
-  // read pipeline: capture, crossbar, memories, gather
-  logic                             r1_valid;
-  logic                             r1_first;
-  logic                             r1_dec2;
-  logic                             r1_la_zero;
-  logic [OFS_W-1:0]                 r1_step;
-  logic [PORTS-1:0][    PORT_W-1:0] r1_port;
-  logic [PORTS-1:0][PORT_OFS_W-1:0] r1_ofs;
-  logic [PORTS-1:0]                 port_active;
+  // step reads
+  logic [  PORTS-1:0]                            bank_rd_valid;
+  logic [  PORTS-1:0][PORT_OFS_W-1:0]            bank_rd_ofs;
+  logic [  PORTS-1:0]                            ext_rd_valid;
+  logic                                          rd_dec2;
+  logic                                          par_rd_valid;
+  logic [  OFS_W-1:0]                            par_rd_ofs;
+  logic [  PORTS-1:0][     LLR_W-1:0]            sys_llr;
+  logic [  PORTS-1:0][     EXT_W-1:0]            ext_rd_data;
+  logic [NUM_MAP-1:0][     LANES-1:0][LLR_W-1:0] par_llr;
+  logic                                          step_start;
+  logic                                          step_valid;
+  logic [  PORTS-1:0][     LLR_W-1:0]            step_ls;
+  logic [  PORTS-1:0][     EXT_W-1:0]            step_la;
+  logic [NUM_MAP-1:0][     LANES-1:0][LLR_W-1:0] step_lp;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      r1_valid <= 1'b0;
-      r1_first <= 1'b0;
-    end else begin
-      r1_valid <= rd_adv;
-      r1_first <= rd_first;
-    end
-  end
+  assign addr.rd_adv = rd_adv;
 
-  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_rd_capture
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      localparam int PORT = LANES * engine + lane;
-
-      assign port_active[PORT] = engine_active[engine];
-
-      always_ff @(posedge clk) begin
-        r1_port[PORT] <= PORT_W'(port_of(
-            P_W'(addr.rd_bank[engine][lane]), addr.rd_ofs[engine][lane][0], LANES
-        ));
-        r1_ofs[PORT] <= port_row(addr.rd_ofs[engine][lane]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    r1_step <= OFS_W'(rd_step << (LANES - 1));
-    r1_dec2 <= cfg_dec;
-    r1_la_zero <= la_zero;
-  end
-
-  logic [PORTS-1:0]                 bank_rd_valid;
-  logic [PORTS-1:0][PORT_OFS_W-1:0] bank_rd_ofs;
-
-  hk_iter_xbar #(
-      .NUM_MAP(PORTS),
-      .BANK_W (PORT_W),
-      .DATA_W (PORT_OFS_W)
-  ) u_rd_xbar (
+  hk_iter_read #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX  (L_MAX),
+      .LLR_W  (LLR_W),
+      .RADIX  (RADIX)
+  ) u_read (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .src_valid({PORTS{r1_valid}} & port_active),
-      .src_bank(r1_port),
-      .src_data(r1_ofs),
-      .dst_valid(bank_rd_valid),
-      .dst_data(bank_rd_ofs)
+      .engine_active(engine_active),
+      .rd_adv(rd_adv),
+      .rd_first(rd_first),
+      .rd_step(rd_step),
+      .la_zero(la_zero),
+      .dec2(cfg_dec),
+      .rd_bank(addr.rd_bank),
+      .rd_ofs(addr.rd_ofs),
+      .bank_valid(bank_rd_valid),
+      .bank_ofs(bank_rd_ofs),
+      .ext_valid(ext_rd_valid),
+      .mem_dec2(rd_dec2),
+      .par_valid(par_rd_valid),
+      .par_ofs(par_rd_ofs),
+      .sys_llr(sys_llr),
+      .ext_data(ext_rd_data),
+      .par_llr(par_llr),
+      .step_start(step_start),
+      .step_valid(step_valid),
+      .step_ls(step_ls),
+      .step_la(step_la),
+      .step_lp(step_lp)
   );
-
-  // stages behind the crossbar
-  logic [  READ_STAGES:2]                        rs_valid;
-  logic [  READ_STAGES:2]                        rs_first;
-  logic [READ_STAGES-1:2]                        rs_la_zero;
-  logic [READ_STAGES-1:2][PORTS-1:0][PORT_W-1:0] rs_port;
-  logic                                          r2_dec2;
-  logic [      OFS_W-1:0]                        r2_step;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rs_valid <= '0;
-      rs_first <= '0;
-    end else begin
-      rs_valid <= {rs_valid[READ_STAGES-1:2], r1_valid};
-      rs_first <= {rs_first[READ_STAGES-1:2], r1_first};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rs_la_zero <= {rs_la_zero[READ_STAGES-2:2], r1_la_zero};
-    rs_port <= {rs_port[READ_STAGES-2:2], r1_port};
-    r2_dec2 <= r1_dec2;
-    r2_step <= r1_step;
-  end
-
-  logic [  PORTS-1:0][LLR_W-1:0]            sys_llr;
-  logic [NUM_MAP-1:0][LANES-1:0][LLR_W-1:0] par_llr;
 
   hk_iter_chan #(
       .NUM_MAP(NUM_MAP),
@@ -354,29 +307,21 @@ module hk_iter #(
       .rd_set(dec_set),
       .sys_valid(bank_rd_valid),
       .sys_ofs(bank_rd_ofs),
-      .par_valid(rs_valid[2]),
-      .par_dec2(r2_dec2),
-      .par_ofs(r2_step),
+      .par_valid(par_rd_valid),
+      .par_dec2(rd_dec2),
+      .par_ofs(par_rd_ofs),
       .sys_llr(sys_llr),
       .par_llr(par_llr)
   );
 
   // extrinsic memories, decoder 1 reads A and writes B, one memory per bank port
-  logic [PORTS-1:0][         EXT_W-1:0] ext_rd_data;
-  logic [PORTS-1:0]                     ext_single;
-  logic [PORTS-1:0]                     ext_double;
-  logic [PORTS-1:0]                     bank_wr_valid;
-  logic [PORTS-1:0][PORT_OFS_W+EXT_W:0] bank_wr_data;
-  logic [PORTS-1:0][    PORT_OFS_W-1:0] bank_wr_ofs;
-  logic [PORTS-1:0][         EXT_W-1:0] bank_wr_le;
-  logic [PORTS-1:0]                     bank_wr_hd;
-  logic                                 ext_wr_busy;
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_bank_wr
-    assign bank_wr_ofs[port] = bank_wr_data[port][PORT_OFS_W+EXT_W:EXT_W+1];
-    assign bank_wr_le[port]  = bank_wr_data[port][EXT_W:1];
-    assign bank_wr_hd[port]  = bank_wr_data[port][0];
-  end
+  logic [PORTS-1:0]                 ext_single;
+  logic [PORTS-1:0]                 ext_double;
+  logic [PORTS-1:0]                 bank_wr_valid;
+  logic [PORTS-1:0][PORT_OFS_W-1:0] bank_wr_ofs;
+  logic [PORTS-1:0][     EXT_W-1:0] bank_wr_le;
+  logic [PORTS-1:0]                 bank_wr_hd;
+  logic                             ext_wr_busy;
 
   hk_iter_ext #(
       .NUM_MAP(PORTS),
@@ -386,8 +331,8 @@ module hk_iter #(
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .rd_mem_b(r2_dec2),
-      .rd_valid(bank_rd_valid & {PORTS{!rs_la_zero[2]}}),
+      .rd_mem_b(rd_dec2),
+      .rd_valid(ext_rd_valid),
       .rd_ofs(bank_rd_ofs),
       .rd_data(ext_rd_data),
       .rd_single(ext_single),
@@ -406,86 +351,35 @@ module hk_iter #(
 
   assign ecc_double_any = |ext_double;
 
-  // gather into engine lane order
-  logic [PORTS-1:0][LLR_W-1:0] step_ls;
-  logic [PORTS-1:0][EXT_W-1:0] step_la;
-  logic                        la_zero_q;
-
-  hk_iter_gather #(
-      .NUM_MAP(PORTS),
-      .BANK_W (PORT_W),
-      .DATA_W (LLR_W)
-  ) u_sys_gather (
-      .clk(clk),
-      .sel(rs_port[4]),
-      .bank_data(sys_llr),
-      .engine_data(step_ls)
-  );
-
-  hk_iter_gather #(
-      .NUM_MAP(PORTS),
-      .BANK_W (PORT_W),
-      .DATA_W (EXT_W)
-  ) u_ext_gather (
-      .clk(clk),
-      .sel(rs_port[4]),
-      .bank_data(ext_rd_data),
-      .engine_data(step_la)
-  );
-
-  logic [NUM_MAP-1:0][LANES-1:0][LLR_W-1:0] step_lp;
-
-  always_ff @(posedge clk) begin
-    step_lp   <= par_llr;
-    la_zero_q <= rs_la_zero[4];
-  end
-
-  // write pipeline: capture, crossbar, memories
-  logic                                 w1_valid;
-  logic [PORTS-1:0][        PORT_W-1:0] w1_port;
-  logic [PORTS-1:0][PORT_OFS_W+EXT_W:0] w1_data;
-  logic                                 wr_adv;
+  // write pipeline
+  logic [NUM_MAP-1:0][LANES-1:0][EXT_W-1:0] out_le;
+  logic [NUM_MAP-1:0][LANES-1:0]            out_hd;
+  logic                                     wr_adv;
+  logic                                     write_busy;
 
   assign wr_adv = eng[0].out_valid && hi_active;
   assign addr.wr_adv = wr_adv;
-  assign addr.rd_adv = rd_adv;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      w1_valid <= 1'b0;
-    end else begin
-      w1_valid <= wr_adv;
-    end
-  end
-
-  for (genvar engine = 0; engine < NUM_MAP; engine++) begin : g_wr_capture
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      localparam int PORT = LANES * engine + lane;
-
-      always_ff @(posedge clk) begin
-        w1_port[PORT] <= PORT_W'(port_of(
-            P_W'(addr.wr_bank[engine][lane]), addr.wr_ofs[engine][lane][0], LANES
-        ));
-        w1_data[PORT] <= {
-          port_row(addr.wr_ofs[engine][lane]), eng[engine].out_le[lane], eng[engine].out_hd[lane]
-        };
-      end
-    end
-  end
-
-  hk_iter_xbar #(
-      .NUM_MAP(PORTS),
-      .BANK_W (PORT_W),
-      .DATA_W (PORT_OFS_W + EXT_W + 1)
-  ) u_wr_xbar (
+  hk_iter_write #(
+      .NUM_MAP(NUM_MAP),
+      .L_MAX  (L_MAX),
+      .EXT_W  (EXT_W),
+      .RADIX  (RADIX)
+  ) u_write (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .src_valid({PORTS{w1_valid}} & port_active),
-      .src_bank(w1_port),
-      .src_data(w1_data),
-      .dst_valid(bank_wr_valid),
-      .dst_data(bank_wr_data)
+      .engine_active(engine_active),
+      .wr_adv(wr_adv),
+      .wr_bank(addr.wr_bank),
+      .wr_ofs(addr.wr_ofs),
+      .le(out_le),
+      .hd(out_hd),
+      .bank_valid(bank_wr_valid),
+      .bank_ofs(bank_wr_ofs),
+      .bank_le(bank_wr_le),
+      .bank_hd(bank_wr_hd),
+      .busy(write_busy)
   );
 
   // hard decision buffers
@@ -524,7 +418,7 @@ module hk_iter #(
       .out_rd_data(hd.out_rd_data)
   );
 
-  assign wr_busy = w1_valid || |bank_wr_valid || ext_wr_busy || cmp_busy;
+  assign wr_busy = write_busy || ext_wr_busy || cmp_busy;
 
   // stop rules and lanes
   logic                pass_req;
@@ -675,17 +569,19 @@ module hk_iter #(
     assign eng[engine].cfg_ext_scale = cfg_ext_scale;
     assign eng[engine].cfg_tail_ls = cfg_tail_ls;
     assign eng[engine].cfg_tail_lp = cfg_tail_lp;
-    assign eng[engine].hi_start = rs_first[READ_STAGES-START_LEAD] && hi_active
-        && engine_active[engine];
+    assign eng[engine].hi_start = step_start && hi_active && engine_active[engine];
     assign eng[engine].en = hi_active && engine_active[engine];
     assign eng[engine].flush = flush;
     assign eng[engine].xchg = xchg && engine_active[engine];
-    assign eng[engine].step_valid = rs_valid[READ_STAGES] && hi_active && engine_active[engine];
+    assign eng[engine].step_valid = step_valid && hi_active && engine_active[engine];
     assign eng[engine].step_ls = step_ls[LANES*engine+:LANES];
-    assign eng[engine].step_la = la_zero_q ? '0 : step_la[LANES*engine+:LANES];
+    assign eng[engine].step_la = step_la[LANES*engine+:LANES];
     assign eng[engine].step_lp = step_lp[engine];
     assign eng[engine].alpha_in = alpha_in_q[engine];
     assign eng[engine].beta_in = beta_in_q[engine];
+
+    assign out_le[engine] = eng[engine].out_le;
+    assign out_hd[engine] = eng[engine].out_hd;
   end
 
 endmodule

@@ -1,6 +1,8 @@
 rtl/iter/hk_iter_pkg.sv
 rtl/iter/hk_iter_xbar.sv
 rtl/iter/hk_iter_gather.sv
+rtl/iter/hk_iter_read.sv
+rtl/iter/hk_iter_write.sv
 rtl/iter/hk_iter_chan.sv
 rtl/iter/hk_iter_ext.sv
 rtl/iter/hk_iter_hd.sv

@@ -307,7 +307,6 @@ weakness, with its reason.
 | Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section), while the LLR unit, hk_qpp and hk_iter at RADIX = 4 have not been laid out |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
-| Size of `hk_iter.sv` | 618 lines of logic (without blank and comment lines), past the guide of about 600 |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register. It is the worst port path of `make synth-unit UNIT=hk_rx` at KMAX = 8,192 on commit a62411d, `kill` to `sb_evt_valid`, 621 ps after the input delay with +212.3 ps left, just past the 208.3 ps routing margin (+329.1 ps on commit 9a9de6f, where the bind path to the event port was worse at −19.9 ps) |
 | Kill during the rate matcher's context read at the top level | the hang and data corruption of design-review row R10 are shown and fixed in the rx bench; top_abort_burst_window, top_abort_retx_window and top_expiry_burst_window sweep kills around a burst header and pass, but their killed jobs' records come 12 or more cycles after the kill, so none of them lifts a kill before the context answer, and the fix is tested at the unit level only |
