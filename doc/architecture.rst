@@ -403,11 +403,17 @@ column names the module that instantiates each one.
    * - hk_iter_sched
      - hk_iter
      - job pick, half-iteration schedule, engine settings
-   * - hk_iter_xbar
+   * - hk_iter_read
      - hk_iter
+     - step read path, address capture and data delay line
+   * - hk_iter_write
+     - hk_iter
+     - write path, output capture at the replayed addresses
+   * - hk_iter_xbar
+     - hk_iter_read, hk_iter_write
      - bank crossbar (one for reads, one for writes)
    * - hk_iter_gather
-     - hk_iter
+     - hk_iter_read
      - bank data into engine order
    * - hk_iter_ext
      - hk_iter
@@ -652,9 +658,11 @@ engine ends, spill and post. A refill order sends its TAKE event in its own
 cycle, ahead of error and corrected-word events. Kills and image releases are
 taken one cycle late, so that no input port reaches the event port through this
 chain. The one exception is the kill that drops a prefetch order (see Refill).
-The process table entries that a bind or a post acts on are read a cycle
-ahead, addressed by the process that the request register takes next, with a
-write of the same cycle passed through. Each slot, and the refill, keeps the
+The process table entries that a bind or a post acts on, and the spill
+location of each, are read a cycle ahead, addressed by the process that the
+request register takes next, with a write of the same cycle passed through. A
+refill order therefore sends its spill address through a two-way select on the
+order alone. Each slot, and the refill, keeps the
 kill of its job in a register that is loaded with the handle. The operation
 chain therefore starts at flops.
 hk_softbuf_spill and hk_softbuf_refill move images on slots that no other
@@ -870,7 +878,8 @@ Decoder datapath
 hk_ratematch loads a job into the free channel set of hk_iter, eight LLRs per
 cycle, while the job in the other set decodes. hk_iter_sched runs the
 half-iterations of the oldest loaded set. In every step hk_qpp gives each
-engine a bank and an offset. hk_iter registers them, routes them through
+engine a bank and an offset. The read path of hk_iter (hk_iter_read) registers
+them, routes them through
 hk_iter_xbar to the banks, reads the channel RAMs and the extrinsic memory of
 the half-iteration, decodes SECDED and puts the data back in engine order in
 hk_iter_gather. Step data reaches the engines five cycles after the read
@@ -888,8 +897,8 @@ and the engines exchange their boundary metrics at segment ends.
 Outputs come in the reverse order of each window. hk_qpp_wrbuf keeps the read
 addresses of three windows (four at RADIX = 4) and gives them back in that
 order, so every output is written where its step was read. Engine 0 paces the
-writes. The write pipeline captures the outputs, routes them through a second
-hk_iter_xbar, encodes SECDED and writes the extrinsic memory, and the hard
+writes. The write path (hk_iter_write) captures the outputs, routes them through a
+second hk_iter_xbar, encodes SECDED and writes the extrinsic memory, and the hard
 decision goes into the buffer of the half-iteration in hk_iter_hd, which
 compares it with the previous buffer. After each half-iteration hk_iter_stop
 applies the stop rules, offers the buffer to the check lane of hk_crc_out when

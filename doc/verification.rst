@@ -1040,7 +1040,9 @@ that a prefetch is ordered only for a job whose kill is low
 (``a_refill_live_job``), and that the job stays held while its refill read is
 open (``a_refill_held``). The same checker holds the early reads of the
 process table equal to the entries that a bind and a post act on
-(``a_bind_read``, ``a_post_read``) and the kill registers of the slots and the
+(``a_bind_read``, ``a_post_read``), their spill locations equal to the table's
+(``a_bind_location``, ``a_post_location``), the address and size of every
+refill order equal to the spilled image's (``a_refill_location``), and the kill registers of the slots and the
 refill equal to the kill of their handles (``a_slot_kill``, ``a_fill_kill``).
 hk_ratematch_chk asserts that a job killed during the context read gets no
 setup (``a_ctx_kill_held``).
