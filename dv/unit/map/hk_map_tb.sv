@@ -118,6 +118,9 @@ module hk_map_tb
       '{1, 'b11, 1, 'b11, 1, 0}
   };
 
+  // register bits a_{k-1} ... a_{k-nu} in entries 1 to nu
+  typedef int shift_register_t[hk_pkg::MAX_NU+1];
+
   logic [MAX_STATES-1:0][1:0] table_u;
   logic [MAX_STATES-1:0][1:0] table_z;
 
@@ -821,6 +824,139 @@ module hk_map_tb
       end
     endtask
 
+    // register a_{k-1} ... a_{k-nu} of a state, a_{k-i} in bit nu - i
+    function void unpack_register(int state, int nu, output shift_register_t bits);
+      bits = '{default: 0};
+      for (int i = 1; i <= nu; i++) bits[i] = (state >> (nu - i)) & 1;
+    endfunction
+
+    function int pack_register(shift_register_t bits, int nu);
+      int state;
+      state = 0;
+      for (int i = 1; i <= nu; i++) state |= bits[i] << (nu - i);
+      return state;
+    endfunction
+
+    // one step of the register, a_k entering and a_{k-nu} leaving
+    function int shift_forward(int state, int entering, int nu);
+      shift_register_t earlier_bits;
+      shift_register_t later_bits;
+      unpack_register(state, nu, earlier_bits);
+      later_bits = '{default: 0};
+      later_bits[1] = entering;
+      for (int i = 2; i <= nu; i++) later_bits[i] = earlier_bits[i-1];
+      return pack_register(later_bits, nu);
+    endfunction
+
+    // the same step undone, given the bit that left
+    function int shift_backward(int state, int leaving, int nu);
+      shift_register_t earlier_bits;
+      shift_register_t later_bits;
+      unpack_register(state, nu, later_bits);
+      earlier_bits = '{default: 0};
+      for (int i = 1; i < nu; i++) earlier_bits[i] = later_bits[i+1];
+      earlier_bits[nu] = leaving;
+      return pack_register(earlier_bits, nu);
+    endfunction
+
+    // states named by the package functions, as a set
+    function int state_set(int states, int found[$], string what);
+      int result;
+      result = 0;
+      foreach (found[i]) begin
+        check(found[i] >= 0 && found[i] < states, $sformatf("%s: state %0d", what, found[i]));
+        if (found[i] >= 0 && found[i] < states) result |= 1 << found[i];
+      end
+      check($countones(result) == found.size(), {what, ": a state named twice"});
+      return result;
+    endfunction
+
+    function void check_state(int got, int expected, string what);
+      check(got == expected, $sformatf("%s %0d, expected %0d", what, got, expected));
+    endfunction
+
+    // the branch of a one-step neighbour is the register bit that enters (towards the successor)
+    // or leaves (towards the predecessor), and the top bit of a two-step path names the step
+    // next to the state
+    task neighbour_functions();
+      for (int nu = 2; nu <= hk_pkg::MAX_NU; nu++) begin
+        int states;
+        states = 1 << nu;
+
+        // against the shift register
+        for (int s = 0; s < states; s++) begin
+          for (int b = 0; b < 2; b++) begin
+            int    later;
+            int    earlier;
+            string where;
+            later   = shift_forward(s, b, nu);
+            earlier = shift_backward(s, b, nu);
+            where   = $sformatf("nu %0d state %0d branch %0d:", nu, s, b);
+            check_state(hk_map_pkg::successor(s, b, nu), later, {where, " successor"});
+            check_state(hk_map_pkg::predecessor(s, b, nu), earlier, {where, " predecessor"});
+            check_state(hk_map_pkg::neighbour(1'b1, s, b, 1, nu), later, {where, " backward"});
+            check_state(hk_map_pkg::neighbour(1'b0, s, b, 1, nu), earlier, {where, " forward"});
+          end
+          for (int path = 0; path < 4; path++) begin
+            int    later;
+            int    earlier;
+            string where;
+            later   = shift_forward(shift_forward(s, path >> 1, nu), path & 1, nu);
+            earlier = shift_backward(shift_backward(s, path >> 1, nu), path & 1, nu);
+            where   = $sformatf("nu %0d state %0d path %0d:", nu, s, path);
+            check_state(hk_map_pkg::neighbour(1'b1, s, path, 2, nu), later, {where, " backward"});
+            check_state(hk_map_pkg::neighbour(1'b0, s, path, 2, nu), earlier, {where, " forward"});
+          end
+        end
+
+        // against the model's trellis at every feedback polynomial, as sets of states
+        for (int fb = (1 << nu) | 1; fb < (2 << nu); fb += 2) begin
+          hk_trellis trellis;
+          trellis = new(nu, fb, 0);
+          for (int s = 0; s < states; s++) begin
+            int    one_later;
+            int    two_later;
+            int    one_earlier;
+            int    two_earlier;
+            int    found       [$];
+            string where;
+            one_later   = 0;
+            two_later   = 0;
+            one_earlier = 0;
+            two_earlier = 0;
+            for (int origin = 0; origin < states; origin++) begin
+              for (int u = 0; u < 2; u++) begin
+                int middle;
+                middle = trellis.next_state[origin][u];
+                if (origin == s) one_later |= 1 << middle;
+                if (middle == s) one_earlier |= 1 << origin;
+                for (int v = 0; v < 2; v++) begin
+                  if (origin == s) two_later |= 1 << trellis.next_state[middle][v];
+                  if (trellis.next_state[middle][v] == s) two_earlier |= 1 << origin;
+                end
+              end
+            end
+
+            where = $sformatf("nu %0d fb %0o state %0d", nu, fb, s);
+            found = {hk_map_pkg::successor(s, 0, nu), hk_map_pkg::successor(s, 1, nu)};
+            check(state_set(states, found, where) == one_later, {where, ": successors"});
+            found = {hk_map_pkg::predecessor(s, 0, nu), hk_map_pkg::predecessor(s, 1, nu)};
+            check(state_set(states, found, where) == one_earlier, {where, ": predecessors"});
+            found = {};
+            for (int path = 0; path < 4; path++) begin
+              found.push_back(hk_map_pkg::neighbour(1'b1, s, path, 2, nu));
+            end
+            check(state_set(states, found, where) == two_later, {where, ": two steps later"});
+            found = {};
+            for (int path = 0; path < 4; path++) begin
+              found.push_back(hk_map_pkg::neighbour(1'b0, s, path, 2, nu));
+            end
+            check(state_set(states, found, where) == two_earlier, {where, ": two steps earlier"});
+          end
+        end
+      end
+    endtask
+
     // noiseless decode of an Example 1 codeword, encoded with the table
     task example_decode(int length, int win);
       half_job job;
@@ -940,6 +1076,7 @@ module hk_map_tb
       unique case (test_name)
         "example": begin
           example_trellis();
+          neighbour_functions();
           example_decode(40, 32);
           example_decode(64, 32);
           example_decode(16, 48);
