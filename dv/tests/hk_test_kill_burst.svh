@@ -3,11 +3,14 @@ localparam int KILL_FIRST = -4;
 localparam int KILL_LAST = 24;
 localparam int KILL_TRIES = 3;
 
-// An abort whose access phase comes after the header's lookup cycle finds the
-// job bound, so its burst is not counted as dropped. The cycle of the lookup
-// itself is left out, because the specification does not say whether a write
-// in that cycle acts on it.
-localparam int KILL_BOUND_FROM = LOOKUP_DELAY + 1;
+// A lookup in the cycle in which the abort write completes, or earlier, binds
+// the job, and a later one finds none, so the burst binds from this offset of
+// the write against the header on and is dropped before it.
+localparam int KILL_BINDS_FROM = LOOKUP_DELAY;
+
+// An abort timed from a header already seen completes no earlier than this,
+// because the write takes three cycles from its call to its access phase.
+localparam int KILL_SEEN_FIRST = 3;
 
 // expiry offsets, header against posting plus the limit
 localparam int EXPIRY_SWEEP_FIRST = -4;
@@ -145,16 +148,19 @@ endtask
 // Ring 0 is aborted a set number of cycles from the header of its job's
 // burst, one job per offset, while ring 1 has a burst just before and one
 // just after it on the stream. The killed job must end with one ABORTED
-// record within the recovery bound, ring 1's jobs and a new job on the
-// killed job's process must decode as the model says, and the burst counts
-// as dropped only when the abort may have come before its lookup. In the
+// record within the recovery bound, ring 1's jobs and a later job on the
+// killed job's process must decode as the model says, and the burst is
+// dropped exactly when the abort write completes before the header's
+// lookup. A job that bound its burst invalidates its process image and one
+// that did not leaves it as it was. In the
 // first pass the stream is idle before the header, which is placed ahead. In
 // the second the header follows ring 1's burst without a gap, and the abort
 // is timed from the header once it is seen, so it starts at the lookup. The
 // last two passes repeat these with a bus that answers in one cycle, so that
 // the killed job's record is written and its slot released as early as the
 // block allows. With retx set the killed job is a retransmission of an image
-// that failed its CRC.
+// that failed its CRC, and the job after it is a further retransmission, so
+// that its result shows whether the image was kept.
 task hk_top_tests::abort_burst_window(bit retx);
   hk_kill_watch watch;
   hk_tb_ring ring;
@@ -182,7 +188,7 @@ task hk_top_tests::abort_burst_window(bit retx);
     int runs;
 
     back_to_back = pass % 2 == 1;
-    first_offset = back_to_back ? KILL_BOUND_FROM : KILL_FIRST;
+    first_offset = back_to_back ? KILL_SEEN_FIRST : KILL_FIRST;
     if (pass == 2) begin
       env.slave_cfg.latency_min  = 1;
       env.slave_cfg.latency_max  = 1;
@@ -198,6 +204,7 @@ task hk_top_tests::abort_burst_window(bit retx);
       hk_job_cfg cfg;
       hk_tb_job first;
       hk_tb_job killed;
+      hk_tb_job later_job;
       hk_tb_job leading;
       hk_tb_job trailing;
       hk_tb_job batch[$];
@@ -211,6 +218,12 @@ task hk_top_tests::abort_burst_window(bit retx);
       int dropped;
       int records_before;
       int waited;
+      int proc;
+      bit expect_drop;
+      int kept_image[$];
+      bit kept_held;
+      bit kept_known;
+      bit kept_lost;
 
       offset = first_offset;
       while (covered.exists(offset)) offset++;
@@ -230,13 +243,18 @@ task hk_top_tests::abort_burst_window(bit retx);
               $sformatf(
               "pass %0d run %0d: first transmission passed its CRC, no image kept", pass, runs));
         end
-        killed = coded_job(retransmission(cfg), payload, 0.0);
-      end else begin
-        killed = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
       end
+
+      // the process as the model has it before the killed job
+      proc = cfg.proc;
+      kept_image = env.model.image[proc];
+      kept_held = env.model.image_held[proc];
+      kept_known = env.model.image_known[proc];
+      kept_lost = env.model.image_lost[proc];
+      if (retx) killed = coded_job(retransmission(cfg), payload, 0.0);
+      else killed = env.decode_job(cfg, env.esn0_for(cfg, 3.0), 1'b1);
       killed.auto_burst = 1'b0;
       killed.expected   = env.model.record(killed.cfg, 0, ST_ABORTED);
-      env.model.invalidate(killed.cfg.proc);
 
       // each job is submitted before the next is placed, so that they take other processes
       env.submit(killed, 0);
@@ -316,6 +334,15 @@ task hk_top_tests::abort_burst_window(bit retx);
         break;
       end
       seen = int'(longint'(watch.kill) - longint'(watch.header(killed)));
+      expect_drop = seen < KILL_BINDS_FROM;
+      if (expect_drop) begin
+        env.model.image[proc] = kept_image;
+        env.model.image_held[proc] = kept_held;
+        env.model.image_known[proc] = kept_known;
+        env.model.image_lost[proc] = kept_lost;
+      end else begin
+        env.model.invalidate(proc);
+      end
       port_delay += int'(longint'(watch.kill) - longint'(header + longint'(offset)));
       if (port_delay < 1) port_delay = 1;
       recovery_measure($sformatf("pass %0d: abort %0d cycles from the header", pass, seen),
@@ -354,9 +381,19 @@ task hk_top_tests::abort_burst_window(bit retx);
         break;
       end
 
-      kill_follow_up(killed, 0, $sformatf(
-                     "pass %0d: new data after the abort %0d cycles from the header", pass, seen),
-                     hung);
+      if (retx) begin
+        later_job = coded_job(retransmission(cfg), payload, 0.0);
+        env.submit(later_job, 0);
+        batch = {later_job};
+        env.wait_jobs(
+            batch, KILL_JOB_LIMIT, $sformatf(
+            "pass %0d: retransmission after the abort %0d cycles from the header", pass, seen));
+        hung = !later_job.done;
+      end else begin
+        kill_follow_up(killed, 0, $sformatf(
+                       "pass %0d: new data after the abort %0d cycles from the header", pass, seen),
+                       hung);
+      end
       if (hung) begin
         hk_tb_log::error($sformatf("pass %0d offset %0d: ring 0 stalls after the abort", pass, seen
                          ));
@@ -374,9 +411,14 @@ task hk_top_tests::abort_burst_window(bit retx);
 
       env.apb.read(REG_DROPPED, dropped_after);
       dropped = int'(dropped_after - dropped_before);
-      hk_tb_log::check(dropped == 0 || (dropped == 1 && seen < KILL_BOUND_FROM), $sformatf(
-                       "pass %0d offset %0d: DROPPED went up by %0d", pass, seen, dropped));
-      env.dropped_expected += dropped;
+      hk_tb_log::check(dropped == int'(expect_drop), $sformatf(
+                       "pass %0d offset %0d: DROPPED went up by %0d, expected %0d",
+                       pass,
+                       seen,
+                       dropped,
+                       expect_drop
+                       ));
+      env.dropped_expected += int'(expect_drop);
       hk_tb_log::note($sformatf(
                       "pass %0d run %0d: abort %0d cycles from the header, burst %s, call lead %0d",
                       pass,
