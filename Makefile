@@ -35,6 +35,19 @@ TESTS :=
 LINT_CFGS :=
 SHARED_SIMS :=
 
+# The C++ of every Verilator build goes through ccache when it is installed. Most builds share
+# the runtime library objects, and a mutant copy shares with the build of its test the files
+# that its mutated line leaves alone. Mutant copies compile in other folders, so the folder is
+# left out of the hash, and the cache lives in the build folder because CI runs with an empty
+# HOME.
+CCACHE ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE ?= 20G
+endif
+
 VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique $(LINT_WAIVERS)
 VL_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
@@ -67,26 +80,56 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 # coverage, formal, mutants, gate-level and synthesis rules each bring a flow.mk in their own folder
 include $(sort $(wildcard */flow.mk dv/*/flow.mk))
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab ci clean
 all: lint test elab
 
 lint:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh lint $(BUILD_DIR)/lint $(LINT_CFGS)
 
-# the longest runs start first, so that none of them is left running alone at the end
-TESTS_FIRST := top_rings_1 top_rings_2 top_rings_3 top_spill top_reset_spill top_reset_rings
-TEST_ORDER = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
+# The longest runs, and the runs of the longest shared builds, start first, so that none of them
+# is left running alone at the end.
+TESTS_FIRST := top_rings_1 top_rings_2 top_rings_3 top_r4_map8_rings_1 top_r4_map8_rings_2 \
+  top_r4_map8_rings_3 top_r4_map16_crc_cost top_map16_crc_cost top_spill top_reset_spill \
+  top_reset_rings map_r4_llr5 map_r4_llr6 map_r4_llr8 dec_r4_m8_basic dec_m12 dec_m8 \
+  top_abort_retx_window top_abort_burst_window top_expiry_burst_window rx_w5 rx_w8 demap_llr5 \
+  demap_llr6 demap_llr8 dec_r4_m16_llr8_basic top_r4_map4_radix_throughput dec_r4_m2_late \
+  enc_kmax8192 enc_kmax1024 map_llr5 dec_m2 dec_m1_llr5
+TEST_ORDER = $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
-# the two builds compiled at -Os take longest, so they start first
-SIMS_FIRST = $(TOP_SIM) $(RADIX_MAP8_SIM)
-SIM_ORDER = $(filter $(SIMS_FIRST),$(SHARED_SIMS)) $(filter-out $(SIMS_FIRST),$(SHARED_SIMS))
+# the builds that take longest, or that the longest runs wait for, start first
+SIMS_FIRST = $(RADIX_MAP8_SIM) $(TOP_SIM) $(RX_SIM) $(addprefix $(BUILD_DIR)/,\
+  top_r4_map16/obj/sim top_map16/obj/sim dec_r4_m16_llr8/obj/sim top_small/obj/sim \
+  dec_r4_m8/obj/sim top_r4_map4/obj/sim jobq/obj/sim dec_m12/obj/sim dec_m8/obj/sim)
+SIM_ORDER = $(filter $(SHARED_SIMS),$(SIMS_FIRST)) $(filter-out $(SIMS_FIRST),$(SHARED_SIMS))
 
-# builds that several tests share are made first, so that tests can run side by side
+# Each test starts once the shared builds that it needs are made. A shared build is made once,
+# ahead of its tests, so that they can run side by side.
 test:
 	@mkdir -p $(BUILD_DIR)
-	-@$(MAKE) --no-print-directory -j$(RUN_JOBS) $(SIM_ORDER) >$(BUILD_DIR)/shared_builds.log 2>&1 || \
-	  echo "shared builds failed, see $(BUILD_DIR)/shared_builds.log"
-	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh run $(BUILD_DIR) $(TEST_ORDER)
+	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh build $(BUILD_DIR)/shared_builds $(SIM_ORDER) \
+	  -- run $(BUILD_DIR) $(TEST_ORDER)
+
+# Everything that .ci/run checks, in one pool of RUN_JOBS, so that no phase waits for the end of
+# the one before. Each kind still prints its own lines and summary and fails on its own failures.
+# A mutant starts after the run of its test, whose build has then filled the C++ cache, and
+# coverage merges the data once every test has ended.
+ELAB_FIRST := tdec_r4_m16_llr8 top_r4_map16 tdec_r4_m8 top_map16 top_r4_map8 top_r4_map4 \
+  top_map12 tdec_r4_m4_llr8 top_default iter_r4_m16_llr8
+ELAB_ORDER = $(filter $(LINT_CFGS),$(ELAB_FIRST)) $(filter-out $(ELAB_FIRST),$(LINT_CFGS))
+
+ci:
+	@mkdir -p $(BUILD_DIR)
+	@status=0; MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh \
+	  build $(BUILD_DIR)/shared_builds $(SIM_ORDER) \
+	  -- run $(BUILD_DIR) $(filter $(TESTS),$(TESTS_FIRST)) \
+	  -- mutant $(MUTANT_DIR) $(filter $(MUTANT_IDS),$(MUTANTS_FIRST)) \
+	  -- run $(BUILD_DIR) $(filter-out $(TESTS_FIRST),$(TESTS)) \
+	  -- mutant $(MUTANT_DIR) $(filter-out $(MUTANTS_FIRST),$(MUTANT_IDS)) \
+	  -- elab $(BUILD_DIR)/elab $(ELAB_ORDER) \
+	  -- formal $(BUILD_DIR)/formal/logs $(FORMAL) \
+	  -- lint $(BUILD_DIR)/lint $(LINT_CFGS) || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	exit $$status
 
 elab:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh elab $(BUILD_DIR)/elab $(LINT_CFGS)

@@ -1,13 +1,20 @@
 #!/usr/bin/env bash
-# usage: mutants_run.sh [ID...]
+# usage: mutants_run.sh [--report] [ID...]
 # Applies each mutant of dv/mutants/mutants.tsv to its own copy of the tree and
 # runs the row's test there. A failing test kills the mutant. A survivor listed
 # in equivalent.tsv counts only when its proof (eqy, or the SymbiYosys harness
 # of formal/mutants) passes again, and one listed in waivers.tsv counts as
 # waived. A survivor listed as a known issue is
 # reported as such. Every other survivor, a mutant that does not build and a
-# line that no longer holds the old text fail the run.
+# line that no longer holds the old text fail the run. --report prints the
+# results of an earlier run of the same rows without running them.
 set -uo pipefail
+
+report_only=0
+if [ "${1:-}" = --report ]; then
+  report_only=1
+  shift
+fi
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
@@ -33,7 +40,9 @@ run_one() {
     echo "GONE mutant $id ($file:$line no longer holds the old text)"
     return
   fi
-  (cd "$copy" && timeout "$limit" make --no-print-directory BUILD_DIR=build COVERAGE=0 "run-$test" >mutant.log 2>&1)
+  # The copy builds with the flags of the test's own build, coverage included, so that
+  # ccache serves every C++ file but those that the mutated line changes.
+  (cd "$copy" && timeout "$limit" make --no-print-directory BUILD_DIR=build "run-$test" >mutant.log 2>&1)
   local rc=$?
   if [ $rc -eq 124 ]; then
     result="TIMEOUT"
@@ -55,16 +64,18 @@ run_one() {
   echo "$result mutant $id $unit $file:$line ($test)"
 }
 
-running=0
-for id in "${ids[@]}"; do
-  run_one "$id" >"$work/$id.result" 2>&1 &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
+if [ "$report_only" -eq 0 ]; then
+  running=0
+  for id in "${ids[@]}"; do
+    run_one "$id" >"$work/$id.result" 2>&1 &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+fi
 
 # a survivor listed in the known-issues file is reported but does not fail the run
 known_file=${KNOWN_FAILURES:-dv/known_failures.tsv}
@@ -75,7 +86,11 @@ for id in "${ids[@]}"; do
     echo "KNOWN SURVIVOR mutant $id: $(awk -F'\t' -v n="mutant-$id" '$1 == n {print $2}' "$known_file")"
     continue
   fi
-  cat "$work/$id.result"
-  grep -q -E '^(KILLED|WAIVED|EQUIVALENT)' "$work/$id.result" || status=1
+  if [ -f "$work/$id.result" ]; then
+    cat "$work/$id.result"
+  else
+    echo "FAIL mutant $id: no result"
+  fi
+  grep -q -E '^(KILLED|WAIVED|EQUIVALENT)' "$work/$id.result" 2>/dev/null || status=1
 done
 exit $status

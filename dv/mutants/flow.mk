@@ -1,6 +1,15 @@
 # every row of dv/mutants/mutants.tsv, each on its own copy of the tree
 MUTANT_JOBS ?= 4
+MUTANT_DIR = $(BUILD_DIR)/mutants
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS := $(shell tail -n +2 $(MUTANT_TABLE) | cut -f1)
+
+# The rows of the tests whose mutants run longest start first in make ci. A killed rx mutant
+# can run for several minutes before its bench gives up.
+MUTANT_TESTS_FIRST := rx dec_m2 jobq_random jobq_invalid demap_llr6
+mutant_rows = $(shell awk -F'\t' -v test=$(1) 'NR > 1 && $$8 == test {print $$1}' $(MUTANT_TABLE))
+MUTANTS_FIRST := $(foreach test,$(MUTANT_TESTS_FIRST),$(call mutant_rows,$(test)))
 
 .PHONY: mutants
 mutants:
-	MUTANT_DIR=$(BUILD_DIR)/mutants RUN_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh
+	MUTANT_DIR=$(MUTANT_DIR) RUN_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh

@@ -54,10 +54,14 @@ $(eval $(call top_test,top_r4_map8_random,$(RADIX_MAP8_SIM),random +RADIX=4,$(TO
 RADIX_RINGS_ARGS = +TEST=rings +RADIX=4 +JOBS=$(TOP_RINGS_JOBS) \
   +WATCHDOG=$$(( $(TOP_RINGS_JOBS) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 ))
 
-TESTS += top_r4_map8_rings
-.PHONY: run-top_r4_map8_rings
+# CI runs each seed apart, and make run-top_r4_map8_rings runs them side by side
+TESTS += $(addprefix top_r4_map8_rings_,$(TOP_RINGS_SEEDS))
+.PHONY: run-top_r4_map8_rings $(addprefix run-top_r4_map8_rings_,$(TOP_RINGS_SEEDS))
 run-top_r4_map8_rings: $(RADIX_MAP8_SIM)
 	$(call seeds_run,top_r4_map8_rings,$(RADIX_MAP8_SIM),$(TOP_RINGS_SEEDS),$(RADIX_RINGS_ARGS))
+
+$(addprefix run-top_r4_map8_rings_,$(TOP_RINGS_SEEDS)): run-top_r4_map8_rings_%: $(RADIX_MAP8_SIM)
+	$(call seeds_run,top_r4_map8_rings_$*,$(RADIX_MAP8_SIM),$*,$(RADIX_RINGS_ARGS))
 
 # The half-iteration span of the radix-4 build is held against the span that
 # the default build gives in the same test, run first here.
