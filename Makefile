@@ -64,13 +64,23 @@ vl_coverage_file = +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage_$(2).dat
 cover_units = $(sort $(patsubst rtl/%/,%,$(dir $(filter rtl/%.f,$(1) $(shell cat $(1))))))
 cover_files = $(wildcard $(addprefix dv/coverage/,$(addsuffix /*.sv,$(call cover_units,$(1)))))
 
+# These unit benches compile their C++ without optimisation, because at -Os the compile was
+# nearly all of their time. Build and run together took 143 s of CPU time at -Os against 74 s at
+# -O0 for demap_llr6, 223 s against 79 s for map_r4_llr6 and 253 s against 124 s for rx_w5. The
+# other benches keep -Os, where their runs are longer or their compile is short (map_llr5 ran
+# 80 s at -O0 against 15 s, and enc_kmax8192 and qpp_m8 took about as long at either level).
+VL_UNIT_O0 := demap_llr5 demap_llr6 demap_llr8 map_r4_llr5 map_r4_llr6 map_r4_llr8 rx_w5 rx_w8
+VL_UNIT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0
+vl_unit_cflags = $(if $(filter $(1),$(VL_UNIT_O0)),$(VL_UNIT_CFLAGS))
+
 # $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)
 define vl_test
 .PHONY: run-$(1)
 run-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(5) --top-module $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(call vl_unit_cflags,$(1)) $(5) --top-module $(2) \
+	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $(call cover_files,$(3))
 	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(6)
 endef

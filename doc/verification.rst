@@ -40,6 +40,82 @@ is missing or when a proof is left undecided.
      - ``top_directed`` on the synthesized netlist of the layout build, and a
        reset from X in Icarus, outside CI.
 
+CI run
+------
+
+``.ci/run`` calls ``make ci``, which feeds the shared builds, the tests, the
+mutant copies, the proofs and the elaboration and lint configurations into one
+pool of ``RUN_JOBS`` jobs and runs ``coverage`` once the pool is empty. An item
+starts when a job is free and the items that it waits for have ended. A test
+waits for the shared builds that its target names, and a mutant waits for the
+run of its test. A test whose shared build failed is reported as failed
+without being run. The longest builds and runs are listed first in the
+Makefile (``SIMS_FIRST``, ``TESTS_FIRST``, ``MUTANT_TESTS_FIRST`` and
+``ELAB_FIRST``), so that none of them starts last. Each kind prints the same
+PASS and FAIL lines and summary as its own target, and fails ``make ci`` on its
+own failures. ``make test`` uses the same pool for the shared builds and the
+tests.
+
+The unit benches named in ``VL_UNIT_O0`` (demap, map_r4 and rx_w5 and
+rx_w8) compile their C++ at -O0, because their runs take seconds and at -Os
+the compile was nearly all of their time. The other unit benches keep -Os,
+where the figures below showed no gain, and the shared builds keep the levels
+that their ``unit.mk`` gives them.
+
+The C++ of every Verilator build goes through ccache when it is installed.
+Every build with coverage compiles the same Verilator runtime objects, and a
+mutant copy is built with the flags of its test's build, so it takes from the
+cache every file that the mutated line leaves unchanged. A mutated line that
+changes a generated header changes the precompiled header, and then nothing
+but the runtime objects comes from the cache. The mutant runs count coverage
+as their tests do, which costs them about a quarter more simulation time.
+
+The figures below were measured on single targets of this tree, with two
+build jobs, on a machine shared with a synthesis and a layout run. CPU time is
+user and system time. ``.ci/run`` was not run on this tree.
+
+.. list-table:: Build figures behind the CI pool
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Measurement
+     - Result
+   * - Verilator runtime objects of one build with coverage, at -Os
+     - 21.7 s of CPU time (``verilated.cpp`` 9.7 s, ``verilated_cov.cpp``
+       4.0 s, ``verilated_threads.cpp`` 4.0 s, ``verilated_covergroup.cpp``
+       2.6 s, ``verilated_timing.cpp`` 2.4 s), taken from the cache by every
+       later build
+   * - rx build, empty cache, then the copy of mutant 4
+     - 169 s and 214 s of CPU time, then 88 s and 88 s, with 11 of 13
+       compiles from the cache
+   * - jobq build, empty cache
+     - 160 s and 231 s of CPU time
+   * - Mutant 25 (jobq_random), build and run
+     - 253 s of CPU time with the cache and coverage, 248 s without either,
+       because the mutated line changes the generated headers
+   * - Mutant 27 (jobq_invalid), build and run, with the cache
+     - 125 s of CPU time
+   * - Mutant 6 (rx), build and run, with the cache
+     - 600 s, most of it until the bench's watchdog at 20,000,001 cycles
+   * - The generated C++ of all 36 mutant copies against that of their
+       tests' builds (Verilator without the C++ compile)
+     - 33 copies keep every generated header, and a copy recompiles 49 % of
+       the generated design source on average (12 % to 100 %)
+   * - demap_llr6, build and run, one build job, without the cache
+     - 143 s of CPU time at -Os, 74 s at -O0 (simulation 2.4 s and 4.4 s)
+   * - map_r4_llr6, the same
+     - 223 s of CPU time at -Os, 79 s at -O0 (simulation 4.1 s and 12.4 s)
+   * - rx_w5, the same
+     - 253 s of CPU time at -Os, 124 s at -O0 (simulation 4.5 s and 18.7 s)
+   * - qpp_m8, the same
+     - 45 s of CPU time at -Os, 55 s at -O0 (simulation 6.9 s and 6.0 s)
+   * - enc_kmax8192 and map_llr5, the same
+     - enc_kmax8192 121 s of CPU time at -Os, its compile and simulation at
+       -O0 about 93 s and 38 s; map_llr5 simulation 15 s at -Os against 80 s
+       at -O0
+   * - top_small build and its two runs, two build jobs, without the cache
+     - 423 s and 13 s of CPU time at -Os, 163 s and 31 s at -O0
+
 Tests
 -----
 

@@ -85,17 +85,20 @@ at both radices. The top-level tests run at eleven builds.
 
 Every command runs from the repository root. CI runs `.ci/run`, which calls
 
-    make lint test elab mutants coverage formal RUN_JOBS=N MUTANT_JOBS=N TOP_BUILD_JOBS=M
+    make ci RUN_JOBS=N MUTANT_JOBS=N TOP_BUILD_JOBS=M
 
 with N the number of cores, at most eight, and M half of N. The seeds of one test run side by
-side.
+side, except those of `top_rings` and of `top_r4_map8_rings`, which CI runs as one test per
+seed. When ccache is installed (`.ci/run` installs it), the C++ of every Verilator build goes
+through it, with the cache in `build/ccache`.
 
 | Target | Runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on every lint configuration |
-| `test` | every unit test, the model self-tests and the top-level tests, with one PASS, FAIL or KNOWN FAIL line per test, each simulation recording coverage |
+| `test` | every unit test, the model self-tests and the top-level tests, with one PASS, FAIL or KNOWN FAIL line per test and a PASS or FAIL line per shared build, each simulation recording coverage; each test starts once its shared build is made |
 | `elab` | Yosys elaboration of every lint configuration, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
+| `ci` | the items of `lint`, `test`, `elab`, `mutants` and `formal` in one pool of `RUN_JOBS`, each test once its shared build is made and each mutant after the run of its test, and then `coverage`; each kind prints its own lines and summary and fails on its own failures |
 | `coverage` | merges the coverage of `make test` and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
@@ -108,7 +111,7 @@ side.
 | `clean` | removes `build/` |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-eqy, Python 3 with NumPy, gcc, Icarus Verilog and the OpenROAD flow for ASAP7.
+eqy, Python 3 with NumPy, gcc, ccache, Icarus Verilog and the OpenROAD flow for ASAP7.
 `synth`, `pnr` and `gate` need `FLOW_HOME` to point at the flow.
 
 A test that fails and is listed in `dv/known_failures.tsv` prints KNOWN FAIL
@@ -152,7 +155,7 @@ soak figure describes the release RTL only.
 | Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines | `formal` |
 | Tests | every test passes | 193 of 193, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
 | Random soak, eight rings, decode and encode jobs, errors and retransmissions, release tree a3cb623 | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | 69 min 59 s (338 min of CPU time) on eight cores shared with two layouts for most of the run; lint had ended within 5 min of the start, test within 51 min and elab within 61 min, and mutants, coverage and formal took the rest; not met, see Known issues | `.ci/run` |
+| Wall time of `.ci/run` | half an hour on eight cores | not run on this tree; estimated at 28 to 35 min, see Known issues. The last run, on commit a62411d before the CI pool, took 69 min 59 s (338 min of CPU time) on eight cores shared with two layouts for most of the run, and the file times of its build folder give its serial phases as lint 1.3 min, shared builds 21.6 min, tests 24.6 min, elab 3.8 min, mutants 15.9 min, coverage 0.2 min and formal 2.6 min | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -302,7 +305,7 @@ weakness, with its reason.
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time | `.ci/run` is past the half-hour aim: 69 min 59 s on eight cores shared with two layouts (commit a62411d). The two top-level builds compiled at -Os (default and r4_map8) are now cut into 16 C++ files each, start ahead of the other shared builds and compile with `TOP_BUILD_JOBS` jobs (half the cores in `.ci/run`); with three jobs the default build's compile took 491 s of CPU time and 4 min, its largest file 39 s, against 511 s, 5.8 min and 180 s in three files, while top_throughput and top_rings (seed 1) took the same CPU time within 3 %. Every test still waits until all 25 shared builds are made, and the 193 tests take most of the remaining time, so starting each test when its own build is ready and shortening the longest top-level runs are the next steps |
+| CI wall time | `.ci/run` has not been run since it became one pool (`make ci`) with ccache, so the half-hour aim is not shown to be met. The estimate of 28 to 35 min on eight cores starts from the 338 min of CPU time of the last run (commit a62411d, beside two layouts) and takes off the savings measured on single targets (Verification, CI run): about 32 min for the Verilator runtime objects that 88 of about 96 builds take from the cache, about 14 min for the eight unit benches now compiled at -O0, about 20 min for the design files that the mutant copies take from the cache, and about 21 min because four rx mutants that ran to the bench's watchdog on that commit now fail within seconds; coverage in the mutant runs adds about 8 min. The longest chains, the r4_map8 build with its runs and the rx build with its two mutants that still run to the watchdog (600 s each), are estimated at under 20 min. Shared builds at -Os with short runs are the next saving: top_small took 423 s of CPU time to build at -Os and 163 s at -O0, with its two runs at 13 s and 31 s, and the rx, jobq and dma builds and their mutant copies are of the same kind. Four lint and elab configurations repeat others exactly (tdec_r4_m8, tdec_r4_m16_llr8, tdec_r4_m1_llr5 and tdec_r4_m2 are top_r4_map8, top_r4_map16, top_r4_map1 and top_r4_small), which took 458 s in the last run |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section), while the LLR unit, hk_qpp and hk_iter at RADIX = 4 have not been laid out |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
