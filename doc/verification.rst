@@ -105,6 +105,9 @@ user and system time. ``.ci/run`` was not run on this tree.
      - 143 s of CPU time at -Os, 74 s at -O0 (simulation 2.4 s and 4.4 s)
    * - map_r4_llr6, the same
      - 223 s of CPU time at -Os, 79 s at -O0 (simulation 4.1 s and 12.4 s)
+   * - map_r4_llr5 at -O0, the same
+     - compile about 92 s and simulation 114 s, against a simulation of 21 s
+       at -Os in the last CI run
    * - rx_w5, the same
      - 253 s of CPU time at -Os, 124 s at -O0 (simulation 4.5 s and 18.7 s)
    * - qpp_m8, the same
