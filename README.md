@@ -226,7 +226,7 @@ unit sizes at the layout build are in the Layout section of
 | hk_job_issue | 7,236 | 7,322, 0 | 0 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
 | hk_job_sweep | 9,265 | 9,681, 0 | 0 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
 | hk_dma_rd | 17,395 | 17,733, 0 | 0 | +397.9 ps | +33.3 ps | +667.9 ps | +49.7 ps | a3cb623 |
-| hk_ratematch_cmb | 12,349 | 12,790, 0 | 0 | +32.0 ps | +50.1 ps | +544.6 ps | +46.6 ps | 9a9de6f |
+| hk_ratematch_cmb | 11,856 | 12,305, 0 | 0 | +41.0 ps | +53.6 ps | +526.6 ps | +48.1 ps | e4cbe7a |
 | hk_ratematch_load | 18,033 | 18,211, 0 | 0 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 03235ad |
 | hk_crc_out | 23,750 | 23,829, 0 | 0 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
 
@@ -295,7 +295,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above), hk_ratematch_cmb on RTL that has changed since (the held context kill); hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); the first layout of hk_softbuf_ctrl (commit 665f7e2) was still routing when this was written, and after clock tree synthesis its repair had left −96.0 ps setup at the `fill_addr` output port (55 endpoints), where the spill location of a refill order is read through a 64-way multiplexer after the order decision, so a register or an early read of that location is likely needed; hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time (a layout of about 20,000 cells took 80 min beside CI and another layout); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above); hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, hold repair now has a 25 ps margin, not yet laid out again); hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); the first layout of hk_softbuf_ctrl (commit 665f7e2) was still routing when this was written, and after clock tree synthesis its repair had left −96.0 ps setup at the `fill_addr` output port (55 endpoints), where the spill location of a refill order is read through a 64-way multiplexer after the order decision, so a register or an early read of that location is likely needed; hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter were not laid out for lack of machine time (a layout of about 20,000 cells took 80 min beside CI and another layout); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6` on commit 9a9de6f, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −76.6 ps in the `hk_rx` unit synthesis at KMAX = 8,192 (`make synth-unit UNIT=hk_rx` on commit a62411d; −193.0 ps on commit 9a9de6f, before the soft buffer's early reads, and +56.6 ps at KMAX = 1,024 there); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
