@@ -750,6 +750,13 @@ The DUP_TAG check uses the same cut-off. A decode job of another ring with the
 tag of one of the ring's posted jobs ends with DUP_TAG when it would be posted
 in cycle a or earlier, and is posted when that cycle is a + 1 or later.
 
+The recorded status uses the same cut-off. A job of the ring whose status is
+recorded in cycle a or earlier keeps that status. Every other job of the ring
+ends ABORTED, also when validation or a unit ends it in cycle a + 1 or later,
+before the abort has reached it. A status is recorded in the cycle in which the
+job ends, which for a descriptor that fails validation or whose read fails is
+the cycle in which it would otherwise have been posted.
+
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job
 releases every resource within 200 cycles: its unissued DMA requests are

@@ -124,6 +124,7 @@ module hk_regs_jobq
   logic        [       END_SOURCES-1:0] end_valid;
   handle_t                              end_handle        [END_SOURCES];
   end_rec_t                             end_rec           [END_SOURCES];
+  end_rec_t                             end_recorded      [END_SOURCES];
   logic        [       END_SOURCES-1:0] end_effective;
   logic                                 sweep_valid;
   handle_t                              sweep_handle;
@@ -387,6 +388,18 @@ module hk_regs_jobq
   assign end_rec[END_SWEEP].nonconv = 1'b0;
   assign end_rec[END_SWEEP].half_iters = '0;
 
+  // An end that arrives after the abort write of its ring is recorded as ABORTED, whatever its
+  // source, because the abort walk may reach the job many cycles after the write.
+  always_comb begin
+    for (int i = 0; i < END_SOURCES; i++) begin
+      end_recorded[i] = end_rec[i];
+      if (ring_aborting[ring_of[end_handle[i]]]) begin
+        end_recorded[i] = '0;
+        end_recorded[i].status = ST_ABORTED;
+      end
+    end
+  end
+
   hk_job_sweep u_job_sweep (
       .clk(clk),
       .rst_n(rst_n),
@@ -411,7 +424,7 @@ module hk_regs_jobq
       .rst_n(rst_n),
       .src_valid(end_valid),
       .src_handle(end_handle),
-      .src_rec(end_rec),
+      .src_rec(end_recorded),
       .busy(busy),
       .ended(ended),
       .effective(end_effective),
