@@ -378,6 +378,48 @@ module hk_regs_jobq_chk
   a_dup_until_abort :
   assert property (@(posedge clk) disable iff (!rst_n) dup_hit == dup_expected);
 
+  // abort against the recorded status
+  logic    [JOB_SLOTS-1:0] ended_q;
+  logic    [JOB_SLOTS-1:0] abort_seen_q;
+  logic    [JOB_SLOTS-1:0] ended_after_abort;
+  handle_t                 record_handle_q;
+  cpl_t                    record;
+
+  // the end flag rises a cycle after the end, so it is compared with the abort flag of that cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+      abort_seen_q <= '0;
+      ended_after_abort <= '0;
+    end else begin
+      ended_q <= ended;
+      abort_seen_q <= abort_seen;
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        if (ended[h] && !ended_q[h]) begin
+          ended_after_abort[h] <= abort_seen_q[h];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_req_valid && wr_req_ready) begin
+      record_handle_q <= wr_req_handle;
+    end
+  end
+
+  assign record = cpl_t'(wr_data);
+
+  a_abort_records_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid && wr_data_ready && ended_after_abort[record_handle_q]
+      |-> record.status == ST_ABORTED);
+
+  a_aborted_only_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid && wr_data_ready && record.status == ST_ABORTED
+      |-> ended_after_abort[record_handle_q]);
+
   // the second stage parses the same staging words and entry as the first
   a_check_words_held :
   assert property (@(posedge clk) disable iff (!rst_n) check_parsed |-> !check_capture && !check_pop);

@@ -466,6 +466,7 @@ package hk_jobq_tb_pkg;
     int              ecc_sent;
     bit              aborted;
     longint          abort_at;
+    hk_pkg::status_e record_status;
 
     function new(int id);
       this.id = id;

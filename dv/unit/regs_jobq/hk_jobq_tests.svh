@@ -51,8 +51,9 @@ task automatic abort_ring(int ring);
   abort_at[ring] = cycle;
   foreach (all_jobs[i]) begin
     if (all_jobs[i].ring == ring && !all_jobs[i].completed) begin
-      all_jobs[i].aborted  = 1'b1;
-      all_jobs[i].abort_at = cycle;
+      // a second write while the ring is still aborting does not move the cut-off
+      if (!all_jobs[i].aborted) all_jobs[i].abort_at = cycle;
+      all_jobs[i].aborted = 1'b1;
     end
   end
 endtask
@@ -899,6 +900,247 @@ task automatic test_abort();
 endtask
 
 // ------------------------------------------------------------------
+// ends from validation and the units while the abort walk runs
+longint final_cycle_of[JOB_SLOTS];
+
+always @(negedge clk) begin
+  if (rst_n && u_dut.final_valid) final_cycle_of[u_dut.final_handle] = cycle;
+end
+
+task automatic until_cycle(longint at);
+  while (cycle < at) begin
+    @(posedge clk);
+    #1;
+  end
+endtask
+
+// the held job reports at its stage in cycle at
+task automatic release_in_cycle(hk_jobq_tb_job job, longint at);
+  check(cycle < at - 1, $sformatf("job %0d: release cycle %0d already passed", job.id, at));
+  until_cycle(at - 1);
+  @(negedge clk);
+  job.hold_stage = -1;
+endtask
+
+// the held read end is given in cycle at
+task automatic read_end_in_cycle(longint at);
+  check(cycle < at - 1, $sformatf("read end cycle %0d already passed", at));
+  until_cycle(at - 1);
+  @(negedge clk);
+  rd_done_release_now = 1'b1;
+endtask
+
+// the caller holds the register port, and the access phase of the write is cycle at
+task automatic abort_in_cycle(int ring, logic [31:0] ctrl, longint at);
+  check(cycle < at - 1, $sformatf("abort cycle %0d already passed", at));
+  until_cycle(at - 1);
+  apb_bus.paddr   = ring_reg(ring, RING_CTRL);
+  apb_bus.pwrite  = 1'b1;
+  apb_bus.pwdata  = ctrl | 32'h2;
+  apb_bus.pstrb   = 4'hF;
+  apb_bus.psel    = 1'b1;
+  apb_bus.penable = 1'b0;
+  @(posedge clk);
+  #1;
+  apb_bus.penable = 1'b1;
+  @(negedge clk);
+  check(apb_bus.pready && !apb_bus.pslverr && cycle == at, "abort write not in its cycle");
+  @(posedge clk);
+  #1;
+  apb_bus.psel = 1'b0;
+  apb_bus.penable = 1'b0;
+  apb.release_port();
+  abort_at[ring] = at + 1;
+  foreach (all_jobs[i]) begin
+    if (all_jobs[i].ring == ring && !all_jobs[i].completed) begin
+      all_jobs[i].aborted  = 1'b1;
+      all_jobs[i].abort_at = at + 1;
+    end
+  end
+endtask
+
+// bound decode jobs held at the demapper take the lowest slots and keep the walk busy
+task automatic fill_walk(int ring, int count, int base_tag, ref hk_jobq_tb_job held[$]);
+  for (int i = 0; i < count; i++) begin
+    hk_jobq_tb_job job;
+    job = make_job(ring, 1'b1, base_tag + i, base_tag % 32 + i);
+    job.hold_stage = UNIT_DEMAP;
+    submit(job);
+    held.push_back(job);
+  end
+  foreach (held[i]) wait_bound(held[i], 3000);
+endtask
+
+function automatic int highest_handle(hk_jobq_tb_job jobs[$]);
+  int high;
+  high = -1;
+  foreach (jobs[i]) high = jobs[i].handle > high ? jobs[i].handle : high;
+  return high;
+endfunction
+
+task automatic wait_held(hk_jobq_tb_job job, int stage);
+  longint start;
+  start = cycle;
+  while (!(job.handle >= 0 && um_active[job.handle] && um_stage[job.handle] == stage
+      && um_timer[job.handle] == 0) && cycle - start < 3000) begin
+    @(posedge clk);
+  end
+  check(job.handle >= 0 && um_stage[job.handle] == stage, $sformatf(
+        "job %0d did not reach stage %0d", job.id, stage));
+endtask
+
+task automatic reenable_after_abort(int ring);
+  longint took;
+  wait_abort_done(ring, 2000, took);
+  apb_write(ring_reg(ring, RING_STATUS), 32'h1);
+  apb_write(ring_reg(ring, RING_IRQ_STATUS), 32'h7);
+  foreach (all_jobs[i]) begin
+    if (all_jobs[i].ring == ring && !all_jobs[i].fetched) all_jobs[i].aborted = 1'b0;
+  end
+  apb_write(ring_reg(ring, RING_CTRL), 32'h401);
+  wait_cycles(400);
+endtask
+
+// an invalid descriptor whose validation ends offset cycles after the abort write
+task automatic validation_round(int offset, int latency, int base_tag, status_e want);
+  hk_jobq_tb_job held[$];
+  hk_jobq_tb_job broken;
+  desc_t d;
+  logic [31:0] ctrl;
+  longint read_end;
+  longint at;
+  fill_walk(0, 8, base_tag, held);
+  check(desc_with_code(d, 1'b1, 3, base_tag + 8, base_tag % 32 + 8) == 1,
+        "no descriptor with code 3");
+  broken = new_job(0, d);
+  rd_done_hold = 1'b1;
+  submit(broken);
+  while (!broken.fetched) @(posedge clk);
+  wait_cycles(80);
+  check(reads.size() == 1 && reads[0].sent == reads[0].send_beats, "descriptor beats not all sent");
+  check(broken.handle > highest_handle(held), "invalid descriptor below the held jobs");
+  apb_read(ring_reg(0, RING_CTRL), ctrl);
+  apb.claim();
+  read_end = cycle + 10;
+  at = read_end + latency - offset;
+  fork
+    read_end_in_cycle(read_end);
+    abort_in_cycle(0, ctrl, at);
+  join
+  rd_done_hold = 1'b0;
+  reenable_after_abort(0);
+  check(final_cycle_of[broken.handle] == at + offset, $sformatf(
+        "validation ended %0d cycles after the abort write, not %0d",
+        final_cycle_of[broken.handle] - at,
+        offset
+        ));
+  check(broken.completed && broken.record_status == want, $sformatf(
+        "validation end %0d cycles after the abort write recorded status %0d, expected %0d",
+        offset,
+        broken.record_status,
+        want
+        ));
+  foreach (held[i]) begin
+    check(held[i].completed && held[i].record_status == ST_ABORTED, $sformatf(
+          "held job %0d recorded status %0d", held[i].id, held[i].record_status));
+  end
+endtask
+
+task automatic test_abort_end();
+  hk_jobq_tb_job held[$];
+  hk_jobq_tb_job same;
+  hk_jobq_tb_job next;
+  hk_jobq_tb_job later;
+  hk_jobq_tb_job enc;
+  hk_jobq_tb_job probe;
+  desc_t d;
+  logic [31:0] ctrl;
+  longint read_end;
+  longint at;
+  int latency;
+  int floor;
+  fresh_start();
+  apb_write(REG_POST_TIMEOUT, 0);
+  rd_ready_pct  = 100;
+  job_ready_pct = 100;
+  setup_ring(0, 32, 32, 4);
+
+  // unit ends in the cycle of the write, and one, four and six cycles after it
+  fill_walk(0, 8, 'h300, held);
+  same = make_job(0, 1'b1, 'h310, 40);
+  same.hold_stage = UNIT_CRC_OUT;
+  next = make_job(0, 1'b1, 'h311, 41);
+  next.hold_stage = UNIT_CRC_OUT;
+  later = make_job(0, 1'b1, 'h312, 42);
+  later.hold_stage = UNIT_CRC_OUT;
+  later.error_stage = UNIT_CRC_OUT;
+  later.error_status = ST_AXI_ERR;
+  enc = make_job(0, 1'b0, 'h313, 43);
+  enc.hold_stage = ENC_STAGE;
+  submit(same);
+  submit(next);
+  submit(later);
+  submit(enc);
+  wait_held(same, UNIT_CRC_OUT);
+  wait_held(next, UNIT_CRC_OUT);
+  wait_held(later, UNIT_CRC_OUT);
+  wait_held(enc, ENC_STAGE);
+  floor = highest_handle(held);
+  check(same.handle > floor && next.handle > floor && later.handle > floor && enc.handle > floor,
+        "unit jobs below the held jobs");
+  apb_read(ring_reg(0, RING_CTRL), ctrl);
+  apb.claim();
+  at = cycle + 20;
+  fork
+    release_in_cycle(same, at);
+    release_in_cycle(next, at + 1);
+    release_in_cycle(later, at + 4);
+    release_in_cycle(enc, at + 6);
+    abort_in_cycle(0, ctrl, at);
+  join
+  reenable_after_abort(0);
+  check(
+      same.ended_at == at && next.ended_at == at + 1 && later.ended_at == at + 4
+          && enc.ended_at == at + 6,
+      "unit ends not in their cycles");
+  check(same.completed && same.record_status == ST_OK, $sformatf(
+        "done in the cycle of the abort write recorded status %0d", same.record_status));
+  check(next.completed && next.record_status == ST_ABORTED, $sformatf(
+        "done a cycle after the abort write recorded status %0d", next.record_status));
+  check(later.completed && later.record_status == ST_ABORTED, $sformatf(
+        "AXI_ERR four cycles after the abort write recorded status %0d", later.record_status));
+  check(enc.completed && enc.record_status == ST_ABORTED, $sformatf(
+        "encode done six cycles after the abort write recorded status %0d", enc.record_status));
+  foreach (held[i]) begin
+    check(held[i].completed && held[i].record_status == ST_ABORTED, $sformatf(
+          "held job %0d recorded status %0d", held[i].id, held[i].record_status));
+  end
+  held.delete();
+
+  // validation latency from the read end, with the checker idle
+  check(desc_with_code(d, 1'b1, 3, 'h320, 50) == 1, "no descriptor with code 3");
+  probe = new_job(0, d);
+  rd_done_hold = 1'b1;
+  submit(probe);
+  while (!probe.fetched) @(posedge clk);
+  wait_cycles(80);
+  read_end = cycle + 5;
+  read_end_in_cycle(read_end);
+  rd_done_hold = 1'b0;
+  wait_completed(probe, 2000);
+  latency = int'(final_cycle_of[probe.handle] - read_end);
+  check(probe.record_status == ST_INVALID, "probe descriptor not INVALID");
+
+  // validation ends a cycle after the write, and in its cycle
+  validation_round(1, latency, 'h330, ST_ABORTED);
+  validation_round(0, latency, 'h350, ST_INVALID);
+
+  wait_all_completed(20000);
+  check_idle();
+  check_stats();
+endtask
+
+// ------------------------------------------------------------------
 // one ring with a full completion queue, another completing
 task automatic test_cq_full();
   hk_jobq_tb_job ring0[$];
@@ -1552,6 +1794,7 @@ string test_names[$] = '{
     "cap",
     "expiry",
     "abort",
+    "abort_end",
     "cq_full",
     "cpl_err",
     "irq_phase",
@@ -1618,6 +1861,14 @@ initial begin
   wait (test_start);
   if (test_name == "abort") begin
     test_abort();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_start);
+  if (test_name == "abort_end") begin
+    test_abort_end();
     test_done = 1'b1;
   end
 end

@@ -359,6 +359,9 @@ module hk_regs_jobq_tb;
   // descriptor reads
   tb_read_t reads[$];
   longint late_until;
+  // a test may hold the read ends and let one go in a chosen cycle
+  bit rd_done_hold;
+  bit rd_done_release_now;
 
   initial begin
     rd_if.req_ready  = 1'b0;
@@ -400,8 +403,9 @@ module hk_regs_jobq_tb;
             reads[i].done_due = cycle + urange(0, 3) + (reads[i].fault == FAULT_TIMEOUT ? 120 : 0);
           end
         end
-        if (ready_done.size() > 0) begin
+        if (ready_done.size() > 0 && (!rd_done_hold || rd_done_release_now)) begin
           automatic int i;
+          rd_done_release_now = 1'b0;
           i = ready_done[0];
           rd_if.done_valid = 1'b1;
           rd_if.done_handle = handle_t'(reads[i].handle);
@@ -559,8 +563,10 @@ module hk_regs_jobq_tb;
   function automatic bit status_allowed(hk_jobq_tb_job job, status_e status);
     status_e normal;
     bit normal_known;
+    bit exact;
     longint ended;
     normal_known = 1'b1;
+    exact = 1'b0;
     ended = -1;
     if (job.fetch_fault == FAULT_DATA || job.fetch_fault == FAULT_TIMEOUT) begin
       normal = ST_FETCH_ERR;
@@ -574,8 +580,13 @@ module hk_regs_jobq_tb;
     end else if (job.end_known) begin
       normal = job.end_status;
       ended  = job.ended_at;
+      exact  = 1'b1;
     end else begin
       normal_known = 1'b0;
+    end
+    // a unit end is seen in its own cycle, and abort_at is the cycle after the write
+    if (job.aborted && exact) begin
+      return status == (ended >= job.abort_at ? ST_ABORTED : normal);
     end
     if (job.aborted) begin
       if (status == ST_ABORTED) begin
@@ -600,6 +611,7 @@ module hk_regs_jobq_tb;
     if (job.proc_slot >= 0) proc_used[job.proc_slot] = 1'b0;
     check(!job.completed, $sformatf("job %0d completed twice", job.id));
     job.completed = 1'b1;
+    job.record_status = rec.status;
     check(wr.tag == ring, $sformatf("completion tag %0d for ring %0d", wr.tag, ring));
     check(wr.addr == sw_cq_base[ring] + 48'(16 * exp_cq_tail[ring]), $sformatf(
           "ring %0d record at 0x%012x, expected entry %0d", ring, wr.addr, exp_cq_tail[ring]));
@@ -1335,6 +1347,8 @@ module hk_regs_jobq_tb;
     test_dropped = 1'b0;
     wr_hold = 1'b0;
     wr_release_now = 1'b0;
+    rd_done_hold = 1'b0;
+    rd_done_release_now = 1'b0;
     drive_idle();
     csr_quiet();
     default_knobs();
