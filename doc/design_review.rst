@@ -7,8 +7,9 @@ below was shown with a concrete failing case, and the plan was changed as given.
 A second review of the plan added the findings numbered S1 to S5, and a
 review of the finished RTL and tests added R1 to R4, and a reading of the
 specification against the RTL before the release added R5 and R6. A review of
-the released RTL added R7 to R9, a reading of the receive path added R10, and
-the review of the radix-4 plan added 13 to 17. The last column names the tests that cover each finding. Every one of them runs in
+the released RTL added R7 to R9, a reading of the receive path added R10,
+the review of the radix-4 plan added 13 to 17, and a reading of the abort path
+added R11. The last column names the tests that cover each finding. Every one of them runs in
 ``make test`` or, where it is a proof (jobq_*, qpp_*), in ``make formal``, and a test that still fails is listed in the known issues of the
 README.
 
@@ -374,4 +375,21 @@ README.
        formal qpp_r4_p2_* and qpp_r4_p4_*, ``a_polynomial`` of the hk_qpp checker, and
        top_r4_map8_qpp_cases (this case decoded at P = 1, 2, 4 and 8 and
        encoded, against the model)
-
+   * - R11
+     - Ring 0 was aborted in cycle a with eight of its jobs bound in lower
+       slots. In cycle a + 1 the output unit reported another job of the ring
+       done, or a descriptor of the ring failed validation. The abort walk
+       ends one job per cycle from the lowest slot and had not reached that
+       job, and the end of validation or a unit takes precedence over the
+       walk, so the record said OK or INVALID instead of ABORTED.
+     - wrong status
+     - An end that arrives while its ring is aborting, that is from the cycle
+       after the write until ABORT_DONE, is queued with status ABORTED and a
+       zero result, whatever its source. An end up to the cycle of the write
+       keeps its status, and the specification gives this cut-off.
+     - jobq_abort_end (unit ends in the cycle of the write and one, four and
+       six cycles after it, and validation ends in the cycle of the write and
+       one cycle after it, failing before the fix), ``a_abort_records_aborted``
+       and ``a_aborted_only_after_abort`` of the hk_regs_jobq checker, the
+       exact cut-off for unit ends in the scoreboard of jobq_abort and
+       jobq_random
