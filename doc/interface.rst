@@ -726,12 +726,13 @@ Abort
 Writing 1 to RING_CTRL.ABORT clears RING_CTRL.ENABLE, stops the ring's fetch and
 kills every job of the ring whose status has not been recorded, including
 descriptors being fetched. Each killed job ends with status ABORTED. A job whose
-status was recorded before the abort (it had ended, successfully or not, and
-waits to write its completion) keeps that status. RING_STATUS.ABORT_DONE is set
-when the last completion record of the ring's jobs has been written (or has
-failed), or at once when no record of the ring is still to be written. The ring
-stays disabled until software sets RING_CTRL.ENABLE again, and fetch resumes
-only after ABORT_DONE is set, even when ENABLE is set again before then.
+status was recorded up to the cycle of the write (it had ended, successfully or
+not, and waits to write its completion) keeps that status.
+RING_STATUS.ABORT_DONE is set when the last completion record of the ring's jobs
+has been written (or has failed), or at once when no record of the ring is
+still to be written. The ring stays disabled until software sets
+RING_CTRL.ENABLE again, and fetch resumes only after ABORT_DONE is set, even
+when ENABLE is set again before then.
 RING_HEAD is not moved back, so the descriptors that it has not passed are
 fetched then. Other rings are not affected.
 
