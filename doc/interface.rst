@@ -726,12 +726,13 @@ Abort
 Writing 1 to RING_CTRL.ABORT clears RING_CTRL.ENABLE, stops the ring's fetch and
 kills every job of the ring whose status has not been recorded, including
 descriptors being fetched. Each killed job ends with status ABORTED. A job whose
-status was recorded before the abort (it had ended, successfully or not, and
-waits to write its completion) keeps that status. RING_STATUS.ABORT_DONE is set
-when the last completion record of the ring's jobs has been written (or has
-failed), or at once when no record of the ring is still to be written. The ring
-stays disabled until software sets RING_CTRL.ENABLE again, and fetch resumes
-only after ABORT_DONE is set, even when ENABLE is set again before then.
+status was recorded up to the cycle of the write (it had ended, successfully or
+not, and waits to write its completion) keeps that status.
+RING_STATUS.ABORT_DONE is set when the last completion record of the ring's jobs
+has been written (or has failed), or at once when no record of the ring is
+still to be written. The ring stays disabled until software sets
+RING_CTRL.ENABLE again, and fetch resumes only after ABORT_DONE is set, even
+when ENABLE is set again before then.
 RING_HEAD is not moved back, so the descriptors that it has not passed are
 fetched then. Other rings are not affected.
 
@@ -749,6 +750,13 @@ cases). A job of the ring that is posted after the write never matches a tag.
 The DUP_TAG check uses the same cut-off. A decode job of another ring with the
 tag of one of the ring's posted jobs ends with DUP_TAG when it would be posted
 in cycle a or earlier, and is posted when that cycle is a + 1 or later.
+
+The recorded status uses the same cut-off. A job of the ring whose status is
+recorded in cycle a or earlier keeps that status. Every other job of the ring
+ends ABORTED, also when validation or a unit ends it in cycle a + 1 or later,
+before the abort has reached it. A status is recorded in the cycle in which the
+job ends, which for a descriptor that fails validation or whose read fails is
+the cycle in which it would otherwise have been posted.
 
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job
