@@ -227,6 +227,12 @@ their cases as three tests each.
      - hk_regs_jobq_tb
      - aborts of jobs in every phase and holder, and an ended job that keeps
        its status
+   * - ``jobq_abort_end``
+     - hk_regs_jobq_tb
+     - unit ends in the cycle of an abort write and 1, 4 and 6 cycles after
+       it, and validation failures in the cycle of the write and one cycle
+       after it, while the abort walk is busy with eight lower slots: ends
+       after the write are recorded ABORTED, earlier ones keep their status
    * - ``jobq_cq_full``
      - hk_regs_jobq_tb
      - one ring with a full completion queue while another completes
@@ -495,7 +501,9 @@ their cases as three tests each.
        burst just before and one just after it on the stream: one ABORTED
        record within 2,000 cycles, ring 1's jobs and a new job on the killed
        job's process decoded as the model gives them, and the burst counted
-       in DROPPED only when the abort came no later than the header's lookup.
+       in DROPPED exactly when the abort write completes one cycle or less
+       after the header is accepted (the Abort cut-off of the
+       specification).
        A second pass sends the header right after ring 1's burst, without an
        idle cycle, and aborts from 3 to 24 cycles after it. Both passes are
        run again with a bus that answers in one cycle, so that the killed
@@ -503,7 +511,9 @@ their cases as three tests each.
    * - ``top_abort_retx_window``
      - as ``top_abort_burst_window``, with each killed job a retransmission
        of an image that failed its CRC, so that the header's lookup reads a
-       stored process
+       stored process, followed by a further retransmission of the same
+       process that shows whether the image was kept (burst never bound) or
+       invalidated (burst bound)
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
