@@ -309,11 +309,15 @@ weakness, with its reason.
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Radix-4 closure | `make synth RADIX=4` (full size) was started once on commit 03235ad and stopped in its Yosys optimisation passes at 6.7 GB, when the machine's memory ran short beside two layouts; it has no result. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section), while the LLR unit, hk_qpp and hk_iter at RADIX = 4 have not been laid out |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
-| Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model, not by the checker; the bench checks that function against the tutorial's state table at ν = 2 only |
+| Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model and by the MAP bench, which checks the function at ν = 2, 3 and 4 against a shift register written in the bench and against the model's trellis, not by the checker |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill input reaches the event port without a register. It is the worst port path of `make synth-unit UNIT=hk_rx` at KMAX = 8,192 on commit a62411d, `kill` to `sb_evt_valid`, 621 ps after the input delay with +212.3 ps left, just past the 208.3 ps routing margin (+329.1 ps on commit 9a9de6f, where the bind path to the event port was worse at −19.9 ps) |
 | Kill during the rate matcher's context read at the top level | the hang and data corruption of design-review row R10 are shown and fixed in the rx bench; top_abort_burst_window, top_abort_retx_window and top_expiry_burst_window sweep kills around a burst header and pass, but their killed jobs' records come 12 or more cycles after the kill, so none of them lifts a kill before the context answer, and the fix is tested at the unit level only |
-| Abort against a header lookup | the specification gives no delay from an ABORT write to the kill of a posted job, so top_abort_burst_window accepts a dropped or a bound burst for aborts up to two cycles after the header is accepted and requires a bound burst from three cycles on |
+| Abort cut-off without a test | the DUP_TAG check of a job of another ring posted in the cycle of an ABORT write, and a job of the aborting ring posted after the write, follow the cut-off of the specification in the RTL and in `a_dup_until_abort` and `a_abort_leaves_lookup`, but no test places such a job at the write |
+| Late CRC pass of an aborted job | a decode job whose decoder reports a passing CRC after its ring's abort write is recorded ABORTED with CRC_OK 0, as the specification states, but the pass has already released the process image, so a retransmission of that process starts from zeros; this has been read in the RTL and seen in the job queue bench only |
+| ECC_ERR of a late combine read | the soft buffer reports a double-bit error of a combine read only while the slot is bound, so an error in a read taken 0 to 2 cycles before the slot's end would close the slot with no ECC_ERR event (the image is still dropped and ECC_SB_UNCORR counts the word); the rate matcher's load pass makes at least 96 reads after the last combine, so this cannot happen in the block, and no assertion holds that gap |
+| Process table write of a dropped bind | a bind dropped by a kill writes the process table after its context answer, which can come after the killed job's record; no job of the same process can be posted in that time, because the context port answers within a few cycles |
+| ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so the ECC_CORR field of an ABORTED or other killed job's record can count fewer corrected words than the job met |
 | TAKE check of the rx bench | the bench judges the soft buffer's TAKE of a bound job against the kill as the unit registers it, one cycle after the job table raises it, as the architecture states; a TAKE in the cycle of a raw kill is therefore not flagged for bound jobs (prefetch orders are still checked against the raw kill) |
 | ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
