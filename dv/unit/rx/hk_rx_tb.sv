@@ -108,6 +108,8 @@ module hk_rx_tb;
   int rm_ctx_delay;
   int next_handle = -1;
   bit llr_busy;
+  bit free_mask[JOB_SLOTS];
+  int free_seq;
 
   // spill memory and where each process's image is, as the bench expects it
   logic [AXI_DATA_W-1:0] spill_mem[longint];
@@ -356,13 +358,16 @@ module hk_rx_tb;
   endfunction
 
   // Kill as the job queue does, from the next negative edge or, when called at one with now
-  // set, from that edge, and make every holder release in time.
+  // set, from that edge, and make every holder release in time. The job is marked killed at
+  // that edge too, never at a positive edge, where the job end would race with it.
   task automatic kill_job(rx_job j, bit now = 0);
     int p;
     bit loaded;
     if (j.killed || j.finished) return;
+    if (!now) @(negedge clk);
+    if (j.killed || j.finished) return;
     j.killed = 1;
-    j.kill_time = now ? cycle : cycle + 1;
+    j.kill_time = cycle;
     p = j.cfg.proc;
     loaded = j.loaded;
 
@@ -370,14 +375,13 @@ module hk_rx_tb;
     // bound leaves the image as it was
     if (loaded) begin
       keep_image(j);
-    end else if (j.bound) begin
+    end else if (j.binding) begin
       image_valid[p] = 0;
       image_known[p] = 1;
       forget_resident(p);
     end else if (j.refilled) begin
       in_memory[p] = 1;
     end
-    if (!now) @(negedge clk);
     kill_vec[j.handle] = 1'b1;
     j.rm_held_at_kill  = j.rm_holds;
     j.sb_held_at_kill  = j.sb_holds;
@@ -717,11 +721,11 @@ module hk_rx_tb;
       r.due = cycle + longint'(rand_range(1, refill_latency_max));
       r.job = by_handle[r.handle];
       check(refill_bus.req_addr[3:0] == 4'h0, "refill read on a beat boundary");
-      if (r.job == null) begin
-        fail($sformatf("refill for free handle %0d", r.handle));
-        continue;
-      end
-      refill_request(r);
+
+      // A read for a handle that holds no job is an error, but it is answered all the same, so
+      // that the refill engine does not wait for ever and the jobs after it still run.
+      if (r.job == null) fail($sformatf("refill for free handle %0d", r.handle));
+      else refill_request(r);
       refill_reads.push_back(r);
     end
   end
@@ -759,12 +763,13 @@ module hk_rx_tb;
         longint beat;
         while (chance(refill_gap_pct)) @(negedge clk);
         beat = r.base + longint'(r.sent);
-        if (!spill_mem.exists(beat)) fail($sformatf("refill reads beat %0h never written", beat));
+        if (r.job != null && !spill_mem.exists(beat))
+          fail($sformatf("refill reads beat %0h never written", beat));
         refill_bus.data_valid = 1'b1;
         refill_bus.data = spill_mem.exists(beat) ? spill_mem[beat] : '0;
         refill_bus.data_ofs = DMA_OFS_W'(r.ofs + r.sent);
         refill_bus.data_handle = handle_t'(r.handle);
-        refill_bus.data_err = r.ofs + r.sent == r.job.refill_bad_beat;
+        refill_bus.data_err = r.job != null && r.ofs + r.sent == r.job.refill_bad_beat;
         r.sent++;
         @(negedge clk);
         refill_bus.data_valid = 1'b0;
@@ -818,6 +823,11 @@ module hk_rx_tb;
     end
   end
 
+  // killed at an earlier negative edge than the present one
+  function automatic bit killed_before(rx_job j);
+    return j.killed && j.kill_time < cycle;
+  endfunction
+
   // demapper side: bind, then one beat per symbol
   task automatic run_burst(rx_job j);
     bit killed_now;
@@ -826,6 +836,15 @@ module hk_rx_tb;
       j.demap_done = 1;
       return;
     end
+
+    // The bind is decided at a positive edge, where kills are settled, so that a kill raised
+    // at the negative edge that presents the request always finds the job binding.
+    @(posedge clk);
+    if (j.killed) begin
+      j.demap_done = 1;
+      return;
+    end
+    j.binding = 1;
     @(negedge clk);
     bind_bus.req_valid = 1'b1;
     bind_bus.req_handle = handle_t'(j.handle);
@@ -842,6 +861,7 @@ module hk_rx_tb;
       if (bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(j.handle)) break;
     end
     if (!rst_n || j.killed) begin
+      @(negedge clk);
       j.demap_done = 1;
       return;
     end
@@ -880,7 +900,7 @@ module hk_rx_tb;
         llr_bus.valid = 1'b0;
         @(negedge clk);
       end
-      if (j.killed || !rst_n) break;
+      if (killed_before(j) || !rst_n) break;
       llr_bus.valid = 1'b1;
       llr_bus.handle = handle_t'(j.handle);
       llr_bus.slot = SB_SLOT_W'(j.slot);
@@ -933,23 +953,19 @@ module hk_rx_tb;
         && !(hold_last && load_bus.word_valid && load_bus.word_last);
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      loading = null;
-    end else begin
-      if (load_bus.start_valid && load_bus.start_ready) begin
-        loading = by_handle[load_bus.start_handle];
-        loads_started++;
-        if (loading == null) fail($sformatf("load of free handle %0d", load_bus.start_handle));
-        else loading.start_time = cycle;
-      end
-      if (load_bus.word_valid && load_bus.word_ready) load_word();
-      if (load_bus.abort) begin
-        if (loading == null || !loading.killed) fail("abort of a job that is not killed");
-        loading = null;
-      end
+  function automatic void decoder_seen();
+    if (load_bus.start_valid && load_bus.start_ready) begin
+      loading = by_handle[load_bus.start_handle];
+      loads_started++;
+      if (loading == null) fail($sformatf("load of free handle %0d", load_bus.start_handle));
+      else loading.start_time = cycle;
     end
-  end
+    if (load_bus.word_valid && load_bus.word_ready) load_word();
+    if (load_bus.abort) begin
+      if (loading == null || !loading.killed) fail("abort of a job that is not killed");
+      loading = null;
+    end
+  endfunction
 
   function automatic void load_word();
     int s;
@@ -1106,47 +1122,64 @@ module hk_rx_tb;
     endcase
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && rm_evt_bus.valid) event_seen(0, rm_evt_bus.evt);
-    if (rst_n && sb_evt_bus.valid) event_seen(1, sb_evt_bus.evt);
-  end
-
   // jobs end: normally after both passes, or when every holder released a kill
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int h = 0; h < JOB_SLOTS; h++) begin
-        rx_job j;
-        j = by_handle[h];
-        if (j != null) begin
-          if (j.killed && kill_vec[h]) begin
-            if ((j.rm_holds || j.sb_holds) && cycle - j.kill_time > RELEASE_LIMIT) begin
-              fail($sformatf(
-                   "job %0d still held %0d cycles after kill (ratematch %0d softbuf %0d)",
-                   j.id,
-                   cycle - j.kill_time,
-                   j.rm_holds,
-                   j.sb_holds
-                   ));
-              j.rm_holds = 0;
-              j.sb_holds = 0;
-            end
-            if (!j.rm_holds && !j.sb_holds && (j.demap_done || !j.bound) && loading != j) begin
-              check(!refill_open(h), $sformatf(
-                    "job %0d ends with its refill read open, %0d cycles after its kill",
-                    j.id,
-                    cycle - j.kill_time
-                    ));
-              j.finished   = 1;
-              by_handle[h] = null;
-              kill_vec[h] <= 1'b0;
-            end
-          end else if (!j.killed && j.rm_passed && j.sb_passed) begin
-            j.finished   = 1;
-            by_handle[h] = null;
-            keep_image(j);
+  function automatic void end_jobs();
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      rx_job j;
+      j = by_handle[h];
+      if (j != null) begin
+        if (j.killed && kill_vec[h]) begin
+          if ((j.rm_holds || j.sb_holds) && cycle - j.kill_time > RELEASE_LIMIT) begin
+            fail($sformatf(
+                 "job %0d still held %0d cycles after kill (ratematch %0d softbuf %0d)",
+                 j.id,
+                 cycle - j.kill_time,
+                 j.rm_holds,
+                 j.sb_holds
+                 ));
+            j.rm_holds = 0;
+            j.sb_holds = 0;
           end
+          if (!j.rm_holds && !j.sb_holds && (j.demap_done || !j.bound) && loading != j) begin
+            check(!refill_open(h), $sformatf(
+                  "job %0d ends with its refill read open, %0d cycles after its kill",
+                  j.id,
+                  cycle - j.kill_time
+                  ));
+            j.finished   = 1;
+            free_mask[h] = 1'b1;
+            free_seq <= free_seq + 1;
+            kill_vec[h] <= 1'b0;
+          end
+        end else if (!j.killed && j.rm_passed && j.sb_passed) begin
+          j.finished   = 1;
+          free_mask[h] = 1'b1;
+          free_seq <= free_seq + 1;
+          keep_image(j);
         end
       end
+    end
+  endfunction
+
+  // One process takes the decoder's words, then the events of both units, then the job ends,
+  // so that an event in the cycle of a kill is always counted before the job is let go.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loading = null;
+    end else begin
+      decoder_seen();
+      if (rm_evt_bus.valid) event_seen(0, rm_evt_bus.evt);
+      if (sb_evt_bus.valid) event_seen(1, sb_evt_bus.evt);
+      end_jobs();
+    end
+  end
+
+  // Ended handles are freed only once every process of the edge has run, after the
+  // nonblocking update of free_seq, so that a request taken at that edge still finds its job.
+  always @(free_seq) begin
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      if (free_mask[h]) by_handle[h] = null;
+      free_mask[h] = 1'b0;
     end
   end
 
@@ -1182,8 +1215,10 @@ module hk_rx_tb;
     longint start;
     bit all_done;
     start = cycle;
+
+    // read after the job ends of the positive edge
     do begin
-      @(posedge clk);
+      @(negedge clk);
       all_done = 1;
       foreach (jobs[i]) if (!jobs[i].finished) all_done = 0;
     end while (!all_done && cycle - start < limit);
@@ -1727,7 +1762,7 @@ module hk_rx_tb;
         kill_job(j);
         fork
           begin
-            do @(posedge clk); while (!j.finished);
+            do @(negedge clk); while (!j.finished);
             lifted_at = cycle;
           end
           begin

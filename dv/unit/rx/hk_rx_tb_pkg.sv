@@ -22,6 +22,7 @@ package hk_rx_tb_pkg;
     int got_lt[$];
 
     // progress
+    bit binding;
     bit bound;
     bit acked;
     bit ack_err;
