@@ -1081,7 +1081,8 @@ module hk_rx_tb;
       EVT_PASS: begin
         check(from_softbuf ? j.sb_holds : j.rm_holds, $sformatf(
               "%s: pass of job %0d not held", unit, j.id));
-        check(!killed, $sformatf("%s: pass of killed job %0d", unit, j.id));
+        // both units take the kill a cycle late, so a pass in the cycle it rises is allowed
+        check(!kill_seen[e.handle], $sformatf("%s: pass of killed job %0d", unit, j.id));
         if (from_softbuf) begin
           j.sb_holds  = 0;
           j.sb_passed = 1;
