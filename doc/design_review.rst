@@ -374,4 +374,17 @@ README.
        formal qpp_r4_p2_* and qpp_r4_p4_*, ``a_polynomial`` of the hk_qpp checker, and
        top_r4_map8_qpp_cases (this case decoded at P = 1, 2, 4 and 8 and
        encoded, against the model)
-
+   * - 18
+     - Four processes end with their images on chip, a new-data job spills
+       process 1 and the spill write fails, so process 1 is LOST. A
+       retransmission of process 1 is aborted after its burst has bound,
+       while the soft buffer holds its slot request. The dropped request
+       wrote EMPTY over LOST, so the next retransmission of process 1 was
+       answered OK and combined into a cleared image.
+     - data corruption (a lost image not reported)
+     - A dropped slot request of a retransmission whose process is LOST
+       leaves the process table entry unchanged, so only the BUF_LOST answer
+       or a new-data bind clears the lost mark. In every other process state
+       the drop invalidates the image as before.
+     - rx_softbuf_lost (the case above at the soft buffer ports, failing
+       before the fix)

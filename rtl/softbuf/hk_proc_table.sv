@@ -5,8 +5,7 @@ module hk_proc_table
     localparam int PROC_W = hk_pkg::PROC_W,
     localparam int SLOT_W = hk_pkg::SB_SLOT_W,
     localparam int READS  = 3,
-    localparam int AHEAD  = 2,
-    localparam int WRITES = 2
+    localparam int AHEAD  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,11 +19,10 @@ module hk_proc_table
     output proc_state_e [AHEAD-1:0]             ahead_state_q,
     output logic        [AHEAD-1:0][SLOT_W-1:0] ahead_slot_q,
 
-    // port 0 wins when both name one process
-    input logic        [WRITES-1:0]             wr_valid,
-    input logic        [WRITES-1:0][PROC_W-1:0] wr_proc,
-    input proc_state_e [WRITES-1:0]             wr_state,
-    input logic        [WRITES-1:0][SLOT_W-1:0] wr_slot,
+    input logic                     wr_valid,
+    input logic        [PROC_W-1:0] wr_proc,
+    input proc_state_e              wr_state,
+    input logic        [SLOT_W-1:0] wr_slot,
 
     // where a spilled image was written, read ahead like the state
     input  logic                                        loc_wr_valid,
@@ -46,13 +44,9 @@ module hk_proc_table
         state_q[p] <= PROC_EMPTY;
         slot_q[p]  <= '0;
       end
-    end else begin
-      for (int port = WRITES - 1; port >= 0; port--) begin
-        if (wr_valid[port]) begin
-          state_q[wr_proc[port]] <= wr_state[port];
-          slot_q[wr_proc[port]]  <= wr_slot[port];
-        end
-      end
+    end else if (wr_valid) begin
+      state_q[wr_proc] <= wr_state;
+      slot_q[wr_proc]  <= wr_slot;
     end
   end
 
@@ -79,13 +73,12 @@ module hk_proc_table
       ahead_slot_q  <= '0;
     end else begin
       for (int port = 0; port < AHEAD; port++) begin
-        ahead_state_q[port] <= state_q[ahead_proc[port]];
-        ahead_slot_q[port]  <= slot_q[ahead_proc[port]];
-        for (int write = WRITES - 1; write >= 0; write--) begin
-          if (wr_valid[write] && wr_proc[write] == ahead_proc[port]) begin
-            ahead_state_q[port] <= wr_state[write];
-            ahead_slot_q[port]  <= wr_slot[write];
-          end
+        if (wr_valid && wr_proc == ahead_proc[port]) begin
+          ahead_state_q[port] <= wr_state;
+          ahead_slot_q[port]  <= wr_slot;
+        end else begin
+          ahead_state_q[port] <= state_q[ahead_proc[port]];
+          ahead_slot_q[port]  <= slot_q[ahead_proc[port]];
         end
       end
     end

@@ -159,10 +159,10 @@ module hk_softbuf_ctrl
   logic                                          spill_idle;
 
   // process table writes and spill locations
-  logic        [          1:0]                   table_wr_valid;
-  proc_t       [          1:0]                   table_wr_proc;
-  proc_state_e [          1:0]                   table_wr_state;
-  slot_t       [          1:0]                   table_wr_slot;
+  logic                                          table_wr_valid;
+  proc_t                                         table_wr_proc;
+  proc_state_e                                   table_wr_state;
+  slot_t                                         table_wr_slot;
   spill_addr_t [    AHEAD-1:0]                   table_ahead_addr;
   words_t      [    AHEAD-1:0]                   table_ahead_words;
 
@@ -512,51 +512,52 @@ module hk_softbuf_ctrl
 
   // process table writes
   always_comb begin
-    table_wr_valid = '0;
+    table_wr_valid = 1'b0;
     table_wr_proc  = '0;
-    table_wr_state = '{default: PROC_EMPTY};
+    table_wr_state = PROC_EMPTY;
     table_wr_slot  = '0;
     if (op_release) begin
-      table_wr_valid[0] = !(release_resident && is_bound[release_slot]);
-      table_wr_proc[0]  = release_proc_q;
+      table_wr_valid = !(release_resident && is_bound[release_slot]);
+      table_wr_proc  = release_proc_q;
     end else if (op_close) begin
-      table_wr_valid[0] = close_drops[close_slot] && slot_image_q[close_slot];
-      table_wr_proc[0]  = slot_proc_q[close_slot];
+      table_wr_valid = close_drops[close_slot] && slot_image_q[close_slot];
+      table_wr_proc  = slot_proc_q[close_slot];
     end else if (op_drop || (op_bind && bind_lost)) begin
-      // a bound burst that failed before its slot was ready leaves no image, and a refill in
-      // flight settles the process when it ends
-      table_wr_valid[0] = !(bind_resident && !(is_image[table_rd_slot[0]] || is_prep[table_rd_slot[0]]))
-          && table_rd_state[0] != PROC_FILLING;
-      table_wr_proc[0] = bind_proc_q;
+      // A bound burst that failed before its slot was ready leaves no image, and a refill in
+      // flight settles the process when it ends. Only the BUF_LOST answer clears a lost mark, so
+      // a killed retransmission of a lost process leaves it for the next one.
+      table_wr_valid = !(bind_resident && !(is_image[table_rd_slot[0]] || is_prep[table_rd_slot[0]]))
+          && table_rd_state[0] != PROC_FILLING && !(op_drop && bind_lost);
+      table_wr_proc = bind_proc_q;
     end else if (op_bind) begin
-      table_wr_valid[0] = 1'b1;
-      table_wr_proc[0]  = bind_proc_q;
-      table_wr_state[0] = PROC_RESIDENT;
-      table_wr_slot[0]  = bind_slot;
+      table_wr_valid = 1'b1;
+      table_wr_proc  = bind_proc_q;
+      table_wr_state = PROC_RESIDENT;
+      table_wr_slot  = bind_slot;
     end else if (op_bind_fill) begin
-      table_wr_valid[0] = 1'b1;
-      table_wr_proc[0]  = bind_proc_q;
-      table_wr_state[0] = PROC_FILLING;
-      table_wr_slot[0]  = bind_slot;
+      table_wr_valid = 1'b1;
+      table_wr_proc  = bind_proc_q;
+      table_wr_state = PROC_FILLING;
+      table_wr_slot  = bind_slot;
     end else if (op_fill_end) begin
-      table_wr_valid[0] = fill_live;
-      table_wr_proc[0]  = slot_proc_q[fill_slot_q];
-      table_wr_state[0] = fill_ok ? PROC_RESIDENT : fill_bound ? PROC_EMPTY : PROC_SPILLED;
-      table_wr_slot[0]  = fill_slot_q;
+      table_wr_valid = fill_live;
+      table_wr_proc  = slot_proc_q[fill_slot_q];
+      table_wr_state = fill_ok ? PROC_RESIDENT : fill_bound ? PROC_EMPTY : PROC_SPILLED;
+      table_wr_slot  = fill_slot_q;
     end else if (op_spill_end) begin
-      table_wr_valid[0] = table_rd_state[3] == PROC_SPILLING;
-      table_wr_proc[0]  = spill_end_proc_q;
-      table_wr_state[0] = spill_end_err_q ? PROC_LOST : PROC_SPILLED;
+      table_wr_valid = table_rd_state[3] == PROC_SPILLING;
+      table_wr_proc  = spill_end_proc_q;
+      table_wr_state = spill_end_err_q ? PROC_LOST : PROC_SPILLED;
     end else if (spill_start) begin
-      table_wr_valid[0] = 1'b1;
-      table_wr_proc[0]  = spill_proc;
-      table_wr_state[0] = PROC_SPILLING;
-      table_wr_slot[0]  = old_slot;
+      table_wr_valid = 1'b1;
+      table_wr_proc  = spill_proc;
+      table_wr_state = PROC_SPILLING;
+      table_wr_slot  = old_slot;
     end else if (fill_post) begin
-      table_wr_valid[0] = 1'b1;
-      table_wr_proc[0]  = post_proc_q;
-      table_wr_state[0] = PROC_FILLING;
-      table_wr_slot[0]  = free_slot;
+      table_wr_valid = 1'b1;
+      table_wr_proc  = post_proc_q;
+      table_wr_state = PROC_FILLING;
+      table_wr_slot  = free_slot;
     end
   end
 
