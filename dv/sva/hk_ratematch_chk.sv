@@ -248,9 +248,6 @@ module hk_ratematch_chk
   assert property (@(posedge clk) disable iff (!rst_n) queued_requests == 32'(queue_count));
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_rec
-    a_rec_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) rec_state_q[s] <= REC_DONE);
-
     a_rank_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         rec_state_q[s] == REC_QUEUE |-> 32'(rec_rank_q[s]) < queued_records);

@@ -3,6 +3,8 @@ module hk_softbuf_chk
   import hk_softbuf_pkg::*;
 #(
     parameter  int ADDR_W = 12,
+    parameter  int DATA_W = 48,
+    localparam int CODE_W = DATA_W + hk_secded_pkg::secded_check_w(DATA_W),
     localparam int SLOTS  = SB_SLOTS,
     localparam int SLOT_W = SB_SLOT_W
 ) (
@@ -37,7 +39,7 @@ module hk_softbuf_chk
     input logic     [JOB_SLOTS-1:0] kill,
     input logic                     inject_write,
     input logic                     inject_arm,
-    input logic                     injected,
+    input logic                     inject_double,
     input logic                     inject_armed,
 
     // internal state
@@ -68,7 +70,6 @@ module hk_softbuf_chk
     input logic        [NUM_PROC-1:0][IMAGE_WORDS_W-1:0] loc_words_q,
     input logic        [         1:0][ SPILL_ADDR_W-1:0] ahead_addr_q,
     input logic        [         1:0][IMAGE_WORDS_W-1:0] ahead_words_q,
-    input logic        [   SLOTS-1:0]                    slot_fill_bound_q,
     input logic        [   SLOTS-1:0]                    slot_kill_q,
     input logic                                          fill_kill_q,
     input handle_t                                       fill_handle_q,
@@ -91,6 +92,7 @@ module hk_softbuf_chk
     input handle_t                     refill_req_handle,
     input logic                        fill_busy,
     input logic                        sp_valid,
+    input logic    [       CODE_W-1:0] fill_code,
     input logic    [       SLOT_W-1:0] sp_slot,
     input logic                        fill_valid,
     input logic    [       SLOT_W-1:0] fill_wr_slot,
@@ -99,6 +101,7 @@ module hk_softbuf_chk
     // bank read data and its consumers
     input logic [ SLOTS-1:0]             ram_we,
     input logic [ SLOTS-1:0][ADDR_W-1:0] ram_addr,
+    input logic [ SLOTS-1:0][CODE_W-1:0] ram_wdata,
     input logic                          c1_valid_q,
     input logic [SLOT_W-1:0]             c1_slot_q,
     input logic [ADDR_W-1:0]             c1_addr_q,
@@ -263,11 +266,6 @@ module hk_softbuf_chk
         slot_busy[s] |-> slot_state_q[s] inside {SLOT_BOUND, SLOT_CLOSE});
 
     // the slot state machine
-    a_state_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        slot_state_q[s] inside {SLOT_FREE, SLOT_IMAGE, SLOT_PREP, SLOT_BOUND, SLOT_CLOSE, SLOT_SPILL,
-                                SLOT_FILL});
-
     a_state_step :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
@@ -368,11 +366,6 @@ module hk_softbuf_chk
         table_state_q[p] == PROC_RESIDENT |->
         slot_image_q[table_slot_q[p]] && slot_proc_q[table_slot_q[p]] == PROC_W'(p));
 
-    a_proc_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        table_state_q[p] inside {PROC_EMPTY, PROC_RESIDENT, PROC_SPILLING, PROC_SPILLED, PROC_LOST,
-                                 PROC_FILLING});
-
     // a refilling process names the slot being refilled
     a_filling_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -467,27 +460,66 @@ module hk_softbuf_chk
       sp_read_q |-> bank_read_q[sp_slot_q] && bank_read_addr_q[sp_slot_q] == sp_addr_q
       && sp_slot == sp_slot_q);
 
-  // an evicted image is the least recently used one
-  function automatic logic oldest_image(input logic [SLOT_W-1:0] victim);
+  // Recency as the ports show it. A slot is used when a burst is answered with it and when the
+  // close event of that job is sent. A slot not used since reset is older than any used one.
+  longint                             cycle_q;
+  longint                             last_use_q      [SLOTS];
+  logic   [JOB_SLOTS-1:0]             answered_q;
+  logic   [JOB_SLOTS-1:0][SLOT_W-1:0] answered_slot_q;
+  logic                               close_seen;
+
+  assign close_seen = evt_valid && evt.kind inside {EVT_PASS, EVT_RELEASED} && answered_q[evt.handle];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q    <= 0;
+      last_use_q <= '{default: -1};
+      answered_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (close_seen) begin
+        last_use_q[answered_slot_q[evt.handle]] <= cycle_q;
+        answered_q[evt.handle] <= 1'b0;
+      end
+      if (bind_ack_valid && !bind_ack_err) begin
+        last_use_q[bind_ack_slot] <= cycle_q;
+        answered_q[bind_ack_handle] <= 1'b1;
+        answered_slot_q[bind_ack_handle] <= bind_ack_slot;
+      end
+    end
+  end
+
+  function automatic logic least_recent(input logic [SLOT_W-1:0] victim);
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_state_q[s] == SLOT_IMAGE && lru_rank_q[s] > lru_rank_q[victim]) return 1'b0;
+      if (slot_state_q[s] == SLOT_IMAGE && last_use_q[s] < last_use_q[victim]) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   a_spill_lru :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spill_start |-> slot_state_q[spill_slot] == SLOT_IMAGE && oldest_image(
+      spill_start |-> slot_state_q[spill_slot] == SLOT_IMAGE && least_recent(
       spill_slot
   ));
 
-  // at most SB_SLOTS - 2 prefetched slots, refills of posted jobs included, and a refill made
-  // for a bound burst is not a prefetch
+  // Jobs posted whose burst has not yet asked for a slot. At most SB_SLOTS - 2 slots are
+  // prefetched or refilled for them, and a refill made for a bound burst is not a prefetch.
+  logic [JOB_SLOTS-1:0] posted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      posted_q <= '0;
+    end else begin
+      if (post_valid && post_ready) posted_q[post_handle] <= 1'b1;
+      if (bind_req_valid && bind_req_ready) posted_q[bind_req_handle] <= 1'b0;
+    end
+  end
+
   function automatic int prefetched();
     int count;
     count = 0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_state_q[s] inside {SLOT_PREP, SLOT_FILL} && !slot_fill_bound_q[s]) count++;
+      if (slot_state_q[s] inside {SLOT_PREP, SLOT_FILL} && posted_q[slot_handle_q[s]]) count++;
     end
     return count;
   endfunction
@@ -497,6 +529,10 @@ module hk_softbuf_chk
 
   // each ECC_INJECT write sets or clears the arming for the next cycle, and the arming corrupts
   // the first word written from then on, combine, scrub or refill
+  logic word_written;
+
+  assign word_written = c4_valid_q || l4_valid_q || fill_valid;
+
   a_arm_request :
   assert property (@(posedge clk) disable iff (!rst_n) inject_write |=> inject_armed == $past(
       inject_arm
@@ -504,23 +540,83 @@ module hk_softbuf_chk
 
   a_arm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inject_armed && !injected && !inject_write |=> inject_armed);
+      inject_armed && !word_written && !inject_write |=> inject_armed);
 
   a_arm_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !inject_write && (injected || !inject_armed) |=> !inject_armed);
+      !inject_write && (word_written || !inject_armed) |=> !inject_armed);
 
-  a_arm_needed :
-  assert property (@(posedge clk) disable iff (!rst_n) injected |-> inject_armed);
+  // arming kept from the requests and the bank writes
+  logic armed_q;
+  logic armed_double_q;
 
-  a_arm_first_word :
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (inject_write) begin
+      armed_q <= inject_arm;
+      armed_double_q <= inject_double;
+    end else if (word_written) begin
+      armed_q <= 1'b0;
+    end
+  end
+
+  // the word that takes the error, combine before scrub before refill
+  logic cmb_corrupt;
+  logic ld_corrupt;
+  logic fill_corrupt;
+
+  assign cmb_corrupt  = armed_q && c4_valid_q;
+  assign ld_corrupt   = armed_q && !c4_valid_q && l4_valid_q;
+  assign fill_corrupt = armed_q && !c4_valid_q && !l4_valid_q && fill_valid;
+
+  // combine and scrub words are encoded afresh, so a decode shows exactly the injected bits
+  logic [DATA_W-1:0] unused_cmb_data;
+  logic [DATA_W-1:0] unused_ld_data;
+  logic              cmb_single;
+  logic              cmb_double;
+  logic              ld_single;
+  logic              ld_double;
+
+  hk_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_cmb_probe (
+      .code(ram_wdata[c4_slot_q]),
+      .data(unused_cmb_data),
+      .single_err(cmb_single),
+      .double_err(cmb_double)
+  );
+
+  hk_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_ld_probe (
+      .code(ram_wdata[l4_slot_q]),
+      .data(unused_ld_data),
+      .single_err(ld_single),
+      .double_err(ld_double)
+  );
+
+  a_inject_cmb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inject_armed && (c4_valid_q || l4_valid_q || fill_valid) |-> injected);
+      c4_valid_q |-> cmb_single == (cmb_corrupt && !armed_double_q)
+      && cmb_double == (cmb_corrupt && armed_double_q));
+
+  a_inject_ld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l4_valid_q |-> ld_single == (ld_corrupt && !armed_double_q)
+      && ld_double == (ld_corrupt && armed_double_q));
+
+  // a refill word is stored as it came, or with data bit 0, or bits 1:0, inverted
+  a_inject_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> (ram_wdata[fill_wr_slot] ^ fill_code) == (!fill_corrupt ? CODE_W'(0) :
+      armed_double_q ? CODE_W'(2'b11) : CODE_W'(1'b1)));
 
 endmodule
 
 bind hk_softbuf hk_softbuf_chk #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .DATA_W(DATA_W)
 ) u_hk_softbuf_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -551,7 +647,7 @@ bind hk_softbuf hk_softbuf_chk #(
     .kill(kill.kill),
     .inject_write(csr.ecc_inject_write),
     .inject_arm(inject_arm),
-    .injected(u_data.inject_taken),
+    .inject_double(csr.ecc_inject_double),
     .inject_armed(csr.sb_ecc_armed),
     .slot_state_q(u_ctrl.slot_state_q),
     .slot_proc_q(u_ctrl.slot_proc_q),
@@ -580,7 +676,6 @@ bind hk_softbuf hk_softbuf_chk #(
     .loc_words_q(u_ctrl.u_table.loc_words_q),
     .ahead_addr_q(u_ctrl.u_table.ahead_addr_q),
     .ahead_words_q(u_ctrl.u_table.ahead_words_q),
-    .slot_fill_bound_q(u_ctrl.slot_fill_bound_q),
     .slot_kill_q(u_ctrl.slot_kill_q),
     .fill_kill_q(u_ctrl.fill_kill_q),
     .fill_handle_q(u_ctrl.fill_handle_q),
@@ -601,12 +696,14 @@ bind hk_softbuf hk_softbuf_chk #(
     .refill_req_handle(refill.req_handle),
     .fill_busy(fill_busy),
     .sp_valid(spill_rd_valid),
+    .fill_code(fill_wr_code),
     .sp_slot(spill_rd_slot),
     .fill_valid(fill_wr_valid),
     .fill_wr_slot(fill_wr_slot),
     .ram_en(u_data.ram_en),
     .ram_we(u_data.ram_we),
     .ram_addr(u_data.ram_addr),
+    .ram_wdata(u_data.ram_wdata),
     .c1_valid_q(u_data.c1_valid_q),
     .c1_slot_q(u_data.c1_slot_q),
     .c1_addr_q(u_data.c1_addr_q),

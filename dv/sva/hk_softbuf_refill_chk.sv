@@ -37,22 +37,28 @@ module hk_softbuf_refill_chk
   logic [SPILL_ADDR_W-1:0] base_q;
   int                      words_q;
   int                      beats_q;
-  int                      written_q;
+  logic [   2**ADDR_W-1:0] written_q;
+  int                      distinct_q;
   logic                    killed_q;
 
-  // image as ordered, and what has happened to it since
+  // image as ordered, and the distinct words written since
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written_q <= 0;
-      killed_q  <= 1'b0;
+      written_q  <= '0;
+      distinct_q <= 0;
+      killed_q   <= 1'b0;
     end else if (start_valid && !busy) begin
-      base_q    <= start_addr;
-      words_q   <= int'(start_words);
-      beats_q   <= (int'(start_words) + PACK - 1) / PACK;
-      written_q <= 0;
-      killed_q  <= 1'b0;
+      base_q     <= start_addr;
+      words_q    <= int'(start_words);
+      beats_q    <= (int'(start_words) + PACK - 1) / PACK;
+      written_q  <= '0;
+      distinct_q <= 0;
+      killed_q   <= 1'b0;
     end else begin
-      if (wr_valid) written_q <= written_q + 1;
+      if (wr_valid && !written_q[wr_addr]) begin
+        written_q[wr_addr] <= 1'b1;
+        distinct_q <= distinct_q + 1;
+      end
       if (busy && kill[handle_q]) killed_q <= 1'b1;
     end
   end
@@ -88,8 +94,11 @@ module hk_softbuf_refill_chk
   a_write_inside :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> int'(wr_addr) < words_q);
 
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !written_q[wr_addr]);
+
   a_done_written :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_err |-> written_q == words_q);
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_err |-> distinct_q == words_q);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !req_valid && !wr_valid);
