@@ -102,8 +102,6 @@ module hk_softbuf_ctrl
   proc_t       [    SLOTS-1:0]                   slot_proc_q;
   handle_t     [    SLOTS-1:0]                   slot_handle_q;
   logic        [    SLOTS-1:0]                   slot_image_q;
-  logic        [    SLOTS-1:0]                   slot_failed_q;
-  logic        [    SLOTS-1:0]                   slot_ended_q;
   logic        [    SLOTS-1:0]                   slot_killed_q;
   logic        [    SLOTS-1:0]                   slot_err_q;
   logic        [    SLOTS-1:0][CORR_COUNT_W-1:0] slot_corr_q;
@@ -211,8 +209,6 @@ module hk_softbuf_ctrl
   logic                                          spill_end_err_q;
   logic                                          fill_end_err_q;
   slot_t                                         fill_slot_q;
-
-  logic        [    SLOTS-1:0]                   slot_clear_q;
 
   // kills and image releases seen
   logic        [JOB_SLOTS-1:0]                   kill_q;
@@ -450,9 +446,6 @@ module hk_softbuf_ctrl
   assign fill_bound = slot_fill_bound_q[fill_slot_q];
   assign fill_ok = fill_live && !fill_killed && !fill_end_err_q;
 
-  // a job that fails, or is killed before its load pass ends, leaves no image
-  assign close_drops = slot_failed_q | (slot_killed_q & ~slot_ended_q);
-
   // Every refill holds its job from the order until its read has ended, and the job's record
   // waits for that hold. A prefetch is ordered only while the job queue's kill of the job is
   // low in that same cycle, so no record can have been written before the hold.
@@ -524,8 +517,8 @@ module hk_softbuf_ctrl
       table_wr_proc  = slot_proc_q[close_slot];
     end else if (op_drop || (op_bind && bind_lost)) begin
       // A bound burst that failed before its slot was ready leaves no image, and a refill in
-      // flight settles the process when it ends. Only the BUF_LOST answer clears a lost mark, so
-      // a killed retransmission of a lost process leaves it for the next one.
+      // flight settles the process when it ends. A lost mark is cleared only by a BUF_LOST answer
+      // or a new-data bind, so a killed retransmission leaves it for the next one.
       table_wr_valid = !(bind_resident && !(is_image[table_rd_slot[0]] || is_prep[table_rd_slot[0]]))
           && table_rd_state[0] != PROC_FILLING && !(op_drop && bind_lost);
       table_wr_proc = bind_proc_q;
@@ -561,148 +554,86 @@ module hk_softbuf_ctrl
     end
   end
 
-  // slot records
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_state_q[s]  <= SLOT_FREE;
-        slot_proc_q[s]   <= '0;
-        slot_handle_q[s] <= '0;
-        slot_corr_q[s]   <= '0;
-      end
-      slot_kill_q        <= '0;
-      slot_image_q       <= '0;
-      slot_failed_q      <= '0;
-      slot_ended_q       <= '0;
-      slot_killed_q      <= '0;
-      slot_err_q         <= '0;
-      slot_fill_bound_q  <= '0;
-      slot_fill_killed_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic touched;
-        logic [CORR_COUNT_W-1:0] corr_add;
-        touched = 1'b0;
-        slot_kill_q[s] <= kill[slot_handle_q[s]];
-
-        // table operations
-        if (op_release && release_resident && release_slot == slot_t'(s) && !is_bound[s]) begin
-          slot_image_q[s] <= 1'b0;
-          if (is_image[s]) slot_state_q[s] <= SLOT_FREE;
-          touched = 1'b1;
-        end
-        if (op_drop && bind_resident && table_rd_slot[0] == slot_t'(s) && (is_image[s] || is_prep[s])) begin
-          slot_image_q[s] <= 1'b0;
-          if (is_image[s]) slot_state_q[s] <= SLOT_FREE;
-          touched = 1'b1;
-        end
-        if (op_close && close_slot == slot_t'(s)) begin
-          slot_state_q[s] <= slot_image_q[s] && !close_drops[s] ? SLOT_IMAGE : SLOT_FREE;
-          slot_image_q[s] <= slot_image_q[s] && !close_drops[s];
-          touched = 1'b1;
-        end
-        if (op_bind && !bind_lost) begin
-          if (bind_slot == slot_t'(s)) begin
-            slot_state_q[s]  <= SLOT_BOUND;
-            slot_proc_q[s]   <= bind_proc_q;
-            slot_handle_q[s] <= bind_handle_q;
-            slot_kill_q[s]   <= bind_kill_next;
-            slot_image_q[s]  <= 1'b1;
-            slot_failed_q[s] <= 1'b0;
-            slot_ended_q[s]  <= 1'b0;
-            slot_killed_q[s] <= 1'b0;
-            slot_err_q[s]    <= 1'b0;
-            slot_addr_q[s]   <= bind_addr_q;
-            slot_words_q[s]  <= bind_words_q;
-            slot_fill_bound_q[s] <= 1'b0;
-            touched = 1'b1;
-          end else if (prep_hit[s]) begin
-            // a prefetch made for this job that the bind did not use
-            slot_state_q[s] <= slot_image_q[s] ? SLOT_IMAGE : SLOT_FREE;
-            touched = 1'b1;
-          end
-        end
-        if (op_post && post_found && post_slot == slot_t'(s)) begin
-          slot_state_q[s] <= SLOT_PREP;
-          slot_proc_q[s] <= post_proc_q;
-          slot_handle_q[s] <= post_handle_q;
-          slot_kill_q[s] <= post_kill_next;
-          slot_fill_bound_q[s] <= 1'b0;
-          touched = 1'b1;
-        end
-
-        // spill and refill
-        if (spill_start && old_slot == slot_t'(s)) begin
-          slot_state_q[s] <= SLOT_SPILL;
-          slot_image_q[s] <= 1'b0;
-        end
-        if (spill_drained && spill_drained_slot == slot_t'(s)) begin
-          slot_state_q[s] <= SLOT_FREE;
-        end
-        if (fill_start && fill_slot == slot_t'(s)) begin
-          slot_state_q[s]       <= SLOT_FILL;
-          slot_proc_q[s]        <= op_bind_fill ? bind_proc_q : post_proc_q;
-          slot_handle_q[s]      <= fill_handle;
-          slot_kill_q[s]        <= fill_kill_next;
-          slot_image_q[s]       <= 1'b0;
-          slot_addr_q[s]        <= fill_addr;
-          slot_words_q[s]       <= fill_words;
-          slot_fill_bound_q[s]  <= op_bind_fill;
-          slot_fill_killed_q[s] <= 1'b0;
-          touched = 1'b1;
-        end else if (is_fill[s]) begin
-          if (slot_kill_q[s]) slot_fill_killed_q[s] <= 1'b1;
-          if (bind_busy_q && bind_handle_q == slot_handle_q[s] && bind_proc_q == slot_proc_q[s]
-              && !slot_fill_killed_q[s]) begin
-            slot_fill_bound_q[s] <= 1'b1;
-          end
-        end
-        if (op_fill_end && fill_slot_q == slot_t'(s)) begin
-          slot_state_q[s] <= fill_ok ? SLOT_PREP : SLOT_FREE;
-          slot_image_q[s] <= fill_ok;
-          touched = 1'b1;
-        end
-
-        // a prefetch of a killed job is dropped
-        if (!touched && prep_killed[s]) begin
-          slot_state_q[s] <= slot_image_q[s] ? SLOT_IMAGE : SLOT_FREE;
-        end
-
-        // end of the load pass, or kill, closes a bound slot
-        if (is_bound[s] && end_valid && end_slot == slot_t'(s) && end_handle == slot_handle_q[s]) begin
-          slot_state_q[s] <= SLOT_CLOSE;
-          slot_ended_q[s] <= 1'b1;
-        end
-        if (is_bound[s] && slot_kill_q[s]) begin
-          slot_state_q[s]  <= SLOT_CLOSE;
-          slot_killed_q[s] <= 1'b1;
-          slot_err_q[s]    <= 1'b0;
-        end
-        if (is_close[s] && slot_kill_q[s]) begin
-          slot_killed_q[s] <= 1'b1;
-        end
-
-        // ecc findings of the slot's reads
-        if ((is_bound[s] || is_close[s])
-            && ((cmb_uncorr && cmb_ecc_slot == slot_t'(s)) || (ld_uncorr && ld_ecc_slot == slot_t'(s)))) begin
-          slot_failed_q[s] <= 1'b1;
-          if (!slot_failed_q[s] && is_bound[s] && !slot_kill_q[s]) slot_err_q[s] <= 1'b1;
-        end
-        if (op_err && err_slot == slot_t'(s)) begin
-          slot_err_q[s] <= 1'b0;
-        end
-
-        corr_add = CORR_COUNT_W'(cmb_corr && cmb_ecc_slot == slot_t'(s))
-            + CORR_COUNT_W'(ld_corr && ld_ecc_slot == slot_t'(s));
-        if (!(is_bound[s] || is_close[s]) || slot_kill_q[s] || slot_killed_q[s]) begin
-          slot_corr_q[s] <= '0;
-        end else begin
-          slot_corr_q[s] <= slot_corr_q[s] + corr_add - CORR_COUNT_W'(op_corr && corr_slot == slot_t'(s));
-        end
-      end
-    end
-  end
-
+  hk_softbuf_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .is_image(is_image),
+      .is_prep(is_prep),
+      .is_bound(is_bound),
+      .is_close(is_close),
+      .is_fill(is_fill),
+      .prep_hit(prep_hit),
+      .prep_killed(prep_killed),
+      .op_release(op_release),
+      .release_resident(release_resident),
+      .release_slot(release_slot),
+      .op_drop(op_drop),
+      .bind_resident(bind_resident),
+      .drop_slot(table_rd_slot[0]),
+      .op_close(op_close),
+      .close_slot(close_slot),
+      .op_bind(op_bind),
+      .bind_lost(bind_lost),
+      .bind_keep(bind_keep),
+      .bind_busy_q(bind_busy_q),
+      .bind_slot(bind_slot),
+      .bind_proc_q(bind_proc_q),
+      .bind_handle_q(bind_handle_q),
+      .bind_kill_next(bind_kill_next),
+      .bind_addr_q(bind_addr_q),
+      .bind_words_q(bind_words_q),
+      .op_post(op_post),
+      .post_found(post_found),
+      .post_slot(post_slot),
+      .post_proc_q(post_proc_q),
+      .post_handle_q(post_handle_q),
+      .post_kill_next(post_kill_next),
+      .spill_start(spill_start),
+      .old_slot(old_slot),
+      .spill_drained(spill_drained),
+      .spill_drained_slot(spill_drained_slot),
+      .fill_start(fill_start),
+      .fill_slot(fill_slot),
+      .op_bind_fill(op_bind_fill),
+      .fill_handle(fill_handle),
+      .fill_kill_next(fill_kill_next),
+      .fill_addr(fill_addr),
+      .fill_words(fill_words),
+      .op_fill_end(op_fill_end),
+      .fill_slot_q(fill_slot_q),
+      .fill_ok(fill_ok),
+      .end_valid(end_valid),
+      .end_handle(end_handle),
+      .end_slot(end_slot),
+      .cmb_corr(cmb_corr),
+      .cmb_uncorr(cmb_uncorr),
+      .cmb_ecc_slot(cmb_ecc_slot),
+      .ld_corr(ld_corr),
+      .ld_uncorr(ld_uncorr),
+      .ld_ecc_slot(ld_ecc_slot),
+      .op_err(op_err),
+      .err_slot(err_slot),
+      .op_corr(op_corr),
+      .corr_slot(corr_slot),
+      .cmb_slot(cmb_slot),
+      .cmb_handle(cmb_handle),
+      .cmb_discard(cmb_discard),
+      .slot_state_q(slot_state_q),
+      .slot_proc_q(slot_proc_q),
+      .slot_handle_q(slot_handle_q),
+      .slot_kill_q(slot_kill_q),
+      .slot_image_q(slot_image_q),
+      .slot_killed_q(slot_killed_q),
+      .slot_err_q(slot_err_q),
+      .slot_corr_q(slot_corr_q),
+      .slot_addr_q(slot_addr_q),
+      .slot_words_q(slot_words_q),
+      .slot_fill_bound_q(slot_fill_bound_q),
+      .slot_fill_killed_q(slot_fill_killed_q),
+      .close_drops(close_drops),
+      .slot_clear(slot_clear)
+  );
   // engine results
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -747,24 +678,5 @@ module hk_softbuf_ctrl
   // a failed refill made for the bound job ends the bind with its error
   assign bind_fill_failed = op_fill_end && fill_live && fill_bound && !fill_killed && fill_end_err_q
       && slot_handle_q[fill_slot_q] == bind_handle_q;
-
-  // the clear reaches every written flag of the bank, so it is registered, and requests to the
-  // slot wait for it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_clear_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_clear_q[s] <= (op_bind && !bind_lost && !bind_keep && bind_slot == slot_t'(s))
-            || (fill_start && fill_slot == slot_t'(s));
-      end
-    end
-  end
-
-  assign slot_clear = slot_clear_q;
-
-  // requests of a job that does not hold the slot, or of a failed one, are dropped
-  assign cmb_discard = !is_bound[cmb_slot] || slot_failed_q[cmb_slot]
-      || slot_handle_q[cmb_slot] != cmb_handle;
 
 endmodule
