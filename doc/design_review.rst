@@ -8,8 +8,8 @@ A second review of the plan added the findings numbered S1 to S5, and a
 review of the finished RTL and tests added R1 to R4, and a reading of the
 specification against the RTL before the release added R5 and R6. A review of
 the released RTL added R7 to R9, a reading of the receive path added R10,
-the review of the radix-4 plan added 13 to 17, and a reading of the abort path
-added R11. The last column names the tests that cover each finding. Every one of them runs in
+the review of the radix-4 plan added 13 to 17, a reading of the abort path
+added R11, and a reading of the soft buffer added R12 and R13. The last column names the tests that cover each finding. Every one of them runs in
 ``make test`` or, where it is a proof (jobq_*, qpp_*), in ``make formal``, and a test that still fails is listed in the known issues of the
 README.
 
@@ -393,3 +393,17 @@ README.
        and ``a_aborted_only_after_abort`` of the hk_regs_jobq checker, the
        exact cut-off for unit ends in the scoreboard of jobq_abort and
        jobq_random
+   * - R12
+     - Four processes end with their images on chip, a new-data job spills
+       process 1 and the spill write fails, so process 1 is LOST. A
+       retransmission of process 1 is aborted after its burst has bound,
+       while the soft buffer holds its slot request. The dropped request
+       wrote EMPTY over LOST, so the next retransmission of process 1 was
+       answered OK and combined into a cleared image.
+     - data corruption (a lost image not reported)
+     - A dropped slot request of a retransmission whose process is LOST
+       leaves the process table entry unchanged, so only the BUF_LOST answer
+       or a new-data bind clears the lost mark. In every other process state
+       the drop invalidates the image as before.
+     - rx_softbuf_lost (the case above at the soft buffer ports, failing
+       before the fix)
