@@ -294,7 +294,10 @@ column names the module that instantiates each one.
      - soft buffer unit
    * - hk_softbuf_ctrl
      - hk_softbuf
-     - slot records, table operations, refill hold, engine orders
+     - table operations, refill hold, engine orders
+   * - hk_softbuf_slots
+     - hk_softbuf_ctrl
+     - slot records, slot clear, combine discard
    * - hk_softbuf_bind
      - hk_softbuf_ctrl
      - slot requests of bound bursts
@@ -646,8 +649,8 @@ word. Every bank enable is held low while rst_n is low.
 A slot serves one client at a time. Combine and load reach only a bound slot,
 a spill reads only a slot in SPILL, and a refill writes only a slot in FILL.
 
-hk_softbuf_ctrl keeps the slot records and, in hk_proc_table, the process
-table. hk_softbuf_bind serves the slot requests of bound bursts and
+hk_softbuf_ctrl keeps the slot records in hk_softbuf_slots and the process
+table in hk_proc_table. hk_softbuf_bind serves the slot requests of bound bursts and
 hk_softbuf_post the prefetches of posted jobs. hk_softbuf_victim sorts the
 slots into their states, keeps their recency and names the free slot, the
 prefetch to take over and the spill victim. hk_softbuf_evt closes drained slots
