@@ -27,6 +27,8 @@ module hk_demap_chk
     input logic                                bind_req_valid,
     input logic                                bind_req_ready,
     input handle_t                             bind_req_handle,
+    input logic                                bind_ack_valid,
+    input handle_t                             bind_ack_handle,
     input logic                                llr_valid,
     input logic                                llr_ready,
     input handle_t                             llr_handle,
@@ -43,6 +45,7 @@ module hk_demap_chk
     input logic    [        2:0] burst_q,
     input logic    [        2:0] hold_q,
     input handle_t               handle_q,
+    input logic                  bind_owed_q,
     input logic    [  OCC_W-1:0] occupancy_q,
     input logic    [  OCC_W-1:0] queue_count_q,
     input logic    [ STAGES-1:0] valid_q,
@@ -60,19 +63,23 @@ module hk_demap_chk
   localparam logic [2:0] HOLD_FREE = 3'd0;
   localparam logic [2:0] HOLD_ACTIVE = 3'd1;
 
-  // a kill of the held job is released within this many cycles
+  // a kill of the held job is released within this many cycles once no slot request is owed
   localparam int RELEASE_LIMIT = 2;
 
   localparam logic [LLR_W-1:0] LLR_MOST_NEGATIVE = {1'b1, {(LLR_W - 1) {1'b0}}};
 
   logic lookup_pending_q;
   logic ctx_pending_q;
+  logic request_owed_q;
+  logic request_open_q;
   int   kill_age_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup_pending_q <= 1'b0;
       ctx_pending_q <= 1'b0;
+      request_owed_q <= 1'b0;
+      request_open_q <= 1'b0;
       kill_age_q <= 0;
     end else begin
       if (lookup_valid && lookup_ready) begin
@@ -85,7 +92,17 @@ module hk_demap_chk
       end else if (ctx_rsp_valid) begin
         ctx_pending_q <= 1'b0;
       end
-      if (hold_q != HOLD_FREE && kill[handle_q] && !(evt_valid && evt_ready)) begin
+      if (burst_q == BURST_RESPONSE && lookup_rsp_valid && lookup_rsp_hit) begin
+        request_owed_q <= 1'b1;
+      end else if (bind_req_valid && bind_req_ready) begin
+        request_owed_q <= 1'b0;
+      end
+      if (bind_req_valid && bind_req_ready) begin
+        request_open_q <= 1'b1;
+      end else if (bind_req_ready || bind_ack_valid && bind_ack_handle == handle_q) begin
+        request_open_q <= 1'b0;
+      end
+      if (hold_q != HOLD_FREE && kill[handle_q] && !bind_owed_q && !(evt_valid && evt_ready)) begin
         kill_age_q <= kill_age_q + 1;
       end else begin
         kill_age_q <= 0;
@@ -134,14 +151,13 @@ module hk_demap_chk
   // context reads
   a_ctx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_req_valid && !ctx_req_ready |=> (ctx_req_valid && $stable(
+      ctx_req_valid && !ctx_req_ready |=> ctx_req_valid && $stable(
       ctx_req_handle
-  )) || kill[$past(
-      ctx_req_handle
-  )]);
+  ));
 
-  a_ctx_live :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid |-> !kill[ctx_req_handle]);
+  a_ctx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_req_valid |-> ctx_req_handle == handle_q && hold_q != HOLD_FREE);
 
   a_ctx_single :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_pending_q |-> !ctx_req_valid);
@@ -152,15 +168,22 @@ module hk_demap_chk
   // slot requests
   a_bind_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_req_valid && !bind_req_ready |=> (bind_req_valid && $stable(
+      bind_req_valid && !bind_req_ready |=> bind_req_valid && $stable(
       bind_req_handle
-  )) || kill[$past(
-      bind_req_handle
-  )]);
+  ));
 
-  a_bind_live :
+  a_bind_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_req_valid |-> !kill[bind_req_handle] && bind_req_handle == handle_q && hold_q == HOLD_ACTIVE);
+      bind_req_valid |-> bind_req_handle == handle_q && hold_q != HOLD_FREE && request_owed_q);
+
+  // a job bound at the lookup is let go only after its slot request has been taken and answered
+  a_request_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_q != HOLD_FREE |=> hold_q != HOLD_FREE || !request_owed_q && !request_open_q);
+
+  a_request_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_owed_q || request_open_q |-> bind_owed_q);
 
   // LLR stream
   a_llr_live :
@@ -268,6 +291,8 @@ bind hk_demap hk_demap_chk #(
     .bind_req_valid(binding.req_valid),
     .bind_req_ready(binding.req_ready),
     .bind_req_handle(binding.req_handle),
+    .bind_ack_valid(binding.ack_valid),
+    .bind_ack_handle(binding.ack_handle),
     .llr_valid(llr.valid),
     .llr_ready(llr.ready),
     .llr_handle(llr.handle),
@@ -282,6 +307,7 @@ bind hk_demap hk_demap_chk #(
     .burst_q(burst_q),
     .hold_q(hold_q),
     .handle_q(handle_q),
+    .bind_owed_q(bind_owed_q),
     .occupancy_q(u_llr.occupancy_q),
     .queue_count_q(u_llr.u_queue.count_q),
     .valid_q(u_llr.valid_q),

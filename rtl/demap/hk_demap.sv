@@ -83,6 +83,9 @@ module hk_demap
   logic                                       bind_sent_q;
   logic                                       bind_done_q;
   logic                                       bind_ack;
+  logic                                       bind_granted;
+  logic                                       bind_free;
+  logic                                       bind_owed_q;
   logic                                       points_done;
   logic                                       recip_done;
   logic                                       setup_ready;
@@ -144,6 +147,11 @@ module hk_demap
   // setup is complete once the slot is granted and both constant units are done
   assign bind_ack = binding.ack_valid && binding.ack_handle == handle_q && bind_sent_q && !bind_done_q
       && burst_q == BURST_SETUP && live;
+  assign bind_granted = bind_done_q || (bind_ack && !binding.ack_err);
+
+  // A dropped request of a killed job gets no ack. The soft buffer serves one request at a time,
+  // so its ready rising again after the request was taken means that it has been answered.
+  assign bind_free = burst_q == BURST_SETUP && bind_sent_q && binding.req_ready;
   assign setup_ready = bind_done_q && points_done && recip_done && !setup_start_q;
 
   // burst framing
@@ -173,42 +181,37 @@ module hk_demap
         end
         BURST_RESPONSE: begin
           if (tag.rsp_valid) begin
-            if (header_last_q) begin
-              burst_q <= BURST_IDLE;
-            end else if (tag.rsp_hit) begin
+            if (tag.rsp_hit) begin
               burst_q <= BURST_CTX_REQ;
+            end else if (header_last_q) begin
+              burst_q <= BURST_IDLE;
             end else begin
               burst_q <= BURST_DRAIN;
             end
             if (!tag.rsp_hit) dropped_q <= 1'b1;
           end
         end
+
+        // Every bound job asks for its slot, also once killed or after a header without symbols,
+        // because only the request lets the soft buffer invalidate the process image.
         BURST_CTX_REQ: begin
-          if (!live) begin
-            burst_q <= BURST_DRAIN;
-          end else if (ctx.req_ready) begin
-            burst_q <= BURST_CTX_WAIT;
-          end
+          if (ctx.req_ready) burst_q <= BURST_CTX_WAIT;
         end
         BURST_CTX_WAIT: begin
           if (ctx.rsp_valid) begin
-            if (live) begin
-              burst_q <= BURST_SETUP;
-              setup_start_q <= 1'b1;
-              bind_sent_q <= 1'b0;
-              bind_done_q <= 1'b0;
-            end else begin
-              burst_q <= BURST_DRAIN;
-            end
+            burst_q <= BURST_SETUP;
+            setup_start_q <= 1'b1;
+            bind_sent_q <= 1'b0;
+            bind_done_q <= 1'b0;
           end
         end
         BURST_SETUP: begin
           if (binding.req_valid && binding.req_ready) bind_sent_q <= 1'b1;
           if (bind_ack) bind_done_q <= !binding.ack_err;
-          if (!live || (bind_ack && binding.ack_err)) begin
-            burst_q <= BURST_DRAIN;
-          end else if (setup_ready) begin
+          if (live && setup_ready) begin
             burst_q <= BURST_RUN;
+          end else if (bind_free && !(live && bind_granted)) begin
+            burst_q <= header_last_q ? BURST_IDLE : BURST_DRAIN;
           end
         end
         BURST_RUN: begin
@@ -263,7 +266,14 @@ module hk_demap
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_q <= HOLD_FREE;
+      bind_owed_q <= 1'b0;
     end else begin
+      if (hold_q == HOLD_FREE && burst_q == BURST_RESPONSE && tag.rsp_valid && tag.rsp_hit) begin
+        bind_owed_q <= 1'b1;
+      end else if (bind_free || (bind_ack && !binding.ack_err)) begin
+        bind_owed_q <= 1'b0;
+      end
+
       case (hold_q)
         HOLD_FREE: begin
           if (burst_q == BURST_RESPONSE && tag.rsp_valid && tag.rsp_hit) begin
@@ -307,11 +317,11 @@ module hk_demap
   assign tag.dropped = dropped_q;
 
   // context read
-  assign ctx.req_valid = rst_n && burst_q == BURST_CTX_REQ && live;
+  assign ctx.req_valid = rst_n && burst_q == BURST_CTX_REQ;
   assign ctx.req_handle = handle_q;
 
   // slot request
-  assign binding.req_valid = rst_n && burst_q == BURST_SETUP && !bind_sent_q && live;
+  assign binding.req_valid = rst_n && burst_q == BURST_SETUP && !bind_sent_q;
   assign binding.req_handle = handle_q;
   assign binding.req_proc = proc_q;
   assign binding.req_new_data = new_data_q;
@@ -377,7 +387,7 @@ module hk_demap
   assign llr.last = out_last;
   assign pop = llr.valid && llr.ready;
 
-  // events; a kill turns any owed event into a release
+  // events; a kill turns any owed event into a release, which waits for the slot request
   always_comb begin
     evt_data = '0;
     evt_data.handle = handle_q;
@@ -399,6 +409,7 @@ module hk_demap
       end
       default: ;
     endcase
+    if (evt_data.kind == EVT_RELEASED && bind_owed_q) evt_valid = 1'b0;
   end
 
   assign evt.valid = evt_valid && rst_n;
