@@ -104,6 +104,19 @@ killed while that read is out, and its kill can be lifted and its handle
 reused before the answer arrives. The combiner therefore keeps a kill seen
 during the read until it is idle again and drops the answer.
 
+hk_demap holds a job from its tag hit until the job passes or is released.
+Every job that binds at the tag lookup reads its context and makes its slot
+request, also when it is killed before then or its header carries no symbols,
+because the request is the only way in which the soft buffer learns that the
+burst has bound and must invalidate the process image. The soft buffer drops
+the request of a killed job without an ack. It serves one request at a time,
+so hk_demap takes the return of ``req_ready`` after its request as the answer
+and releases a killed job, and drains the rest of its burst, only after it.
+The handle therefore cannot be given to a new job while the request is in
+flight. The wait adds a context read (granted within six cycles by the round
+robin) and the drop to the release of a killed job. The unit testbench saw up
+to 19 cycles from the kill to the release with its random stub delays.
+
 Interfaces
 ~~~~~~~~~~
 

@@ -374,4 +374,18 @@ README.
        formal qpp_r4_p2_* and qpp_r4_p4_*, ``a_polynomial`` of the hk_qpp checker, and
        top_r4_map8_qpp_cases (this case decoded at P = 1, 2, 4 and 8 and
        encoded, against the model)
+   * - 18
+     - A retransmission bound at the tag lookup and was aborted 2 to 4 cycles
+       after its header was accepted, before its slot request. hk_demap went
+       to drain without the request, so the soft buffer kept the process
+       image, and the next retransmission combined into it instead of into
+       zeros.
+     - data corruption
+     - hk_demap reads the context and makes the slot request of every bound
+       job, killed or not and with or without symbols, and releases a killed
+       job only once the soft buffer has answered. The soft buffer drops the
+       request of a killed job and invalidates the image.
+     - top_abort_retx_window (aborts from 4 cycles before to 24 cycles after
+       the header is accepted),
+       ``a_request_before_release`` of the hk_demap checker
 
