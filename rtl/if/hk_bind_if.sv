@@ -1,7 +1,9 @@
 interface hk_bind_if;
   import hk_pkg::*;
 
-  // a burst header bound job asks for its soft buffer slot
+  // A burst header bound job asks for its soft buffer slot. The soft buffer takes one request at
+  // a time and keeps req_ready low until it has answered or dropped it, and a killed job's
+  // request is dropped without an answer, so its requester waits for req_ready to return.
   logic                 req_valid;
   logic                 req_ready;
   handle_t              req_handle;

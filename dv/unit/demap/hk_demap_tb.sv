@@ -87,6 +87,7 @@ module hk_demap_tb;
   handle_t ctx_handle;
   int bind_wait;
   handle_t bind_handle;
+  bit bind_open;
 
   // knobs
   int gap_pct;
@@ -544,8 +545,10 @@ module hk_demap_tb;
       check(bind_bus.req_proc == proc_t'(j.cfg.proc) && bind_bus.req_new_data == j.cfg.new_data[0],
             $sformatf("slot request fields of %s", j.describe()));
     end
+    if (j != null) j.slot_asked = 1;
     bind_handle = bind_bus.req_handle;
     bind_wait   = rand_range(0, bind_delay_max - 1);
+    bind_open   = 1;
   endtask
 
   task automatic take_ack();
@@ -553,6 +556,8 @@ module hk_demap_tb;
     j = by_handle[bind_bus.ack_handle];
     if (j == null) return;
     j.slot = int'(bind_bus.ack_slot);
+    // a failed slot is answered, but the request ends only when the port is ready again
+    if (!bind_bus.ack_err) j.slot_answer_edge = cycle;
     if (bind_bus.ack_err) hit("slot failure");
     // the job queue kills a job whose slot failed
     if (bind_bus.ack_err && kill_at[j.handle] < 0) kill_at[j.handle] = cycle + rand_range(1, 3);
@@ -639,10 +644,16 @@ module hk_demap_tb;
           kill_at[j.handle] = cycle + rand_range(1, 3);
       end
       EVT_RELEASED: begin
-        check(
-            j.killed && cycle - (j.kill_edge > j.hit_edge ? j.kill_edge : j.hit_edge) <= RELEASE_LIMIT,
-            $sformatf("release %0d cycles after the kill of %s", cycle - j.kill_edge, j.describe()
-            ));
+        longint since;
+        // A job bound at the lookup is released only once the soft buffer has answered or
+        // dropped its slot request, so that the soft buffer can invalidate the image.
+        since = j.kill_edge > j.hit_edge ? j.kill_edge : j.hit_edge;
+        if (j.slot_answer_edge > since) since = j.slot_answer_edge;
+        check(!j.bound || (j.slot_asked && j.slot_answer_edge >= 0), $sformatf(
+              "release before the slot request of %s was answered", j.describe()));
+        check(j.killed && cycle - since <= RELEASE_LIMIT, $sformatf(
+              "release %0d cycles after the kill or the slot answer (kill %0d, hit %0d, answer %0d) of %s",
+              cycle - since, j.kill_edge, j.hit_edge, j.slot_answer_edge, j.describe()));
         j.released = 1;
         j.held = 0;
       end
@@ -685,6 +696,12 @@ module hk_demap_tb;
       end
       if (tag_bus.lookup_valid && tag_bus.lookup_ready) take_lookup();
       if (ctx_bus.req_valid && ctx_bus.req_ready) take_ctx();
+      // The soft buffer takes one request at a time and drops a killed job's request without an
+      // ack, so a request has ended when the port is ready again.
+      if (bind_open && bind_bus.req_ready && by_handle[bind_handle] != null &&
+          by_handle[bind_handle].slot_answer_edge < 0)
+        by_handle[bind_handle].slot_answer_edge = cycle;
+      if (bind_open && bind_bus.req_ready) bind_open = 0;
       if (bind_bus.req_valid && bind_bus.req_ready) take_bind();
       if (bind_bus.ack_valid) take_ack();
       if (llr_bus.valid && !llr_bus.ready) hit("LLR stall");
@@ -1030,6 +1047,7 @@ module hk_demap_tb;
     tag_wait = -1;
     ctx_wait = -1;
     bind_wait = -1;
+    bind_open = 0;
     drops_seen = 0;
     drops_expected = 0;
   endtask

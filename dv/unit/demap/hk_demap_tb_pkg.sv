@@ -51,6 +51,8 @@ package hk_demap_tb_pkg;
     bit killed;
     longint kill_edge = -1;
     longint hit_edge = -1;
+    bit slot_asked;
+    longint slot_answer_edge = -1;
     bit expect_release;
     bit passed;
     bit errored;
