@@ -407,3 +407,18 @@ README.
        the drop invalidates the image as before.
      - rx_softbuf_lost (the case above at the soft buffer ports, failing
        before the fix)
+   * - R13
+     - A retransmission bound at the tag lookup and was aborted 2 to 4 cycles
+       after its header was accepted, before its slot request. hk_demap went
+       to drain without the request, so the soft buffer kept the process
+       image, and the next retransmission combined into it instead of into
+       zeros.
+     - wrong result (the specification invalidates the image)
+     - hk_demap reads the context and makes the slot request of every bound
+       job, killed or not and with or without symbols, and releases a killed
+       job only once the soft buffer has answered. The soft buffer drops the
+       request of a killed job and invalidates the image.
+     - top_abort_retx_window (aborts from 4 cycles before to 24 cycles after
+       the header is accepted),
+       ``a_request_before_release`` of the hk_demap checker
+
