@@ -1187,7 +1187,9 @@ its lines and change every modular add of the interleaver setup. The results
 of ``make mutants`` are given in the README.
 
 ``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to its
-own copy of the tree and runs the row's test there without coverage counters,
+own copy of the tree and runs the row's test there with the build flags of
+the test's own build, coverage counters included, so that ccache can serve
+the C++ files that the mutated line leaves alone,
 with a time limit of 1,800 s. A failing test kills the mutant. A survivor
 counts only when it is proved equivalent (below) or waived in
 ``dv/mutants/waivers.tsv``, which holds rows 3 and 10 with their reasons. A
@@ -1279,8 +1281,11 @@ release tree. The hk_regs_jobq row is from the restructured unit, whose flops
 and macros were not recorded in that run. Before the restructure, on commit
 1c81a6d, it was 132,292 cells, 15,960 flops and 12 macros. Since its run
 hk_regs_jobq has changed only in the bound on ends per cycle of hk_job_end. The
-files of hk_dma_rd, hk_enc and hk_demap are unchanged since their runs, and the
-other units have changed since. hk_map_lint takes neither NUM_MAP nor KMAX, so
+files of hk_dma_rd and hk_enc are unchanged since their runs, and the other
+units have changed since. hk_iter was split into its read and write paths on a
+later tree and then gave 53,148 cells, 5,925 flops and 28 macros, against
+55,976, 5,925 and 28 on commit e4cbe7a just before the split (the same
+command, run on both trees in one session). hk_map_lint takes neither NUM_MAP nor KMAX, so
 hk_map at one LLR_W and RADIX is the same design at every build.
 
 .. list-table::
@@ -1402,8 +1407,7 @@ The modules below were not laid out in the release runs of ``make pnr``, on
 commits c933399 and a3cb623. Their figures come from the synthesis stage of
 those runs at the layout build (``sta_synth.txt``), where the all-paths figure
 includes ``rst_n``. Which of the two commits each module ran on was not
-recorded. hk_enc and hk_demap are unchanged since, and the others have
-changed. hk_crc_out was laid out later, on commit 03235ad (README, Layout).
+recorded. hk_enc is unchanged since, and the others have changed. hk_crc_out was laid out later, on commit 03235ad (README, Layout).
 
 .. list-table::
    :header-rows: 1
