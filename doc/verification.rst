@@ -1282,8 +1282,8 @@ and macros were not recorded in that run. Before the restructure, on commit
 1c81a6d, it was 132,292 cells, 15,960 flops and 12 macros. Since its run
 hk_regs_jobq has changed only in the bound on ends per cycle of hk_job_end. The
 files of hk_dma_rd and hk_enc are unchanged since their runs, and the other
-units have changed since. hk_iter was split into its read and write paths on a
-later tree and then gave 53,148 cells, 5,925 flops and 28 macros, against
+units have changed since. hk_iter was split into its read and write paths on commit 9105f11, a
+later tree, and then gave 53,148 cells, 5,925 flops and 28 macros, against
 55,976, 5,925 and 28 on commit e4cbe7a just before the split (the same
 command, run on both trees in one session). hk_map_lint takes neither NUM_MAP nor KMAX, so
 hk_map at one LLR_W and RADIX is the same design at every build.
