@@ -295,7 +295,7 @@ weakness, with its reason.
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above); hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, commit 65976cc), and hold repair now has a 25 ps margin; its second layout (commit 02e5323) was stopped in global routing by the memory guard when the CI builds started beside it, and is running again; hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); the first layout of hk_softbuf_ctrl (commit 665f7e2) left −96.0 ps setup at the `fill_addr` output port after clock tree synthesis, where the spill location of a refill order was read through a 64-way multiplexer after the order decision; the location is now read a cycle ahead into registers (`make synth-unit UNIT=hk_softbuf_ctrl NUM_MAP=2 KMAX=2048 LLR_W=6`: +440.5 ps at `fill_addr` on commit ee0ec74 against +176.9 ps before, 35,457 cells against 26,643, the worst port path now `evt` at +196.6 ps), and the module has not been laid out again; hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter have no finished layout for lack of machine time (a layout of about 20,000 cells took 80 min beside CI and another layout, and the layout of hk_cpl_writer on commit ee0ec74 was still running when this was written); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
+| Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report` (the table above); hk_enc fails it on −10.0 ps hold at BC (a flop to a macro's address pins, commit 65976cc), and hold repair now has a 25 ps margin; its second layout (commit 02e5323) was stopped in global routing by the memory guard when the builds of a CI run started beside it, and its restart was stopped in detail routing to give that CI run the machine; hk_dma_wr did not close after two attempts, best −68.5 ps hold when clock tree synthesis reached its hold buffer limit (the second attempt −68.9 ps at the input registers' D pins, because 2,108 port-fed flops each need about 190 ps of hold delay against the clock insertion delay); the first layout of hk_softbuf_ctrl (commit 665f7e2) left −96.0 ps setup at the `fill_addr` output port after clock tree synthesis, where the spill location of a refill order was read through a 64-way multiplexer after the order decision; the location is now read a cycle ahead into registers (`make synth-unit UNIT=hk_softbuf_ctrl NUM_MAP=2 KMAX=2048 LLR_W=6`: +440.5 ps at `fill_addr` on commit ee0ec74 against +176.9 ps before, 35,457 cells against 26,643, the worst port path now `evt` at +196.6 ps), and the module has not been laid out again; hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter have no finished layout for lack of machine time (a layout of about 20,000 cells took 80 min beside CI and another layout, and the layout of hk_cpl_writer on commit ee0ec74 was stopped in global routing to give a CI run the machine); the logic of hk_rx and hk_regs_jobq outside their named sub-modules, and the wiring between units, is not laid out by this method |
 | Size of hk_regs_jobq | 117,560 cells at the layout build (`make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6` on commit 9a9de6f, register-to-register slack +488.9 ps), down from about 130,600, against the 60,000 aimed at so that it can be laid out whole; results now pass through the end order queue and are stored a second time in the slot table (1,500 more flops), and the expiry scan's age table, the eight ring register blocks, the completion writer and the two 64-deep hand-over queues take most of the rest, so it is still laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags (12,672 at KMAX = 8,192) and the 64 × 57-bit spill location table in hk_proc_table, which is under the macro limit; the packed refill adds a 64-beat buffer in two fakeregfile_64x64 macros |
 | `rst_n` timed before placement | counted as a data input at the 30 % port budget, `rst_n` gives −62.9 ps in the full-size netlist (`make synth` on commit a3cb623) and −76.6 ps in the `hk_rx` unit synthesis at KMAX = 8,192 (`make synth-unit UNIT=hk_rx` on commit a62411d; −193.0 ps on commit 9a9de6f, before the soft buffer's early reads, and +56.6 ps at KMAX = 1,024 there); the reset fans out unbuffered until placement, so the synthesis figures leave it out, and the layouts time it |
@@ -307,7 +307,7 @@ weakness, with its reason.
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI wall time | `.ci/run` has not been run since it became one pool (`make ci`) with ccache, so the half-hour aim is not shown to be met. The estimate of 28 to 35 min on eight cores starts from the 338 min of CPU time of the last run (commit a62411d, beside two layouts) and takes off the savings measured on single targets (Verification, CI run): about 32 min for the Verilator runtime objects that 88 of about 96 builds take from the cache, about 14 min for the eight unit benches now compiled at -O0, about 20 min for the design files that the mutant copies take from the cache, and about 21 min because four rx mutants that ran to the bench's watchdog on that commit now fail within seconds; coverage in the mutant runs adds about 8 min. The longest chains, the r4_map8 build with its runs and the rx build with its two mutants that still run to the watchdog (600 s each), are estimated at under 20 min. Shared builds at -Os with short runs are the next saving: top_small took 423 s of CPU time to build at -Os and 163 s at -O0, with its two runs at 13 s and 31 s, and the rx, jobq and dma builds and their mutant copies are of the same kind. Four lint and elab configurations repeat others exactly (tdec_r4_m8, tdec_r4_m16_llr8, tdec_r4_m1_llr5 and tdec_r4_m2 are top_r4_map8, top_r4_map16, top_r4_map1 and top_r4_small), which took 458 s in the last run |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
-| Radix-4 closure | `make synth RADIX=4` (full size) has no result after two runs: the first (commit 03235ad) was stopped by the memory guard at 6.7 GB in its Yosys optimisation passes beside two layouts, and the second (commit e4cbe7a, six cores, started alone) was stopped by the memory guard after 2 h 5 min in ABC technology mapping at about 7 GB, when the builds of a CI run started beside it. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section). The layout of hk_qpp at RADIX = 4 (commit ee0ec74) was stopped in detail routing by the same memory guard and is running again; the LLR unit and hk_iter at RADIX = 4 have not been laid out |
+| Radix-4 closure | `make synth RADIX=4` (full size) has no result after two runs: the first (commit 03235ad) was stopped by the memory guard at 6.7 GB in its Yosys optimisation passes beside two layouts, and the second (commit e4cbe7a, six cores, started alone) was stopped by the memory guard after 2 h 5 min in ABC technology mapping at about 7 GB, when the builds of a CI run started beside it. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section). The layout of hk_qpp at RADIX = 4 (commit ee0ec74) was stopped in detail routing by the same memory guard and has not been run again; the LLR unit and hk_iter at RADIX = 4 have not been laid out |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
 | Trellis neighbour in the MAP checker | the shadow recursion of `hk_map_chk` takes the trellis neighbour of a state from the same package function as the RTL, so a fault in that function is caught by the comparison with the model and by the MAP bench, which checks the function at ν = 2, 3 and 4 against a shift register written in the bench and against the model's trellis, not by the checker |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 the read is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
