@@ -70,9 +70,11 @@ changes a generated header changes the precompiled header, and then nothing
 but the runtime objects comes from the cache. The mutant runs count coverage
 as their tests do, which costs them about a quarter more simulation time.
 
-The figures below were measured on single targets of this tree, with two
-build jobs, on a machine shared with a synthesis and a layout run. CPU time is
-user and system time. ``.ci/run`` was not run on this tree.
+The figures below were measured on single targets, with two build jobs, on a
+machine shared with a synthesis and a layout run. CPU time is user and system
+time. The whole ``.ci/run`` on commit d88b0b5 took 65 min 19 s and 418 min of
+CPU time on a machine shared for its first 44 min with two layouts and a
+synthesis (README, Known issues).
 
 .. list-table:: Build figures behind the CI pool
    :header-rows: 1
@@ -725,8 +727,8 @@ no line or branch is excluded.
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too. The later run of the README's measured results, on commit
-a62411d with the radix-4 engines, gave 3,202 of 3,234 lines (99.0 %) and
-2,563 of 2,619 branches (97.9 %) over the whole of ``rtl/``, with every unit
+d88b0b5 with the radix-4 engines, gave 3,208 of 3,240 lines (99.0 %) and
+2,573 of 2,627 branches (97.9 %) over the whole of ``rtl/``, with every unit
 above 93 % in both.
 
 Test plan

@@ -150,12 +150,12 @@ soak figure describes the release RTL only.
 | Label rate while a block is sent | | 1.000 labels per cycle at KMAX = 8,192 | `test` (enc_kmax8192) |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | hk_map at RADIX = 4 and the default sizes: register to register +864.4 ps (an LLR lane's scaling product), ports included +471.1 ps; at LLR_W = 8 +827.9 ps, into the forward unit's ACS; the backward recursion alone at the layout build +986.7 ps into its ACS (commit 03235ad, hk_map unchanged since) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | ACS candidate gap with every LLR saturated, 16 states, from the model on the test stimulus | < half the metric range | 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8) | `test` (top_*saturate) |
-| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 99.0 % (3,202 of 3,234), branches 97.9 % (2,563 of 2,619), all 66 cover points of the test plan hit, no exclusions | `coverage` |
+| Line and branch coverage of `rtl/` over `make test` | ≥ 90 % each, every test-plan cover point hit | lines 99.0 % (3,208 of 3,240), branches 97.9 % (2,573 of 2,627), all 66 cover points of the test plan hit, no exclusions | `coverage` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows 33 to 38), 4 proved equivalent (20, 26 and 28 by SymbiYosys, 24 by eqy), 2 waived (3 and 10) | `mutants` |
 | Proofs | every entry passes | 19 entries pass, among them the one-completion proofs, `jobq_live` (record within 18 cycles of a job's end, depth 28) and the radix-4 interleaver proofs at two and four engines | `formal` |
-| Tests | every test passes | 193 of 193, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
+| Tests | every test passes | 197 of 197, no known failures; lint and elab 77 of 77 configurations | `test`, `lint`, `elab` |
 | Random soak, eight rings, decode and encode jobs, errors and retransmissions, release tree a3cb623 | every job ends in one correct record | 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131 checks in 20,685,506 cycles, all pass | `soak` |
-| Wall time of `.ci/run` | half an hour on eight cores | not run on this tree; estimated at 28 to 35 min, see Known issues. The last run, on commit a62411d before the CI pool, took 69 min 59 s (338 min of CPU time) on eight cores shared with two layouts for most of the run, and the file times of its build folder give its serial phases as lint 1.3 min, shared builds 21.6 min, tests 24.6 min, elab 3.8 min, mutants 15.9 min, coverage 0.2 min and formal 2.6 min | `.ci/run` |
+| Wall time of `.ci/run` | half an hour on eight cores | 65 min 19 s on a clean clone of commit d88b0b5 with an empty HOME (404 min of user and 14 min of system CPU time), on eight cores shared for its first 44 min with two layouts and a full-size synthesis; the shared builds took most of that time (top_r4_map8 30.6 min); not met, see Known issues. The previous tree's CI run (commit e4cbe7a, phases one after another) took 45 min 29 s | `.ci/run` |
 
 ### Synthesis at the slow corner (2,083 ps clock)
 
@@ -305,7 +305,7 @@ weakness, with its reason.
 | Record of a killed job | a killed job's record waits for its issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the 200 cycles in which its other resources are released, as the specification states |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time | `.ci/run` has not been run since it became one pool (`make ci`) with ccache, so the half-hour aim is not shown to be met. The estimate of 28 to 35 min on eight cores starts from the 338 min of CPU time of the last run (commit a62411d, beside two layouts) and takes off the savings measured on single targets (Verification, CI run): about 32 min for the Verilator runtime objects that 88 of about 96 builds take from the cache, about 14 min for the eight unit benches now compiled at -O0, about 20 min for the design files that the mutant copies take from the cache, and about 21 min because four rx mutants that ran to the bench's watchdog on that commit now fail within seconds; coverage in the mutant runs adds about 8 min. The longest chains, the r4_map8 build with its runs and the rx build with its two mutants that still run to the watchdog (600 s each), are estimated at under 20 min. Shared builds at -Os with short runs are the next saving: top_small took 423 s of CPU time to build at -Os and 163 s at -O0, with its two runs at 13 s and 31 s, and the rx, jobq and dma builds and their mutant copies are of the same kind. Four lint and elab configurations repeat others exactly (tdec_r4_m8, tdec_r4_m16_llr8, tdec_r4_m1_llr5 and tdec_r4_m2 are top_r4_map8, top_r4_map16, top_r4_map1 and top_r4_small), which took 458 s in the last run |
+| CI wall time | `.ci/run` is past the half-hour aim. It now runs one pool (`make ci`) with ccache, and its run on commit d88b0b5 took 65 min 19 s and 418 min of CPU time on a machine shared for its first 44 min with two layouts and a synthesis, against 69 min 59 s and 338 min on commit a62411d under a similar load and 45 min 29 s on commit e4cbe7a. The CPU time went up, not down as estimated from single targets (about 259 min): the cache starts empty on a clean clone, the mutant copies now count coverage, four tests were added, and eight pool jobs that each compile with two or more jobs overload eight cores, so the top_r4_map8 build, which its runs wait for, took 30.6 min. No quiet-machine figure of the pool has been measured. Shared builds at -Os with short runs are a further saving (top_small took 423 s of CPU time to build at -Os and 163 s at -O0), and four lint and elab configurations repeat others exactly (tdec_r4_m8, tdec_r4_m16_llr8, tdec_r4_m1_llr5 and tdec_r4_m2 are top_r4_map8, top_r4_map16, top_r4_map1 and top_r4_small) |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Radix-4 closure | `make synth RADIX=4` (full size) has no result after two runs: the first (commit 03235ad) was stopped by the memory guard at 6.7 GB in its Yosys optimisation passes beside two layouts, and the second (commit e4cbe7a, six cores, started alone) was stopped by the memory guard after 2 h 5 min in ABC technology mapping at about 7 GB, when the builds of a CI run started beside it. hk_map at RADIX = 4 is 86,060 cells at the layout build, past the 60,000 that a 24 GB machine lays out, so `make pnr RADIX=4` lays it out as its backward recursion and its LLR unit (37,895 cells after synthesis); the recursion passes `make pnr-report` (Layout section). The layout of hk_qpp at RADIX = 4 (commit ee0ec74) was stopped in detail routing by the same memory guard and has not been run again; the LLR unit and hk_iter at RADIX = 4 have not been laid out |
 | hk_map at RADIX = 2 | the radix-4 work moved the LLR unit into per-lane modules; the radix-2 engine keeps its flops, macros and cycle timing and every test is bit-exact against the model, but it synthesized to 41,380 cells on commit 9a9de6f against 43,558 as released (commit 1c81a6d), an eqy run to prove the two equivalent did not finish, and the regrouped engine of this tree has not been synthesized at RADIX = 2 |
