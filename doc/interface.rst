@@ -1574,6 +1574,8 @@ Ordering and collisions
    * - an ABORT write and the posting of a decode job of another ring with the
        tag of one of the ring's posted jobs in one cycle
      - the new job ends with DUP_TAG
+   * - an ABORT write and the end of one of the ring's jobs in one cycle
+     - the job keeps the status of its end (see Abort)
    * - completion queue full
      - the ring's records wait in order of job end, the ring stops fetching,
        other rings go on
