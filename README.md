@@ -318,6 +318,8 @@ weakness, with its reason.
 | ECC_ERR of a late combine read | the soft buffer reports a double-bit error of a combine read only while the slot is bound, so an error in a read taken 0 to 2 cycles before the slot's end would close the slot with no ECC_ERR event (the image is still dropped and ECC_SB_UNCORR counts the word); the rate matcher's load pass makes at least 96 reads after the last combine, so this cannot happen in the block, and no assertion holds that gap |
 | Process table write of a dropped bind | a bind dropped by a kill writes the process table after its context answer, which can come after the killed job's record; no job of the same process can be posted in that time, because the context port answers within a few cycles |
 | ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so the ECC_CORR field of an ABORTED or other killed job's record can count fewer corrected words than the job met |
+| End of a dropped slot request | the soft buffer drops a killed job's slot request without an ack, so hk_demap takes the return of `req_ready` after its request as the end of the request and only then releases the job; this holds because the soft buffer serves one request at a time (stated in `hk_bind_if`, held by `a_request_before_release`), and a soft buffer that took a second request before ending the first would break it |
+| Soft buffer checks without a test that reaches them | no test arms the soft buffer's ECC injection in the cycle of a scrub or refill write, so only the clean-word half of `a_inject_ld` and `a_inject_fill` has been seen to fire on a planted fault, and no test makes a spill pick a different victim under recency kept at bind alone and recency kept at bind and close |
 | TAKE and PASS checks of the rx bench | the bench judges the soft buffer's TAKE of a bound job and its PASS against the kill as the unit registers it, one cycle after the job table raises it, as the architecture states; a TAKE or PASS in the cycle of a raw kill is therefore not flagged for bound jobs (prefetch orders are still checked against the raw kill). The bench applies every event of a clock edge before it frees a job, and `make run-rx` passed at seeds 1 to 40 and `rx_w5` and `rx_w8` at seeds 1 to 8, but CI runs seed 1 only |
 | ECC event counts | ECC events are counted from the soft buffer and decoder ports only, because those units own the ECC memories; an assertion (`a_ecc_from_memory_units`) checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
