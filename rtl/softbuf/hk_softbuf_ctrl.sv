@@ -634,6 +634,7 @@ module hk_softbuf_ctrl
       .close_drops(close_drops),
       .slot_clear(slot_clear)
   );
+
   // engine results
   always_ff @(posedge clk) begin
     if (!rst_n) begin
