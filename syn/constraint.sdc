@@ -12,7 +12,20 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 [all_outputs]
 
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
+# A module laid out alone would see its port inputs from the ideal clock, while its own flops
+# see the clock tree's insertion delay, so every port-fed flop would need that delay again in
+# hold buffers. In the whole block those inputs come from flops on the same tree. The input
+# delays are therefore counted from the clock's arrival at one of the module's flops, which is
+# zero before the clock tree exists. OpenSTA keeps one reference pin per port and clock, so the
+# setup budget takes the same reference. That is never looser than the ideal clock, because
+# the capturing flops see the same insertion delay.
+set hold_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+if { $hold_reference == "" } {
+  set_input_delay -clock clk -max $input_max $data_inputs
+  set_input_delay -clock clk -min $input_min $data_inputs
+} else {
+  set_input_delay -clock clk -max $input_max -reference_pin $hold_reference $data_inputs
+  set_input_delay -clock clk -min $input_min -reference_pin $hold_reference $data_inputs
+}
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
