@@ -35,6 +35,25 @@ while [ $# -gt 0 ]; do
   [ $# -eq 0 ] || shift
 done
 
+# CPU seconds, user and system, of the children that this shell has waited for, into cpu; times
+# runs in this shell, because a subshell has no children of its own
+child_cpu() {
+  local times_file=$1 user system
+  times >"$times_file"
+  read -r user system < <(sed -n 2p "$times_file")
+  cpu=$(awk -v u="$user" -v s="$system" 'function sec(t, m) {
+      split(t, m, "m"); sub("s", "", m[2]); return m[1] * 60 + m[2]
+    }
+    BEGIN { printf "%.0f", sec(u) + sec(s) }')
+}
+
+# one line per item, for the table of CI times
+cpu_log=${CPU_LOG:-}
+record_cpu() {
+  [ -n "$cpu_log" ] || return 0
+  printf '%s\t%s\t%s\t%s\n' "$1" "$2" "$3" "$4" >>"$cpu_log"
+}
+
 label_of() {
   case $1 in
     run) echo test ;;
@@ -122,6 +141,9 @@ run_one() {
     mutant)
       # the script writes the row's result itself, and --report prints it
       MUTANT_DIR=$dir RUN_JOBS=1 scripts/mutants_run.sh "$name" >"$log" 2>&1
+      local cpu
+      child_cpu "$log.times"
+      record_cpu mutant "$name" $((SECONDS - start)) "$cpu"
       return
       ;;
     *)
@@ -132,10 +154,13 @@ run_one() {
       ;;
   esac
   echo "$result" >"$result_file"
+  local wall=$((SECONDS - start)) cpu
+  child_cpu "$log.times"
+  record_cpu "$label" "$name" "$wall" "$cpu"
   if [ "$result" = PASS ]; then
-    echo "PASS $label $name ($((SECONDS - start)) s)"
+    echo "PASS $label $name ($wall s, $cpu s CPU)"
   else
-    echo "FAIL $label $name ($((SECONDS - start)) s, $log)"
+    echo "FAIL $label $name ($wall s, $cpu s CPU, $log)"
   fi
 }
 
