@@ -54,7 +54,8 @@ Makefile (``SIMS_FIRST``, ``TESTS_FIRST``, ``MUTANT_TESTS_FIRST`` and
 ``ELAB_FIRST``), so that none of them starts last. Each kind prints the same
 PASS and FAIL lines and summary as its own target, and fails ``make ci`` on its
 own failures. ``make test`` uses the same pool for the shared builds and the
-tests.
+tests. The seeds of one test run side by side, except those of ``top_rings``
+and of ``top_r4_map8_rings``, which CI runs as one test per seed.
 
 The unit benches named in ``VL_UNIT_O0`` (demap, map_r4 and rx_w5 and
 rx_w8) compile their C++ at -O0, because their runs take seconds and at -Os
@@ -62,7 +63,8 @@ the compile was nearly all of their time. The other unit benches keep -Os,
 where the figures below showed no gain, and the shared builds keep the levels
 that their ``unit.mk`` gives them.
 
-The C++ of every Verilator build goes through ccache when it is installed.
+The C++ of every Verilator build goes through ccache when it is installed
+(``.ci/run`` installs it), with the cache in ``build/ccache``.
 Every build with coverage compiles the same Verilator runtime objects, and a
 mutant copy is built with the flags of its test's build, so it takes from the
 cache every file that the mutated line leaves unchanged. A mutated line that
@@ -74,7 +76,18 @@ The figures below were measured on single targets, with two build jobs, on a
 machine shared with a synthesis and a layout run. CPU time is user and system
 time. The whole ``.ci/run`` on commit d88b0b5 took 65 min 19 s and 418 min of
 CPU time on a machine shared for its first 44 min with two layouts and a
-synthesis (README, Known issues).
+synthesis, against 69 min 59 s and 338 min on commit a62411d under a similar
+load and 45 min 29 s on commit e4cbe7a, whose phases ran one after another.
+That is past the half-hour aim (README, Known issues). The CPU time went up,
+not down as estimated from single targets (about 259 min): the cache starts
+empty on a clean clone, the mutant copies now count coverage, four tests were
+added, and eight pool jobs that each compile with two or more jobs overload
+eight cores, so the top_r4_map8 build, which its runs wait for, took 30.6 min.
+No quiet-machine figure of the pool has been measured. Shared builds at -Os
+with short runs are a further saving (top_small, last row of the table below),
+and four lint and elab configurations repeat others exactly: tdec_r4_m8,
+tdec_r4_m16_llr8, tdec_r4_m1_llr5 and tdec_r4_m2 are top_r4_map8,
+top_r4_map16, top_r4_map1 and top_r4_small.
 
 .. list-table:: Build figures behind the CI pool
    :header-rows: 1
@@ -444,7 +457,7 @@ their cases as three tests each.
    * - ``top_short_b2b``
      - short jobs back to back while output writes are held off
    * - ``top_throughput``
-     - target 1 (8PSK, K = 6,144, rate 1/3, six iterations, back-to-back
+     - target 1 (8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back
        jobs)
    * - ``top_encode``
      - encode jobs on the label stream, looped back through AWGN as decode
@@ -644,6 +657,110 @@ through the RTL against the bit-exact model (on the r4_map8 build with
 ``RADIX=4``), and ``make soak`` runs ``top_rings`` on ``SOAK_SEEDS`` with
 ``SOAK_JOBS`` jobs each.
 
+The README gives the measured figure of each target. The figures below come
+from the same CI run as the README's, unless a row names another tree. The
+recovery cases of target 3 count the cycles from the event to its error
+record; the worst case is given in the README.
+
+.. list-table:: Recovery cases of target 3
+   :header-rows: 1
+   :widths: 44 36 20
+
+   * - Case
+     - Cycles
+     - Test
+   * - Read SLVERR
+     - 47
+     - ``top_recover_read_slverr``
+   * - Read DECERR
+     - 47
+     - ``top_recover_read_decerr``
+   * - Write time-out
+     - 17
+     - ``top_recover_write_timeout``
+   * - Soft buffer ECC
+     - 293
+     - ``top_recover_ecc_sb``
+   * - Extrinsic ECC
+     - the worst case, in the README
+     - ``top_recover_ecc_ext``
+   * - Abort
+     - 514
+     - ``top_recover_abort``
+   * - Tag mismatch, counted from posting plus the posting limit to the
+       NO_BURST record
+     - 73 (records 26 to 72 cycles after the limit)
+     - ``top_recover_tag_mismatch``
+   * - Expiry of the jobs of seven rings together while the eighth decodes,
+       counted as for a tag mismatch
+     - 167
+     - ``top_recover_expiry_burst``
+   * - Refill with an uncorrectable word
+     - 414
+     - ``top_refill_ecc``
+   * - Failed refill read
+     - 120
+     - ``top_refill_err``
+   * - Abort done after a ring abort during outstanding output writes
+     - 438, the ABORTED record after the job's last B response
+     - ``top_abort_writes``
+   * - ABORTED record of an encode job aborted while the modulator holds a
+       label
+     - 15 cycles after the abort write, the held label kept, the block closed
+       by a tlast beat with tuser set
+     - ``top_enc_abort``
+
+.. list-table:: Further measured figures
+   :header-rows: 1
+   :widths: 30 18 36 16
+
+   * - Figure
+     - Required
+     - Measured
+     - Test
+   * - Decode cycles with the CRC stop on against off, block that never
+       passes, K = 8,192
+     - within 5 %
+     - +0.00 % at P = 8 (RADIX 2 and 4) and at P = 16 (RADIX 2 and 4)
+     - ``top_crc_cost``, ``top_map16_crc_cost``, ``top_r4_map8_crc_cost``,
+       ``top_r4_map16_crc_cost``
+   * - CRC check of K = 8,192 from the context response
+     - keeps pace with a half-iteration
+     - 1,036 cycles at CHK_W = 8, 524 at 16, 268 at 32
+     - ``crc_out``, ``crc_out_chk16``, ``crc_out_chk32``
+   * - Combine of burst n + 1 while burst n loads, 8PSK, K = 6,144
+     - the two overlap
+     - 887 cycles with a combine and a load access of different slots
+       together, the second burst at one symbol per cycle
+     - ``rx``
+   * - 8PSK combining at K = 6,144
+     - one symbol per cycle
+     - 6,148 symbols in 6,148 cycles
+     - ``rx``
+   * - Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6,
+       memory always ready)
+     - no target
+     - 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles
+     - ``rx`` (spill_time)
+   * - Label rate while a block is sent
+     - no target
+     - 1.000 labels per cycle at KMAX = 8,192
+     - ``enc_kmax8192``
+   * - ACS candidate gap with every LLR saturated, 16 states, from the model
+       on the test stimulus
+     - below half the metric range
+     - 153 of 256 (LLR_W 5), 313 of 512 (6), 1,273 of 2,048 (8)
+     - ``top_*saturate``
+   * - Random soak, eight rings, decode and encode jobs, errors and
+       retransmissions
+     - every job ends in one correct record
+     - 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131
+       checks in 20,685,506 cycles, all pass, on commit a3cb623, the release
+       tree, and not run again since. The RTL has changed since (the job
+       queue, the refill hold, the CRC check lane and the radix-4 work), so
+       this figure describes the release RTL only.
+     - ``make soak``
+
 Coverage
 --------
 
@@ -727,9 +844,8 @@ no line or branch is excluded.
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too. The later run of the README's measured results, on commit
-d88b0b5 with the radix-4 engines, gave 3,208 of 3,240 lines (99.0 %) and
-2,573 of 2,627 branches (97.9 %) over the whole of ``rtl/``, with every unit
-above 93 % in both.
+d88b0b5 with the radix-4 engines, gave the figures that the README states for
+the whole of ``rtl/``, with every unit above 93 % in both.
 
 Test plan
 ---------
@@ -1254,15 +1370,130 @@ mutant 20 and asserted in simulation by ``a_ctx_response`` and
 ``a_ctx_no_stray_response`` in hk_regs_jobq_chk. The two rules proved on
 hk_crc_out and hk_desc_check have no concurrent assertion in the checkers.
 
+Synthesis
+---------
+
+``make synth`` synthesizes the whole block at full size at the slow corner,
+with a 2,083 ps clock. The figures below are of the default build
+(NUM_MAP = 8, KMAX = 8,192, LLR_W = 6) on commit a3cb623, the release tree.
+The ports-included figure leaves out ``rst_n``, which fans out unbuffered
+until placement. Counted as a data input at the 30 % port budget, ``rst_n``
+gives the worst path of the netlist at −62.9 ps.
+
+.. list-table:: Full-size synthesis
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Measured
+   * - Cells, flops, macros
+     - 894,940, 123,721, 284
+   * - Area
+     - 197,251 µm²
+   * - Worst setup slack, register to register
+     - +208.5 ps (hk_regs_jobq, a ring's CQ_TAIL to the completion writer's
+       info RAM output register)
+   * - Worst setup slack, ports included
+     - +188.2 ps (``paddr`` to ``prdata``)
+   * - Worst hold slack at the fast corner, before clock tree and hold repair
+     - −2.0 ps (completion data into a DMA write buffer macro)
+
+The worst register-to-register slack of each other unit inside that netlist
+is +291.9 ps for hk_ratematch, +311.9 for hk_crc_out, +364.2 for hk_demap,
++449.0 for hk_enc, +452.4 for hk_iter, +481.1 for hk_dma, +538.3 for
+hk_softbuf, +675.6 for hk_map and +768.0 for hk_qpp. hk_regs_jobq, with the
+worst register-to-register slack above, keeps the 10 % routing margin
+(Layout, radix-4 engine) by 0.2 ps.
+
+``make synth-unit UNIT=<module>`` synthesizes one unit alone, at the default
+parameters unless the row names others. These runs came before some of the
+release changes, so each row gives its tree. "c933399 or earlier" is commit
+c933399 or an earlier tree with the same RTL of that unit (before the
+per-write ECC injection arming, the VERSION register and the DMA idle term),
+and "earlier" is an earlier tree on which the RTL of that unit was as
+released. The full-size run above is the figure of the release tree. Three
+units gave at the default parameters the same figures as their rows in Layout
+at the layout build, and are left out of the table: hk_crc_out and hk_demap
+(earlier trees) the same cells, flops, macros and register-to-register slack,
+and hk_dma_wr (c933399 or earlier) the same cells, flops and macros, with
++1,192.2 ps register to register. The radix-4 hk_map runs (commit 03235ad)
+are the table of the radix-4 engine in Layout.
+
+.. list-table:: Units alone
+   :header-rows: 1
+   :widths: 26 10 8 8 30 18
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Register-to-register slack
+     - Tree
+   * - hk_map
+     - 42,278
+     - 5,896
+     - 9
+     - +1,032.8 ps
+     - 7914353
+   * - hk_enc
+     - 18,624
+     - 3,059
+     - 19
+     - +749.3 ps
+     - earlier
+   * - hk_iter
+     - 193,216
+     - 21,979
+     - 112
+     - +931.6 ps
+     - c933399 or earlier
+   * - hk_iter, NUM_MAP = 16
+     - 293,692
+     - 35,466
+     - 112
+     - +826.3 ps (ports included +210.9 ps)
+     - c933399 or earlier
+   * - hk_qpp
+     - 11,064
+     - 884
+     - 4
+     - +1,035.3 ps
+     - earlier
+   * - hk_rx (hk_ratematch and hk_softbuf), KMAX = 1,024
+     - 84,189
+     - 13,508
+     - 10
+     - +475.3 ps (ports included +241.7 ps)
+     - 9a9de6f
+   * - hk_rx, KMAX = 8,192
+     - 150,096
+     - 24,420
+     - 54
+     - +307.0 ps (ports included +212.3 ps, ``rst_n`` left out)
+     - a62411d
+   * - hk_dma_rd
+     - 16,062
+     - 2,724
+     - 0
+     - +1,005.1 ps
+     - c933399 or earlier
+   * - hk_regs_jobq
+     - 130,614
+     - 15,553
+     - 12
+     - +511.6 ps (all paths, ``rst_n`` included, +89.6 ps)
+     - c933399 or earlier
+
 Layout
 ------
 
 ``make pnr`` lays out the layout build (NUM_MAP = 2, KMAX = 2,048,
 LLR_W = 6) with the stock OpenROAD flow on ASAP7, from the one
 ``syn/config.mk`` and ``syn/constraint.sdc``. The whole hk_tdec at this build
-is far past 40,000 cells, so it is laid out unit by unit. Each unit is taken
-through its flat lint wrapper, as in ``make synth-unit``. Detail routing of
-hk_crc_out (23,750 cells, commit 03235ad) peaked at about 7.5 GB, so a layout
+is far past 40,000 cells (474,853 cells after synthesis), so it is laid out
+unit by unit. Each unit is taken through its flat lint wrapper, as in
+``make synth-unit``. Detail routing of hk_crc_out (README, Layout) peaked at
+about 7.5 GB, so a layout
 of 60,000 cells is expected to need about 18 GB or more, and the two units
 past that size are laid out as their largest sub-modules:
 
@@ -1393,6 +1624,51 @@ cannot parse, and on a report older than the layout it describes.
 
 The README gives the figures of every finished layout (``make pnr-report``)
 with the tree it was run on. Slack there is over all paths, ports included.
+Every one of those layouts routed every net, with no router DRC violation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
+
+   * - Module
+     - Routed nets
+   * - hk_ring_ctrl
+     - 1,860
+   * - hk_qpp
+     - 4,646
+   * - hk_desc_check
+     - 9,792
+   * - hk_tag_cam
+     - 6,656
+   * - hk_job_issue
+     - 7,322
+   * - hk_job_sweep
+     - 9,681
+   * - hk_dma_rd
+     - 17,733
+   * - hk_ratematch_cmb
+     - 12,305
+   * - hk_ratematch_load
+     - 18,211
+   * - hk_crc_out
+     - 23,829
+   * - hk_map_recursion, RADIX = 4
+     - 18,591
+
+The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
+unchanged since their layouts. hk_ratematch_cmb has changed since (it holds a
+kill seen during its context read, one register and its gating).
+
+The other modules of ``PNR_MODULES`` have no passing layout. hk_enc was laid
+out on commit 65976cc (32,400 cells, every net routed, no router DRC violation,
+setup +114.1 ps at WC and +504.2 ps at BC, hold +43.1 ps at WC) and fails
+``make pnr-report`` on −10.0 ps hold at BC, from a flop to the read address
+pins of a fakeregfile_128x64 macro, whose 50 ps hold time does not scale with
+the cells. Hold repair had found no violation on global-route parasitics, so
+``syn/config.mk`` now gives it a 25 ps margin. hk_enc has no finished layout
+since: its second layout (commit 02e5323) was stopped in global routing by the
+memory guard when the builds of a CI run started beside it, and its restart was
+stopped in detail routing to give that CI run the machine.
 
 The layout of hk_dma_wr did not close. Clock tree synthesis stopped at the
 hold buffer limit of the flow after 4,381 buffers, with −68.5 ps of hold slack
@@ -1403,7 +1679,31 @@ registers each taken beat with its buffer and beat address and writes it into
 the macro one cycle later, which removes that port-to-macro hold path. A burst
 is read no sooner than three cycles after its last beat is taken, so the extra
 cycle is never seen, and ``a_read_after_write`` in hk_dma_intake_chk asserts
-that no beat is read in the cycle in which its delayed write lands.
+that no beat is read in the cycle in which its delayed write lands. The
+second attempt (hk_dma_wr as in commit 2400bca, with the 25 ps hold margin)
+stopped at the same limit after 4,721 hold buffers with −68.9 ps left at the
+D pins of those input registers. The module has 2,108 flops fed from its
+ports, and each of them needs about 190 ps of delay, because the clock reaches
+the flops through the tree's insertion delay while the minimum input delay of
+the ports (5 % of the period) is counted from the ideal clock. In the whole
+block these inputs come from flops on the same clock tree.
+
+The first layout of hk_softbuf_ctrl (commit 665f7e2) left −96.0 ps setup at
+the ``fill_addr`` output port after clock tree synthesis, where the spill
+location of a refill order was read through a 64-way multiplexer after the
+order decision. The location is now read a cycle ahead into registers:
+``make synth-unit UNIT=hk_softbuf_ctrl NUM_MAP=2 KMAX=2048 LLR_W=6`` gives
++440.5 ps at ``fill_addr`` on commit ee0ec74 against +176.9 ps before, with
+35,457 cells against 26,643, and the worst port path is now ``evt`` at
++196.6 ps. The module has not been laid out again.
+
+hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter
+have no finished layout for lack of machine time. At about 30,000 cells an
+hour on a machine with eight cores, and far less while other builds share it,
+their layouts did not fit in the time given to them: a layout of about
+20,000 cells took 80 min beside CI and another layout, and the layout of
+hk_cpl_writer on commit ee0ec74 was stopped in global routing to give a CI run
+the machine.
 
 The modules below were not laid out in the release runs of ``make pnr``, on
 commits c933399 and a3cb623. Their figures come from the synthesis stage of
@@ -1461,12 +1761,16 @@ The radix-4 engine is synthesized alone with
 default L_MAX = 1,024. Its recursions must close one cycle at 480 MHz with
 10 % of the period left (208.3 ps) register to register at the slow corner.
 The figures below come from the synthesis stage (``sta_synth.txt``) on commit
-03235ad, after the engine's modules were regrouped, with the all-paths figure
-taken without ``rst_n``. At about 86,000 cells the engine is past what a
-24 GB machine lays out, so ``make pnr RADIX=4`` lays out the units that RADIX
-changes (``PNR_MODULES_R4`` in ``syn/flow.mk``) with hk_map as its backward
+03235ad, after the engine's modules were regrouped (hk_map is unchanged
+since), with the all-paths figure taken without ``rst_n``. At about 86,000
+cells the engine is past what a 24 GB machine lays out, so ``make pnr RADIX=4``
+lays out the units that RADIX changes (``PNR_MODULES_R4`` in ``syn/flow.mk``:
+hk_qpp, hk_map_recursion, hk_map_llr and hk_iter) with hk_map as its backward
 recursion (hk_map_recursion, 18,358 cells at the layout build) and its LLR
-unit (hk_map_llr, 37,895 cells).
+unit (hk_map_llr, 37,895 cells). Of these only the recursion has a finished
+layout (README, Layout). The layout of hk_qpp at RADIX = 4 (commit ee0ec74)
+was stopped in detail routing by the memory guard and has not been run again,
+and the LLR unit and hk_iter at RADIX = 4 have not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1577,14 +1881,14 @@ next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready`` and ``irq`` are known. The harness is
 ``dv/gate/hk_gate_reset_tb.sv``.
 
-.. list-table:: Gate-level runs on commit 9a9de6f, wall times with three cores on a shared machine
+.. list-table:: Gate-level runs on commit 9a9de6f, wall times with three cores on a machine shared with CI and a layout run
    :header-rows: 1
    :widths: 40 30 30
 
    * - Step
      - Time
      - Peak memory
-   * - Hierarchical synthesis (520,620 cells, 200 modules)
+   * - Hierarchical synthesis (``gate-synth``, netlist size in the README)
      - 33 min 55 s
      - 1.7 GB
    * - Unit libraries (18, one after another)
@@ -1602,3 +1906,138 @@ next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
 
 Both checks pass on that netlist. ``top_directed`` ends after 3,389 cycles, as
 many as the RTL bench takes at the same build and seed.
+
+Known issues in detail
+----------------------
+
+Each row is a line of the Known issues table of the README, with the figures,
+history and reasons that the line leaves out. A row that says "No more" has
+nothing beyond its README line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Detail
+   * - Layout (``make pnr``)
+     - The modules without a passing layout, with their attempts and figures,
+       are in Layout, which also names the logic that this method does not
+       lay out.
+   * - Size of hk_regs_jobq
+     - In the run that gave its cells in the unit table of Layout (commit
+       9a9de6f), its register-to-register slack was +488.9 ps. Those cells are
+       down from about 130,600, against the 60,000 aimed at so that it can be
+       laid out whole. Results now pass through the end order queue
+       and are stored a second time in the slot table (1,500 more flops), and
+       the expiry scan's age table, the eight ring register blocks, the
+       completion writer and the two 64-deep hand-over queues take most of the
+       rest.
+   * - Size of hk_rx
+     - The soft buffer's written flags are 12,672 flops at KMAX = 8,192. The
+       spill location table in hk_proc_table is 64 × 57 bits, which is under
+       the macro limit. The packed refill's buffer holds 64 beats in two
+       fakeregfile_64x64 macros.
+   * - ``rst_n`` timed before placement
+     - Counted as a data input, ``rst_n`` gives the worst path of the
+       full-size netlist (Synthesis) and −76.6 ps in the hk_rx unit synthesis
+       at KMAX = 8,192 (``make synth-unit UNIT=hk_rx`` on commit a62411d). On commit 9a9de6f, before the soft buffer's early
+       reads, it gave −193.0 ps there, and +56.6 ps at KMAX = 1,024.
+   * - Hard-decision buffers of hk_iter
+     - They hold HD buffers × KMAX bits, 24,576 flops at NUM_MAP = 16.
+   * - hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096
+     - Each systematic channel RAM is then at most 4,096 bits, and the flops
+       that they fall to number up to about 49,000.
+   * - One completion per job
+     - The proofs, the record-time bound of ``jobq_live`` and its environment
+       limits are in Formal proofs. That every accepted job ends is shown by
+       simulation, the recovery tests and ``a_abort_record_in_time`` only.
+   * - Record of a killed job
+     - The job's other resources are released within 200 cycles, and its
+       record can come up to DMA_TIMEOUT cycles after those.
+   * - Flop array in hk_demap_queue
+     - No more.
+   * - Closing beat after a complete block
+     - No more.
+   * - CI wall time
+     - The run times, the reasons that the CPU time went up and the further
+       savings are in CI run.
+   * - W channel latency
+     - No more.
+   * - Radix-4 closure
+     - ``make synth RADIX=4`` (full size) has no result after two runs. The
+       first (commit 03235ad) was stopped by the memory guard at 6.7 GB in its
+       Yosys optimisation passes beside two layouts. The second (commit
+       e4cbe7a, six cores, started alone) was stopped by the memory guard
+       after 2 h 5 min in ABC technology mapping at about 7 GB, when the
+       builds of a CI run started beside it. The radix-4 layouts are in
+       Layout, after the table of the radix-4 engine.
+   * - hk_map at RADIX = 2
+     - The radix-4 work moved the LLR unit into per-lane modules. The radix-2
+       engine keeps its flops, macros and cycle timing, and every test is
+       bit-exact against the model. Its cells on commit 9a9de6f and as
+       released (commit 1c81a6d), and the lack of a synthesis of the
+       regrouped engine at RADIX = 2, are at the end of Layout. An eqy run to
+       prove the two equivalent did not finish.
+   * - Trellis neighbour in the MAP checker
+     - The shadow recursion of ``hk_map_chk`` takes the trellis neighbour of
+       a state from that function. The MAP bench checks the function at
+       ν = 2, 3 and 4 against a shift register written in the bench and
+       against the model's trellis.
+   * - Check-lane read of the hard decisions
+     - No more.
+   * - Prefetch order against a kill
+     - It is the worst port path of the hk_rx unit synthesis at KMAX = 8,192
+       (Synthesis, commit a62411d), ``kill`` to ``sb_evt_valid``, 621 ps
+       after the input delay, with the ports-included slack of that row left,
+       just past the 10 % routing margin. On commit 9a9de6f it had +329.1 ps,
+       and the bind path to the event port was worse there at −19.9 ps.
+   * - Kill during the rate matcher's context read at the top level
+     - The hang and data corruption of design-review row R10 are shown and
+       fixed in the rx bench. ``top_abort_burst_window``,
+       ``top_abort_retx_window`` and ``top_expiry_burst_window`` sweep kills
+       around a burst header and pass, but their killed jobs' records come 12
+       or more cycles after the kill.
+   * - Abort cut-off without a test
+     - The cases are the DUP_TAG check of a job of another ring posted in the
+       cycle of an ABORT write, and a job of the aborting ring posted after
+       the write. They follow the cut-off of the specification in the RTL and
+       in ``a_dup_until_abort`` and ``a_abort_leaves_lookup``.
+   * - Late CRC pass of an aborted job
+     - A decode job whose decoder reports a passing CRC after its ring's
+       abort write is recorded ABORTED with CRC_OK 0.
+   * - ECC_ERR of a late combine read
+     - The soft buffer reports a double-bit error of a combine read only while
+       the slot is bound, so an error in a read taken 0 to 2 cycles before the
+       slot's end would close the slot with no ECC_ERR event. The image is
+       still dropped and ECC_SB_UNCORR counts the word. The rate matcher's
+       load pass makes at least 96 reads after the last combine.
+   * - Process table write of a dropped bind
+     - A bind dropped by a kill writes the process table after its context
+       answer. No job of the same process can be posted in that time.
+   * - ECC_CORR of a killed job
+     - This holds for the record of an ABORTED or any other killed job.
+   * - End of a dropped slot request
+     - The soft buffer drops a killed job's slot request without an ack, and
+       hk_demap releases the job only once ``req_ready`` has returned. The
+       rule of one request at a time is stated in ``hk_bind_if`` and held by
+       ``a_request_before_release``; a soft buffer that took a second request
+       before ending the first would break it.
+   * - Soft buffer checks without a test that reaches them
+     - Only the clean-word half of ``a_inject_ld`` and ``a_inject_fill`` has
+       been seen to fire on a planted fault. The two recency rules are
+       recency kept at bind alone and recency kept at bind and close.
+   * - TAKE and PASS checks of the rx bench
+     - The unit registers the kill one cycle after the job table raises it.
+       Prefetch orders are still checked against the raw kill. The bench
+       applies every event of a clock edge before it frees a job, and
+       ``make run-rx`` passed at seeds 1 to 40 and ``rx_w5`` and ``rx_w8`` at
+       seeds 1 to 8, but CI runs seed 1 only.
+   * - ECC event counts
+     - No more.
+   * - RING_STATUS.JOBS
+     - No more.
+   * - ``top_stop_mirror``
+     - No more.
+   * - ``top_refill_window``
+     - No more.
