@@ -150,6 +150,8 @@ package hk_top_tests_pkg;
         "abort_burst_window": abort_burst_window(1'b0);
         "abort_retx_window": abort_burst_window(1'b1);
         "expiry_burst_window": expiry_burst_window();
+        "abort_dup_window": abort_dup_window();
+        "abort_post_window": abort_post_window();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -221,6 +223,16 @@ package hk_top_tests_pkg;
     extern task kill_follow_up(hk_tb_job killed, int ring, string what, output bit hung);
     extern task abort_burst_window(bit retx);
     extern task expiry_burst_window();
+
+    // postings against an abort write
+    extern task submit_timed(hk_kill_watch watch, hk_tb_job job, int ring,
+                             output longint unsigned read_done);
+    extern task abort_reenable(hk_tb_ring ring, string what);
+    extern task abort_dup_window();
+    extern task abort_post_window();
+    extern task own_post_pass(hk_kill_watch watch, bit failing, ref int port_delay,
+                              ref longint worst, output bit hung);
+
     extern task rings();
     extern task reset_rings();
     extern task reset_spill_transfer(bit refill);
@@ -331,5 +343,6 @@ package hk_top_tests_pkg;
   `include "hk_test_qpp.svh"
   `include "hk_test_refill.svh"
   `include "hk_test_kill_burst.svh"
+  `include "hk_test_abort_post.svh"
 
 endpackage
