@@ -186,6 +186,10 @@ module hk_softbuf_chk
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !bind_req_ready && !post_ready && !evt_valid);
 
+  // no spill starts in reset, which the ahead location reads rely on
+  a_no_spill_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !spill_start);
+
   // an ack answers the request being served, and never a killed job
   a_ack_served :
   assert property (@(posedge clk) disable iff (!rst_n)

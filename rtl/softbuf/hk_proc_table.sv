@@ -85,10 +85,10 @@ module hk_proc_table
   end
 
   // Locations have no reset, so their ahead reads load in reset too and match the table from
-  // the first cycle after it.
+  // the first cycle after it. No spill starts in reset, so the pass-through needs no reset term.
   always_ff @(posedge clk) begin
     for (int port = 0; port < AHEAD; port++) begin
-      if (rst_n && loc_wr_valid && loc_wr_proc == ahead_proc[port]) begin
+      if (loc_wr_valid && loc_wr_proc == ahead_proc[port]) begin
         ahead_addr_q[port]  <= loc_wr_addr;
         ahead_words_q[port] <= loc_wr_words;
       end else begin

@@ -51,6 +51,7 @@ module hk_softbuf_bind
     input logic        [JOB_SLOTS-1:0] kill,
 
     // decision
+    output logic              bind_retx_lost,
     output logic              bind_lost,
     output logic              bind_resident,
     output logic [SLOT_W-1:0] bind_slot,
@@ -82,7 +83,8 @@ module hk_softbuf_bind
 
   // a retransmission waits while its image is being spilled or refilled
   always_comb begin
-    bind_lost = bind_fill_err_q || (!bind_new_q && proc_state == PROC_LOST);
+    bind_retx_lost = !bind_new_q && proc_state == PROC_LOST;
+    bind_lost = bind_fill_err_q || bind_retx_lost;
     bind_resident = proc_state == PROC_RESIDENT;
     bind_spilled = !bind_new_q && proc_state == PROC_SPILLED;
     bind_hold = proc_state == PROC_FILLING || (!bind_new_q && proc_state == PROC_SPILLING);

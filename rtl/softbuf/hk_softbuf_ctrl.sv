@@ -140,6 +140,7 @@ module hk_softbuf_ctrl
   proc_t                                         bind_proc_q;
   spill_addr_t                                   bind_addr_q;
   words_t                                        bind_words_q;
+  logic                                          bind_retx_lost;
   logic                                          bind_lost;
   logic                                          bind_resident;
   slot_t                                         bind_slot;
@@ -318,6 +319,7 @@ module hk_softbuf_ctrl
       .fill_idle(fill_idle),
       .spill_idle(spill_idle),
       .kill(kill_q),
+      .bind_retx_lost(bind_retx_lost),
       .bind_lost(bind_lost),
       .bind_resident(bind_resident),
       .bind_slot(bind_slot),
@@ -520,7 +522,7 @@ module hk_softbuf_ctrl
       // flight settles the process when it ends. A lost mark is cleared only by a BUF_LOST answer
       // or a new-data bind, so a killed retransmission leaves it for the next one.
       table_wr_valid = !(bind_resident && !(is_image[table_rd_slot[0]] || is_prep[table_rd_slot[0]]))
-          && table_rd_state[0] != PROC_FILLING && !(op_drop && bind_lost);
+          && table_rd_state[0] != PROC_FILLING && !(op_drop && bind_retx_lost);
       table_wr_proc = bind_proc_q;
     end else if (op_bind) begin
       table_wr_valid = 1'b1;
