@@ -108,14 +108,21 @@ hk_demap holds a job from its tag hit until the job passes or is released.
 Every job that binds at the tag lookup reads its context and makes its slot
 request, also when it is killed before then or its header carries no symbols,
 because the request is the only way in which the soft buffer learns that the
-burst has bound and must invalidate the process image. The soft buffer drops
-the request of a killed job without an ack. It serves one request at a time,
-so hk_demap takes the return of ``req_ready`` after its request as the answer
-and releases a killed job, and drains the rest of its burst, only after it.
-The handle therefore cannot be given to a new job while the request is in
-flight. The wait adds a context read (granted within six cycles by the round
-robin) and the drop to the release of a killed job. The unit testbench saw up
-to 19 cycles from the kill to the release with its random stub delays.
+burst has bound and must invalidate the process image. The soft buffer answers
+every request it takes on ``ack_valid``, exactly once and with the request's
+handle, before it takes the next. The answer gives the slot, or fails the job
+with BUF_LOST or AXI_ERR, or, once the soft buffer has seen the job's kill,
+sets ``ack_dropped`` to say that the request was dropped. A dropped request
+binds no slot and sends no event. It invalidates the process image, except
+that the dropped request of a retransmission leaves a LOST process LOST, so
+that the next retransmission still ends with BUF_LOST. hk_demap ends its
+request on the answer and never on ``req_ready``, and it releases a killed
+job, and drains the rest of its burst, only after the answer. The handle
+therefore cannot be given to a new job while the request is in flight. The
+wait adds a context read (granted within six cycles by the round robin) and
+the drop to the release of a killed job. With its random stub delays, the unit
+testbench saw up to 22 cycles from the kill to the release (demap_llr5,
+demap_llr6 and demap_llr8 at seed 1).
 
 Interfaces
 ~~~~~~~~~~
@@ -162,7 +169,8 @@ Interfaces
      - the LLRs of one symbol per beat, hk_demap to hk_ratematch
    * - hk_bind_if
      - demap, softbuf
-     - the slot request of a burst whose header has bound its job
+     - the slot request of a burst whose header has bound its job, and its
+       answer
    * - hk_cmb_if
      - src, dst
      - combine requests, one word and lane mask each

@@ -29,6 +29,7 @@ module hk_demap_chk
     input handle_t                             bind_req_handle,
     input logic                                bind_ack_valid,
     input handle_t                             bind_ack_handle,
+    input logic                                bind_ack_dropped,
     input logic                                llr_valid,
     input logic                                llr_ready,
     input handle_t                             llr_handle,
@@ -72,7 +73,8 @@ module hk_demap_chk
   logic ctx_pending_q;
   logic request_owed_q;
   logic request_open_q;
-  int   kill_age_q;
+  handle_t request_handle_q;
+  int kill_age_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,6 +84,7 @@ module hk_demap_chk
       request_open_q <= 1'b0;
       kill_age_q <= 0;
     end else begin
+      if (bind_req_valid && bind_req_ready) request_handle_q <= bind_req_handle;
       if (lookup_valid && lookup_ready) begin
         lookup_pending_q <= 1'b1;
       end else if (lookup_rsp_valid) begin
@@ -99,7 +102,7 @@ module hk_demap_chk
       end
       if (bind_req_valid && bind_req_ready) begin
         request_open_q <= 1'b1;
-      end else if (bind_req_ready || bind_ack_valid && bind_ack_handle == handle_q) begin
+      end else if (bind_ack_valid) begin
         request_open_q <= 1'b0;
       end
       if (hold_q != HOLD_FREE && kill[handle_q] && !bind_owed_q && !(evt_valid && evt_ready)) begin
@@ -175,6 +178,20 @@ module hk_demap_chk
   a_bind_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       bind_req_valid |-> bind_req_handle == handle_q && hold_q != HOLD_FREE && request_owed_q);
+
+  // every request taken gets exactly one answer, with its handle, before the next is taken
+  a_answer_before_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_req_valid && bind_req_ready |-> !request_open_q);
+
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid |-> request_open_q && bind_ack_handle == request_handle_q);
+
+  // a dropped request never leads to the symbol run
+  a_drop_no_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid && bind_ack_dropped |=> burst_q != BURST_RUN);
 
   // a job bound at the lookup is let go only after its slot request has been taken and answered
   a_request_before_release :
@@ -293,6 +310,7 @@ bind hk_demap hk_demap_chk #(
     .bind_req_handle(binding.req_handle),
     .bind_ack_valid(binding.ack_valid),
     .bind_ack_handle(binding.ack_handle),
+    .bind_ack_dropped(binding.ack_dropped),
     .llr_valid(llr.valid),
     .llr_ready(llr.ready),
     .llr_handle(llr.handle),

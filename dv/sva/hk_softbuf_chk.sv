@@ -15,8 +15,10 @@ module hk_softbuf_chk
     input logic                     bind_req_valid,
     input logic                     bind_req_ready,
     input handle_t                  bind_req_handle,
+    input logic                     bind_req_new_data,
     input logic                     bind_ack_valid,
     input handle_t                  bind_ack_handle,
+    input logic                     bind_ack_dropped,
     input logic     [   SLOT_W-1:0] bind_ack_slot,
     input logic                     bind_ack_err,
     input logic                     post_valid,
@@ -190,19 +192,73 @@ module hk_softbuf_chk
   a_no_spill_in_reset :
   assert property (@(posedge clk) !rst_n |-> !spill_start);
 
-  // an ack answers the request being served, and never a killed job
+  // the slot request being answered, and whether its job's kill has been seen since it was taken
+  logic    answer_owed_q;
+  handle_t answer_handle_q;
+  logic    answer_new_q;
+  logic    answer_killed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_owed_q   <= 1'b0;
+      answer_killed_q <= 1'b0;
+    end else if (bind_req_valid && bind_req_ready) begin
+      answer_owed_q   <= 1'b1;
+      answer_killed_q <= 1'b0;
+    end else begin
+      if (bind_ack_valid) answer_owed_q <= 1'b0;
+      if (answer_owed_q && kill_seen[answer_handle_q]) answer_killed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bind_req_valid && bind_req_ready) begin
+      answer_handle_q <= bind_req_handle;
+      answer_new_q <= bind_req_new_data;
+    end
+  end
+
+  // every request taken gets exactly one answer, with its handle, before the next is taken
+  a_answer_before_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_req_valid && bind_req_ready |-> !answer_owed_q);
+
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid |-> answer_owed_q && bind_busy_q && bind_ack_handle == answer_handle_q);
+
+  // a slot is given only to a job whose kill has not been seen
   a_ack_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_ack_valid |-> bind_busy_q && !kill_seen[bind_ack_handle]);
+      bind_ack_valid && !bind_ack_dropped |-> !kill_seen[bind_ack_handle]);
+
+  // A request is dropped only once its job's kill has been seen. The drop takes no job, binds no
+  // slot, and leaves the lost mark of a retransmission's process.
+  a_drop_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid && bind_ack_dropped |-> (kill_seen[bind_ack_handle] || answer_killed_q)
+      && !bind_ack_err);
+
+  a_drop_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid && bind_ack_dropped |-> !(evt_valid && evt.handle == bind_ack_handle
+      && evt.kind inside {EVT_TAKE, EVT_ERROR}));
+
+  a_drop_keeps_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_ack_valid && bind_ack_dropped && !answer_new_q && table_state_q[bind_proc_q] == PROC_LOST
+      |=> table_state_q[$past(
+      bind_proc_q
+  )] == PROC_LOST);
 
   a_ack_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_ack_valid |-> evt_valid && evt.handle == bind_ack_handle
+      bind_ack_valid && !bind_ack_dropped |-> evt_valid && evt.handle == bind_ack_handle
       && evt.kind == (bind_ack_err ? EVT_ERROR : EVT_TAKE));
 
   a_ack_slot_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_ack_valid && !bind_ack_err |=> slot_state_q[$past(
+      bind_ack_valid && !bind_ack_dropped && !bind_ack_err |=> slot_state_q[$past(
       bind_ack_slot
   )] == SLOT_BOUND && slot_handle_q[$past(
       bind_ack_slot
@@ -261,6 +317,11 @@ module hk_softbuf_chk
 
     a_slot_kill :
     assert property (@(posedge clk) disable iff (!rst_n) slot_kill_q[s] == kill_seen[slot_handle_q[s]]);
+
+    a_drop_no_bind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bind_ack_valid && bind_ack_dropped && slot_state_q[s] != SLOT_BOUND |=>
+        slot_state_q[s] != SLOT_BOUND);
 
     a_clear_idle :
     assert property (@(posedge clk) disable iff (!rst_n) slot_clear[s] |-> !slot_busy[s] && !ram_en[s]);
@@ -485,7 +546,7 @@ module hk_softbuf_chk
         last_use_q[answered_slot_q[evt.handle]] <= cycle_q;
         answered_q[evt.handle] <= 1'b0;
       end
-      if (bind_ack_valid && !bind_ack_err) begin
+      if (bind_ack_valid && !bind_ack_dropped && !bind_ack_err) begin
         last_use_q[bind_ack_slot] <= cycle_q;
         answered_q[bind_ack_handle] <= 1'b1;
         answered_slot_q[bind_ack_handle] <= bind_ack_slot;
@@ -627,8 +688,10 @@ bind hk_softbuf hk_softbuf_chk #(
     .bind_req_valid(binding.req_valid),
     .bind_req_ready(binding.req_ready),
     .bind_req_handle(binding.req_handle),
+    .bind_req_new_data(binding.req_new_data),
     .bind_ack_valid(binding.ack_valid),
     .bind_ack_handle(binding.ack_handle),
+    .bind_ack_dropped(binding.ack_dropped),
     .bind_ack_slot(binding.ack_slot),
     .bind_ack_err(binding.ack_err),
     .post_valid(post.valid),

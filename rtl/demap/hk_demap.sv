@@ -82,9 +82,10 @@ module hk_demap
   logic                                       setup_start_q;
   logic                                       bind_sent_q;
   logic                                       bind_done_q;
+  logic                                       bind_answer;
   logic                                       bind_ack;
   logic                                       bind_granted;
-  logic                                       bind_free;
+  logic                                       bind_ended;
   logic                                       bind_owed_q;
   logic                                       points_done;
   logic                                       recip_done;
@@ -115,8 +116,7 @@ module hk_demap
   job_evt_t                                   evt_data;
   logic                                       evt_done;
 
-  // context fields other units need, the tdata bits above NV and the failure
-  // status, which hk_softbuf reports itself
+  // context fields of other units, tdata bits above NV, and the failure status hk_softbuf reports
   logic                                       unused_inputs;
   assign unused_inputs = ^{ctx.rsp_ctx, binding.ack_status, s_axis_tdata[SYM_TDATA_W-1:NV_LSB+NV_W]};
 
@@ -144,14 +144,14 @@ module hk_demap
   assign push = symbol_beat && !length_error;
   assign flush = hold_q != HOLD_FREE && job_killed;
 
-  // setup is complete once the slot is granted and both constant units are done
-  assign bind_ack = binding.ack_valid && binding.ack_handle == handle_q && bind_sent_q && !bind_done_q
-      && burst_q == BURST_SETUP && live;
-  assign bind_granted = bind_done_q || (bind_ack && !binding.ack_err);
+  // the slot request ends with its answer, which for a killed job may be a drop
+  assign bind_answer = binding.ack_valid && binding.ack_handle == handle_q && bind_sent_q && bind_owed_q
+      && burst_q == BURST_SETUP;
+  assign bind_ended = bind_answer || (bind_sent_q && !bind_owed_q);
 
-  // A dropped request of a killed job gets no ack. The soft buffer serves one request at a time,
-  // so its ready rising again after the request was taken means that it has been answered.
-  assign bind_free = burst_q == BURST_SETUP && bind_sent_q && binding.req_ready;
+  // setup is complete once the slot is granted and both constant units are done
+  assign bind_ack = bind_answer && !binding.ack_dropped && live;
+  assign bind_granted = bind_done_q || (bind_ack && !binding.ack_err);
   assign setup_ready = bind_done_q && points_done && recip_done && !setup_start_q;
 
   // burst framing
@@ -210,7 +210,7 @@ module hk_demap
           if (bind_ack) bind_done_q <= !binding.ack_err;
           if (live && setup_ready) begin
             burst_q <= BURST_RUN;
-          end else if (bind_free && !(live && bind_granted)) begin
+          end else if (bind_ended && !(live && bind_granted)) begin
             burst_q <= header_last_q ? BURST_IDLE : BURST_DRAIN;
           end
         end
@@ -270,7 +270,7 @@ module hk_demap
     end else begin
       if (hold_q == HOLD_FREE && burst_q == BURST_RESPONSE && tag.rsp_valid && tag.rsp_hit) begin
         bind_owed_q <= 1'b1;
-      end else if (bind_free || (bind_ack && !binding.ack_err)) begin
+      end else if (bind_answer) begin
         bind_owed_q <= 1'b0;
       end
 
@@ -387,7 +387,7 @@ module hk_demap
   assign llr.last = out_last;
   assign pop = llr.valid && llr.ready;
 
-  // events; a kill turns any owed event into a release, which waits for the slot request
+  // events; a kill turns any owed event into a release, which waits for the slot answer
   always_comb begin
     evt_data = '0;
     evt_data.handle = handle_q;

@@ -119,6 +119,7 @@ module hk_softbuf
       .bind_req_new_data(binding.req_new_data),
       .bind_ack_valid(binding.ack_valid),
       .bind_ack_handle(binding.ack_handle),
+      .bind_ack_dropped(binding.ack_dropped),
       .bind_ack_slot(binding.ack_slot),
       .bind_ack_err(binding.ack_err),
       .bind_ack_status(binding.ack_status),

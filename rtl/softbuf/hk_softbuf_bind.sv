@@ -16,6 +16,7 @@ module hk_softbuf_bind
     input  logic                 bind_req_new_data,
     output logic                 bind_ack_valid,
     output handle_t              bind_ack_handle,
+    output logic                 bind_ack_dropped,
     output logic    [SLOT_W-1:0] bind_ack_slot,
     output logic                 bind_ack_err,
     output status_e              bind_ack_status,
@@ -171,10 +172,12 @@ module hk_softbuf_bind
   assign ctx_req_valid = rst_n && bind_busy_q && !bind_ctx_sent_q && !bind_kill;
   assign ctx_req_handle = bind_handle_q;
 
-  assign bind_ack_valid = op_bind;
+  // a dropped request is answered too, so that its requester can let the job go
+  assign bind_ack_valid = op_bind || op_drop;
   assign bind_ack_handle = bind_handle_q;
+  assign bind_ack_dropped = op_drop;
   assign bind_ack_slot = bind_slot;
-  assign bind_ack_err = bind_lost;
+  assign bind_ack_err = bind_lost && !bind_kill;
   assign bind_ack_status = bind_fill_err_q ? ST_AXI_ERR : bind_lost ? ST_BUF_LOST : ST_OK;
 
 endmodule

@@ -30,6 +30,7 @@ module hk_demap_lint
     output logic                    bind_req_new_data,
     input  logic                    bind_ack_valid,
     input  handle_t                 bind_ack_handle,
+    input  logic                    bind_ack_dropped,
     input  logic    [SB_SLOT_W-1:0] bind_ack_slot,
     input  logic                    bind_ack_err,
     input  status_e                 bind_ack_status,
@@ -95,6 +96,7 @@ module hk_demap_lint
   assign bind_req_new_data = bind_bus.req_new_data;
   assign bind_bus.ack_valid = bind_ack_valid;
   assign bind_bus.ack_handle = bind_ack_handle;
+  assign bind_bus.ack_dropped = bind_ack_dropped;
   assign bind_bus.ack_slot = bind_ack_slot;
   assign bind_bus.ack_err = bind_ack_err;
   assign bind_bus.ack_status = bind_ack_status;

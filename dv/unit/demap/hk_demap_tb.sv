@@ -75,6 +75,7 @@ module hk_demap_tb;
   int drops_seen;
   int drops_expected;
   int lookups;
+  longint kill_release_max;
   hk_demap_model model;
   hk_code_model code;
   hk_channel_model channel;
@@ -481,20 +482,29 @@ module hk_demap_tb;
     if (ctx_wait >= 0) ctx_wait--;
     ctx_bus.req_ready = ctx_wait < 0 && chance(ctx_ready_pct);
 
-    // slot binding; a killed job gets no answer, as in hk_softbuf
+    // Slot binding. Every request is answered once. A killed job's request is mostly dropped,
+    // and sometimes bound, as when the kill reaches the soft buffer after its decision. The port
+    // is also ready while a request is open, because the demapper must not take the ready for
+    // the end of its request.
     bind_bus.ack_valid = 1'b0;
     bind_bus.ack_handle = handle_t'($urandom);
+    bind_bus.ack_dropped = 1'($urandom_range(1));
     bind_bus.ack_slot = SB_SLOT_W'($urandom);
     bind_bus.ack_err = 1'($urandom_range(1));
     bind_bus.ack_status = ST_OK;
-    if (bind_wait == 0 && !kill_vec[bind_handle] && by_handle[bind_handle] != null) begin
-      bind_bus.ack_valid  = 1'b1;
-      bind_bus.ack_handle = bind_handle;
-      bind_bus.ack_err    = by_handle[bind_handle].ack_err;
-      bind_bus.ack_status = by_handle[bind_handle].ack_err ? ST_BUF_LOST : ST_OK;
+    if (bind_wait == 0) begin
+      bind_bus.ack_valid   = 1'b1;
+      bind_bus.ack_handle  = bind_handle;
+      bind_bus.ack_dropped = kill_vec[bind_handle] && chance(75);
+      if (bind_bus.ack_dropped) begin
+        bind_bus.ack_err = 1'b0;
+      end else begin
+        bind_bus.ack_err = by_handle[bind_handle] != null && by_handle[bind_handle].ack_err;
+        bind_bus.ack_status = bind_bus.ack_err ? ST_BUF_LOST : ST_OK;
+      end
     end
     if (bind_wait >= 0) bind_wait--;
-    bind_bus.req_ready = bind_wait < 0 && chance(bind_ready_pct);
+    bind_bus.req_ready = bind_wait < 0 ? chance(bind_ready_pct) : chance(bind_ready_pct / 2);
 
     llr_bus.ready = chance(llr_ready_pct);
   end
@@ -545,19 +555,33 @@ module hk_demap_tb;
       check(bind_bus.req_proc == proc_t'(j.cfg.proc) && bind_bus.req_new_data == j.cfg.new_data[0],
             $sformatf("slot request fields of %s", j.describe()));
     end
+    check(!bind_open, $sformatf(
+          "slot request of handle %0d before the answer to handle %0d",
+          bind_bus.req_handle,
+          bind_handle
+          ));
     if (j != null) j.slot_asked = 1;
     bind_handle = bind_bus.req_handle;
     bind_wait   = rand_range(0, bind_delay_max - 1);
     bind_open   = 1;
   endtask
 
+  // the answer ends the request, whatever it says
   task automatic take_ack();
     demap_job j;
+    bind_open = 0;
     j = by_handle[bind_bus.ack_handle];
-    if (j == null) return;
+    if (j == null) begin
+      fail($sformatf("slot answer for free handle %0d", bind_bus.ack_handle));
+      return;
+    end
+    j.slot_answer_edge = cycle;
+    if (bind_bus.ack_dropped) begin
+      hit("dropped slot request");
+      return;
+    end
+    if (kill_vec[j.handle]) hit("slot bound after the kill");
     j.slot = int'(bind_bus.ack_slot);
-    // a failed slot is answered, but the request ends only when the port is ready again
-    if (!bind_bus.ack_err) j.slot_answer_edge = cycle;
     if (bind_bus.ack_err) hit("slot failure");
     // the job queue kills a job whose slot failed
     if (bind_bus.ack_err && kill_at[j.handle] < 0) kill_at[j.handle] = cycle + rand_range(1, 3);
@@ -645,12 +669,14 @@ module hk_demap_tb;
       end
       EVT_RELEASED: begin
         longint since;
-        // A job bound at the lookup is released only once the soft buffer has answered or
-        // dropped its slot request, so that the soft buffer can invalidate the image.
+        // A job bound at the lookup is released only after the soft buffer has answered its
+        // slot request, a drop included, so that the soft buffer can invalidate the image.
         since = j.kill_edge > j.hit_edge ? j.kill_edge : j.hit_edge;
         if (j.slot_answer_edge > since) since = j.slot_answer_edge;
-        check(!j.bound || (j.slot_asked && j.slot_answer_edge >= 0), $sformatf(
-              "release before the slot request of %s was answered", j.describe()));
+        check(!j.bound || (j.slot_asked && j.slot_answer_edge >= 0 && j.slot_answer_edge < cycle),
+              $sformatf("release before the slot request of %s was answered", j.describe()));
+        if (j.bound && cycle - j.kill_edge > kill_release_max)
+          kill_release_max = cycle - j.kill_edge;
         check(j.killed && cycle - since <= RELEASE_LIMIT, $sformatf(
               "release %0d cycles after the kill or the slot answer (kill %0d, hit %0d, answer %0d) of %s",
               cycle - since, j.kill_edge, j.hit_edge, j.slot_answer_edge, j.describe()));
@@ -696,14 +722,9 @@ module hk_demap_tb;
       end
       if (tag_bus.lookup_valid && tag_bus.lookup_ready) take_lookup();
       if (ctx_bus.req_valid && ctx_bus.req_ready) take_ctx();
-      // The soft buffer takes one request at a time and drops a killed job's request without an
-      // ack, so a request has ended when the port is ready again.
-      if (bind_open && bind_bus.req_ready && by_handle[bind_handle] != null &&
-          by_handle[bind_handle].slot_answer_edge < 0)
-        by_handle[bind_handle].slot_answer_edge = cycle;
-      if (bind_open && bind_bus.req_ready) bind_open = 0;
-      if (bind_bus.req_valid && bind_bus.req_ready) take_bind();
+      if (bind_open && bind_bus.req_ready) hit("ready with a request open");
       if (bind_bus.ack_valid) take_ack();
+      if (bind_bus.req_valid && bind_bus.req_ready) take_bind();
       if (llr_bus.valid && !llr_bus.ready) hit("LLR stall");
       if (s_axis_tvalid && !s_axis_tready && u_demap.burst_q == 3'd6) hit("symbol stall");
       if (llr_bus.valid) begin
@@ -1006,7 +1027,7 @@ module hk_demap_tb;
   endtask
 
   task automatic report_reach(bit required);
-    string names[17] = '{
+    string names[20] = '{
         "kill in response",
         "kill in context request",
         "kill in context wait",
@@ -1018,6 +1039,9 @@ module hk_demap_tb;
         "kill with the pass owed",
         "header-only hit",
         "slot failure",
+        "dropped slot request",
+        "slot bound after the kill",
+        "ready with a request open",
         "short burst",
         "long burst",
         "tag miss",
@@ -1063,6 +1087,7 @@ module hk_demap_tb;
     errors = 0;
     checks = 0;
     cycle = 0;
+    kill_release_max = 0;
     rst_n = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
@@ -1092,6 +1117,8 @@ module hk_demap_tb;
     if (tests == "all" || tests == "random") test_random(count * 2);
 
     report_reach(tests == "all");
+    $display("longest time from the kill to the release of a bound job: %0d cycles",
+             kill_release_max);
     $display(
         "hk_demap_tb LLR_W %0d: %0d jobs, %0d LLRs compared, %0d saturated, %0d checks, %0d errors",
         LLR_W, job_ids, llr_checked, saturated_checked, checks, errors);

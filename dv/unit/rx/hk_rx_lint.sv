@@ -26,6 +26,7 @@ module hk_rx_lint
     input  logic                    bind_req_new_data,
     output logic                    bind_ack_valid,
     output handle_t                 bind_ack_handle,
+    output logic                    bind_ack_dropped,
     output logic    [SB_SLOT_W-1:0] bind_ack_slot,
     output logic                    bind_ack_err,
     output status_e                 bind_ack_status,
@@ -164,6 +165,7 @@ module hk_rx_lint
   assign bind_bus.req_new_data = bind_req_new_data;
   assign bind_ack_valid = bind_bus.ack_valid;
   assign bind_ack_handle = bind_bus.ack_handle;
+  assign bind_ack_dropped = bind_bus.ack_dropped;
   assign bind_ack_slot = bind_bus.ack_slot;
   assign bind_ack_err = bind_bus.ack_err;
   assign bind_ack_status = bind_bus.ack_status;

@@ -831,6 +831,7 @@ module hk_rx_tb;
   // demapper side: bind, then one beat per symbol
   task automatic run_burst(rx_job j);
     bit killed_now;
+    bit answered;
     int qm;
     if (j.killed) begin
       j.demap_done = 1;
@@ -856,9 +857,19 @@ module hk_rx_tb;
     bind_bus.req_valid = 1'b0;
     if (j.kill_at_bind) kill_job(j);
     if (j.kill_after_bind >= 0) kill_later(j, j.kill_after_bind);
-    while (rst_n && !j.killed) begin
+
+    // The request ends with its answer, also when the soft buffer drops it, and only then does
+    // the demapper let the job go.
+    answered = 0;
+    while (rst_n && !answered) begin
       @(posedge clk);
-      if (bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(j.handle)) break;
+      answered = bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(j.handle);
+    end
+    if (answered && bind_bus.ack_dropped) begin
+      check(j.killed && !bind_bus.ack_err, $sformatf(
+            "job %0d: slot request dropped, killed %0d, error %0d", j.id, j.killed,
+            bind_bus.ack_err));
+      j.ack_dropped = 1;
     end
     if (!rst_n || j.killed) begin
       @(negedge clk);
@@ -1520,7 +1531,8 @@ module hk_rx_tb;
     j.kill_at_bind = 1;
     jobs.push_back(j);
     run_jobs(jobs, 10000);
-    check(j.killed && j.finished && !j.rm_passed && !j.rm_released, "kill at bind");
+    check(j.killed && j.finished && !j.rm_passed && !j.rm_released && j.ack_dropped,
+          "kill at bind");
     jobs = {};
     run_one(make_job(retx_cfg(c, 2 * 300, 70, 0), 0));
 
@@ -2329,6 +2341,7 @@ module hk_rx_tb;
     REACH_KILL_AT_PREFETCH,
     REACH_KILL_AT_BIND,
     REACH_KILL_AT_BIND_FILL,
+    REACH_BIND_DROP,
     REACH_COUNT
   } reach_e;
 
@@ -2382,6 +2395,7 @@ module hk_rx_tb;
         reach[REACH_KILL_AT_BIND]++;
       if (u_softbuf.u_ctrl.op_bind_fill && kill_vec[u_softbuf.u_ctrl.bind_handle_q])
         reach[REACH_KILL_AT_BIND_FILL]++;
+      if (bind_bus.ack_valid && bind_bus.ack_dropped) reach[REACH_BIND_DROP]++;
       if (u_ratematch.u_cmb.state_q == 3'd2 && u_ratematch.u_cmb.killed) ctx_kills++;
     end
   end

@@ -26,6 +26,7 @@ package hk_rx_tb_pkg;
     bit bound;
     bit acked;
     bit ack_err;
+    bit ack_dropped;
     bit demap_done;
     bit loaded;
     bit finished;

@@ -171,7 +171,8 @@ module hk_sb_tb;
     @(negedge clk);
     bind_bus.req_valid = 1'b0;
     do @(posedge clk); while (!bind_bus.ack_valid);
-    check(!bind_bus.ack_err && bind_bus.ack_handle == handle_t'(handle), "bind ack");
+    check(!bind_bus.ack_dropped && !bind_bus.ack_err && bind_bus.ack_handle == handle_t'(handle),
+          "bind ack");
     slot = int'(bind_bus.ack_slot);
   endtask
 
@@ -490,8 +491,8 @@ module hk_sb_tb;
   endtask
 
   // a bind request that may meet the kill of its job in its handshake cycle
-  task automatic bind_request(int handle, int proc, bit new_data, bit killed, output bit acked,
-                              output bit err, output status_e status);
+  task automatic bind_request(int handle, int proc, bit new_data, bit killed, output int answers,
+                              output bit dropped, output bit err, output status_e status);
     @(negedge clk);
     bind_bus.req_valid = 1'b1;
     bind_bus.req_handle = handle_t'(handle);
@@ -501,11 +502,12 @@ module hk_sb_tb;
     do @(posedge clk); while (!bind_bus.req_ready);
     @(negedge clk);
     bind_bus.req_valid = 1'b0;
-    acked = 1'b0;
+    answers = 0;
     repeat (20) begin
       @(posedge clk);
       if (bind_bus.ack_valid && bind_bus.ack_handle == handle_t'(handle)) begin
-        acked = 1'b1;
+        answers++;
+        dropped = bind_bus.ack_dropped;
         err = bind_bus.ack_err;
         status = bind_bus.ack_status;
       end
@@ -517,7 +519,8 @@ module hk_sb_tb;
   // the process must still end with BUF_LOST.
   task automatic test_lost_abort();
     int slot;
-    bit acked;
+    int answers;
+    bit dropped;
     bit err;
     status_e status;
 
@@ -538,17 +541,24 @@ module hk_sb_tb;
           "process 1 lost by a failed spill");
     spill_fail = 1'b0;
 
-    // the aborted retransmission gets no answer and is let go
-    bind_request(10, 1, 1'b0, 1'b1, acked, err, status);
-    check(!acked, "no answer for the aborted retransmission");
-    check(count_events(EVT_TAKE, 10) == 0, "aborted retransmission not taken");
+    // the aborted retransmission is answered once, as dropped, and is let go
+    bind_request(10, 1, 1'b0, 1'b1, answers, dropped, err, status);
+    check(answers == 1 && dropped && !err, $sformatf(
+          "aborted retransmission answered as dropped (%0d answers, dropped %0d, error %0d)",
+          answers,
+          dropped,
+          err
+          ));
+    check(count_events(EVT_TAKE, 10) == 0 && count_events(EVT_ERROR, 10) == 0,
+          "aborted retransmission neither taken nor failed");
     @(negedge clk);
     kill_mask[10] = 1'b0;
 
-    bind_request(11, 1, 1'b0, 1'b0, acked, err, status);
-    check(acked && err && status == ST_BUF_LOST, $sformatf(
-          "next retransmission of the lost process ends with BUF_LOST (answer %0d, error %0d, %s)",
-          acked,
+    bind_request(11, 1, 1'b0, 1'b0, answers, dropped, err, status);
+    check(answers == 1 && !dropped && err && status == ST_BUF_LOST, $sformatf(
+          "next retransmission ends with BUF_LOST (%0d answers, dropped %0d, error %0d, %s)",
+          answers,
+          dropped,
           err,
           status.name()
           ));
