@@ -16,6 +16,7 @@ module hk_softbuf_bind
     input  logic                 bind_req_new_data,
     output logic                 bind_ack_valid,
     output handle_t              bind_ack_handle,
+    output logic                 bind_ack_dropped,
     output logic    [SLOT_W-1:0] bind_ack_slot,
     output logic                 bind_ack_err,
     output status_e              bind_ack_status,
@@ -51,6 +52,7 @@ module hk_softbuf_bind
     input logic        [JOB_SLOTS-1:0] kill,
 
     // decision
+    output logic              bind_retx_lost,
     output logic              bind_lost,
     output logic              bind_resident,
     output logic [SLOT_W-1:0] bind_slot,
@@ -82,7 +84,8 @@ module hk_softbuf_bind
 
   // a retransmission waits while its image is being spilled or refilled
   always_comb begin
-    bind_lost = bind_fill_err_q || (!bind_new_q && proc_state == PROC_LOST);
+    bind_retx_lost = !bind_new_q && proc_state == PROC_LOST;
+    bind_lost = bind_fill_err_q || bind_retx_lost;
     bind_resident = proc_state == PROC_RESIDENT;
     bind_spilled = !bind_new_q && proc_state == PROC_SPILLED;
     bind_hold = proc_state == PROC_FILLING || (!bind_new_q && proc_state == PROC_SPILLING);
@@ -169,10 +172,12 @@ module hk_softbuf_bind
   assign ctx_req_valid = rst_n && bind_busy_q && !bind_ctx_sent_q && !bind_kill;
   assign ctx_req_handle = bind_handle_q;
 
-  assign bind_ack_valid = op_bind;
+  // a dropped request is answered too, so that its requester can let the job go
+  assign bind_ack_valid = op_bind || op_drop;
   assign bind_ack_handle = bind_handle_q;
+  assign bind_ack_dropped = op_drop;
   assign bind_ack_slot = bind_slot;
-  assign bind_ack_err = bind_lost;
+  assign bind_ack_err = bind_lost && !bind_kill;
   assign bind_ack_status = bind_fill_err_q ? ST_AXI_ERR : bind_lost ? ST_BUF_LOST : ST_OK;
 
 endmodule
