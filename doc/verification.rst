@@ -2017,12 +2017,6 @@ nothing beyond its README line.
        answer. No job of the same process can be posted in that time.
    * - ECC_CORR of a killed job
      - This holds for the record of an ABORTED or any other killed job.
-   * - End of a dropped slot request
-     - The soft buffer drops a killed job's slot request without an ack, and
-       hk_demap releases the job only once ``req_ready`` has returned. The
-       rule of one request at a time is stated in ``hk_bind_if`` and held by
-       ``a_request_before_release``; a soft buffer that took a second request
-       before ending the first would break it.
    * - Soft buffer checks without a test that reaches them
      - Only the clean-word half of ``a_inject_ld`` and ``a_inject_fill`` has
        been seen to fire on a planted fault. The two recency rules are

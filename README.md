@@ -200,7 +200,6 @@ detail).
 | ECC_ERR of a late combine read | a double-bit error read just before a slot's end would get no ECC_ERR event; the load pass rules this out in the block, but no assertion holds it |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
 | ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so its record can count fewer corrected words than the job met |
-| End of a dropped slot request | hk_demap takes the return of `req_ready` as the end of a killed job's dropped request, which holds while the soft buffer serves one request at a time |
 | Soft buffer checks without a test that reaches them | no test arms ECC injection in the cycle of a scrub or refill write, or makes the two recency rules pick different spill victims |
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
 | ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories; `a_ecc_from_memory_units` checks that no other unit reports one |
