@@ -681,7 +681,8 @@ Descriptors are validated one at a time in fetch order. A decode job is
 posted 17 cycles after the last R beat of its descriptor read (the cycle in
 which ``m_axi_rvalid``, ``m_axi_rready`` and ``m_axi_rlast`` are high) when the
 descriptor fetched before it was posted or ended at least 9 cycles earlier, and
-later otherwise.
+later otherwise. A job posted in cycle P is found by a tag lookup, and by the
+DUP_TAG and PROC_BUSY checks of later descriptors, from cycle P + 1 on.
 
 A decode job that stays posted without a matching burst header ends with status
 NO_BURST. With P the cycle in which the job was posted and T the value of
@@ -755,8 +756,9 @@ The recorded status uses the same cut-off. A job of the ring whose status is
 recorded in cycle a or earlier keeps that status. Every other job of the ring
 ends ABORTED, also when validation or a unit ends it in cycle a + 1 or later,
 before the abort has reached it. A status is recorded in the cycle in which the
-job ends, which for a descriptor that fails validation or whose read fails is
-the cycle in which it would otherwise have been posted.
+job ends, which for a descriptor that fails validation, ends with DUP_TAG or
+PROC_BUSY, or whose read fails is the cycle in which it would otherwise have
+been posted.
 
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job

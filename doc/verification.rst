@@ -529,6 +529,19 @@ their cases as three tests each.
        stored process, followed by a further retransmission of the same
        process that shows whether the image was kept (burst never bound) or
        invalidated (burst bound)
+   * - ``top_abort_dup_window``
+     - a job of ring 1 with the tag of a posted job of ring 0, posted in every
+       cycle from 3 before to 3 after ring 0's ABORT write, one run per
+       offset: DUP_TAG at offsets up to 0, and from +1 a posted job that binds
+       its burst and decodes as the model gives it, with ring 0's job ABORTED
+       within 2,000 cycles and one record per job
+   * - ``top_abort_post_window``
+     - a valid job of the aborting ring posted in the cycle of the ABORT write
+       or up to 3 cycles after it ends ABORTED, and a burst with its tag is
+       dropped and counted while a later job of another ring with that tag
+       decodes; a descriptor of the ring that fails validation, ending from 3
+       cycles before to 3 after the write, keeps INVALID up to offset 0 and
+       ends ABORTED from +1
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
@@ -1998,11 +2011,6 @@ nothing beyond its README line.
        ``top_abort_retx_window`` and ``top_expiry_burst_window`` sweep kills
        around a burst header and pass, but their killed jobs' records come 12
        or more cycles after the kill.
-   * - Abort cut-off without a test
-     - The cases are the DUP_TAG check of a job of another ring posted in the
-       cycle of an ABORT write, and a job of the aborting ring posted after
-       the write. They follow the cut-off of the specification in the RTL and
-       in ``a_dup_until_abort`` and ``a_abort_leaves_lookup``.
    * - Late CRC pass of an aborted job
      - A decode job whose decoder reports a passing CRC after its ring's
        abort write is recorded ABORTED with CRC_OK 0.

@@ -195,7 +195,6 @@ detail).
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the fix of design-review row R10 is tested at the unit level only; no top-level test lifts a kill before the context answer |
-| Abort cut-off without a test | jobs posted around an ABORT write follow the specified cut-off in the RTL and its assertions, but no test places such a job at the write |
 | Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros; read in the RTL and seen in the job queue bench only |
 | ECC_ERR of a late combine read | a double-bit error read just before a slot's end would get no ECC_ERR event; the load pass rules this out in the block, but no assertion holds it |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
