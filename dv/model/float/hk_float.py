@@ -1,9 +1,18 @@
 """Floating-point turbo code reference: the code definition of the interface
-specification with exact log-MAP decoding over the whole block."""
+specification with exact log-MAP decoding over the whole block.
+
+With db = 1 the constituent codes are double-binary (the DB code of the
+architecture's later work): couples (a_i, b_i) = (u_2i, u_2i+1), N = K/2 trellis
+steps of four branches, a couple QPP with optional SWAP, and decoding with either
+bit-level or symbol-level extrinsic exchange."""
 
 import numpy as np
 
 FILLER_LLR = 1.0e3
+
+# extrinsic exchange of DB decoding; the first two keep one value per bit
+BIT_EXCHANGES = ("bit", "bit-marginal")
+EXCHANGES = BIT_EXCHANGES + ("symbol",)
 
 
 def xor_bits(value):
@@ -34,8 +43,9 @@ class Code:
 
     def __init__(self, k, nu=3, fb=0b1011, ff=0b1101, term=1, f1=31, f2=64, filler=0,
                  crc_len=24, crc_poly=0x864CFB, e=None, k0=0, modulation=0, rr=128,
-                 amp=512, labels=None, perm=None):
+                 amp=512, labels=None, perm=None, db=0, fb2=None, fy=None, fw=None, swap=0):
         self.k = k
+        self.db = db
         self.nu = nu
         self.fb = fb
         self.ff = ff
@@ -53,14 +63,19 @@ class Code:
         self.points = 1 << self.qm
         self.labels = list(range(16)) if labels is None else list(labels)
         self.perm = list(range(32)) if perm is None else list(perm)
-        self.tail_len = (4 * nu + 2) // 3 if term else 0
+        # tail bits of both encoders: 4 nu, or 8 ceil(nu / 2) for DB codes
+        self.tail_bits = 8 * ((nu + 1) // 2) if db else 4 * nu
+        self.tail_len = (self.tail_bits + 2) // 3 if term else 0
         self.stream_len = k + self.tail_len
         self.rows = 8 * ((self.stream_len + 255) // 256)
         self.ncb = 96 * self.rows
         self.e = self.nonnull_count() if e is None else e
+        self.states = 1 << nu
+        if db:
+            self._init_db(fb2, fy, fw, swap)
+            return
         steps = np.arange(k, dtype=np.int64)
         self.pi = (f1 * steps + f2 * steps * steps) % k
-        self.states = 1 << nu
         mask = self.states - 1
         self.next_state = np.zeros((self.states, 2), dtype=np.int64)
         self.parity = np.zeros((self.states, 2), dtype=np.int64)
@@ -86,7 +101,7 @@ class Code:
     def is_null(self, s, n):
         if n < self.k:
             return s < 2 and n < self.filler
-        return 3 * (n - self.k) + s >= 4 * self.nu
+        return 3 * (n - self.k) + s >= self.tail_bits
 
     def nonnull_count(self):
         return sum(not self.is_null(s, n) for s in range(3) for n in range(self.stream_len))
@@ -99,6 +114,9 @@ class Code:
         return np.array([0] * self.filler + payload + crc_bits, dtype=np.int64)
 
     def encode(self, u):
+        if self.db:
+            return list(self.encode_batch(np.asarray(u, dtype=np.int64)[None, :])[0])
+
         def run(bits):
             state = 0
             parity = []
@@ -217,7 +235,7 @@ class Code:
         ls = streams[:, 0, :self.k]
         lp1 = streams[:, 1, :self.k]
         lp2 = streams[:, 2, :self.k]
-        lt = np.zeros((batch, 4 * self.nu if self.term else 0))
+        lt = np.zeros((batch, self.tail_bits if self.term else 0))
         for m in range(lt.shape[1]):
             lt[:, m] = streams[:, m % 3, self.k + m // 3]
         return ls, lp1, lp2, lt
@@ -289,9 +307,14 @@ class Code:
         extrinsic = (metric[:, :, 0] - metric[:, :, 1]).T
         return extrinsic, a_value + extrinsic
 
-    def decode(self, ls, lp1, lp2, lt, max_half=16, stop_crc=True, stop_stab=False, scale=1.0):
+    def decode(self, ls, lp1, lp2, lt, max_half=16, stop_crc=True, stop_stab=False, scale=1.0,
+               exchange="bit"):
         """Turbo decoding of a batch; returns hard decisions [B, K] and
-        half-iterations used per frame."""
+        half-iterations used per frame. exchange (one of EXCHANGES, see half_db)
+        applies to DB codes only."""
+        if self.db:
+            return self._decode_db(ls, lp1, lp2, lt, max_half, stop_crc, stop_stab, scale,
+                                   exchange)
         batch = ls.shape[0]
         ext_a = np.zeros((batch, self.k))
         ext_b = np.zeros((batch, self.k))
@@ -333,6 +356,8 @@ class Code:
 
     def encode_batch(self, blocks):
         """Streams [B, 3, D] of a batch of K-bit blocks, -1 at null positions."""
+        if self.db:
+            return self._encode_batch_db(blocks)
         batch = blocks.shape[0]
         mask = self.states - 1
 
@@ -375,6 +400,248 @@ class Code:
         return self.transmit(self.circular(streams))[0]
 
 
+    # double-binary codes
+
+    def _init_db(self, fb2, fy, fw, swap):
+        """Tables of the DB code. Couple value u = 2a + b indexes the four branches."""
+        nu = self.nu
+        assert self.k % 2 == 0 and nu >= 2 and fy is not None and fw is not None
+        self.fb2 = self.fb if fb2 is None else fb2
+        self.fy = fy
+        self.fw = fw
+        self.swap = swap
+        self.couples = self.k // 2
+        self.tail_steps = (nu + 1) // 2 if self.term else 0
+        couples = np.arange(self.couples, dtype=np.int64)
+        self.pic = (self.f1 * couples + self.f2 * couples * couples) % self.couples
+        # couples of encoder 2 whose a and b are exchanged
+        self.swapped = (couples % 2 == 1) & bool(swap)
+        # bit k of encoder 2's input is u[pi[k]]
+        self.pi = np.empty(self.k, dtype=np.int64)
+        self.pi[0::2] = 2 * self.pic + self.swapped
+        self.pi[1::2] = 2 * self.pic + 1 - self.swapped
+        # decoder 2's couple value index u reads natural couple pic[i] at value sym_map[i, u]
+        self.sym_map = np.tile(np.arange(4, dtype=np.int64), (self.couples, 1))
+        self.sym_map[self.swapped] = [0, 2, 1, 3]
+        states = self.states
+        self.db_next = np.zeros((states, 4), dtype=np.int64)
+        self.db_labels = np.zeros((states, 4, 4), dtype=np.int64)
+        for s in range(states):
+            for u in range(4):
+                self.db_next[s, u], self.db_labels[s, u] = self.db_step(s, u >> 1, u & 1)
+        self.db_prev_state = np.zeros((states, 4), dtype=np.int64)
+        self.db_prev_input = np.zeros((states, 4), dtype=np.int64)
+        count = np.zeros(states, dtype=np.int64)
+        for s in range(states):
+            for u in range(4):
+                target = self.db_next[s, u]
+                self.db_prev_state[target, count[target]] = s
+                self.db_prev_input[target, count[target]] = u
+                count[target] += 1
+        assert np.all(count == 4)
+        # tail steps shift in d1 = d2 = 0
+        mask = states - 1
+        self.tail_input = np.array([2 * xor_bits(self.fb & s & mask)
+                                    + xor_bits(self.fb2 & (s >> 1) & mask)
+                                    for s in range(states)], dtype=np.int64)
+        self.tail_next = self.db_next[np.arange(states), self.tail_input]
+        assert np.array_equal(self.tail_next, np.arange(states) >> 2)
+
+    def db_step(self, s, a, b):
+        """One DB step from state s with couple (a, b): next state and (a, b, y, w).
+        d1 is shifted in first, then d2; y and w are parities of FY and FW over the
+        nu + 2 bits (d2, d1, s), d2 the most significant."""
+        nu = self.nu
+        mask = self.states - 1
+        d1 = a ^ xor_bits(self.fb & s & mask)
+        s1 = (d1 << (nu - 1)) | (s >> 1)
+        d2 = b ^ xor_bits(self.fb2 & s1 & mask)
+        nxt = (d2 << (nu - 1)) | (s1 >> 1)
+        reg = (d2 << (nu + 1)) | (d1 << nu) | s
+        return nxt, (a, b, xor_bits(self.fy & reg), xor_bits(self.fw & reg))
+
+    def db_run(self, bits):
+        """One DB constituent encoder over a batch of bit sequences [B, K], couple i
+        being (bits[2i], bits[2i + 1]). Returns the parity stream [B, K]
+        (y_0 w_0 y_1 w_1 ...) and the tail [B, 4 ceil(nu / 2)] (a, b, y, w of each
+        tail step), empty when TERM is clear."""
+        batch = bits.shape[0]
+        state = np.zeros(batch, dtype=np.int64)
+        parity = np.empty((batch, self.k), dtype=np.int64)
+        value = 2 * bits[:, 0::2] + bits[:, 1::2]
+        for i in range(self.couples):
+            labels = self.db_labels[state, value[:, i]]
+            parity[:, 2 * i] = labels[:, 2]
+            parity[:, 2 * i + 1] = labels[:, 3]
+            state = self.db_next[state, value[:, i]]
+        tail = [np.zeros((batch, 0), dtype=np.int64)]
+        for _ in range(self.tail_steps):
+            u = self.tail_input[state]
+            tail.append(self.db_labels[state, u])
+            state = self.db_next[state, u]
+        assert not self.term or np.all(state == 0)
+        return parity, np.concatenate(tail, axis=1)
+
+    def _encode_batch_db(self, blocks):
+        batch = blocks.shape[0]
+        parity1, tail1 = self.db_run(blocks)
+        parity2, tail2 = self.db_run(blocks[:, self.pi])
+        tail = np.concatenate([tail1, tail2], axis=1)
+        streams = np.full((batch, 3, self.stream_len), -1, dtype=np.int64)
+        streams[:, 0, :self.k] = blocks
+        streams[:, 1, :self.k] = parity1
+        streams[:, 2, :self.k] = parity2
+        streams[:, 0:2, :self.filler] = -1
+        for m in range(tail.shape[1]):
+            streams[:, m % 3, self.k + m // 3] = tail[:, m]
+        return streams
+
+    def map_decode_db(self, sys_a, sys_b, sym_in, ly, lw, tail):
+        """Exact log-MAP over the couple trellis of a batch. sys_a and sys_b [B, N]
+        are the bit terms A of a and b, ly and lw [B, N] the parity LLRs, sym_in
+        [B, N, 4] the symbol a priori log-ratios log P(00)/P(u) (0 at u = 00) or
+        None, tail [B, 4 ceil(nu / 2)] the tail LLRs. Returns the couple metrics
+        M(u) [B, N, 4], each step up to an offset."""
+        batch, steps = sys_a.shape
+        states = self.states
+        zero = (self.db_labels == 0).astype(float)
+        value_zero = zero[0, :, :2]
+        sys_term = (sys_a.T[:, :, None] * value_zero[:, 0]
+                    + sys_b.T[:, :, None] * value_zero[:, 1])
+        if sym_in is not None:
+            sys_term = sys_term - sym_in.transpose(1, 0, 2)
+        gamma = (sys_term[:, :, None, :] + ly.T[:, :, None, None] * zero[:, :, 2]
+                 + lw.T[:, :, None, None] * zero[:, :, 3])
+        gamma_in = gamma[:, :, self.db_prev_state, self.db_prev_input]
+
+        alpha = np.empty((steps + 1, batch, states))
+        alpha[0] = -np.inf
+        alpha[0][:, 0] = 0.0
+        for x in range(steps):
+            nxt = logsumexp4(alpha[x][:, self.db_prev_state] + gamma_in[x])
+            alpha[x + 1] = nxt - nxt.max(axis=1, keepdims=True)
+
+        beta = np.empty((steps + 1, batch, states))
+        if self.term:
+            end = np.full((batch, states), -np.inf)
+            end[:, 0] = 0.0
+            tail_zero = zero[np.arange(states), self.tail_input]
+            for j in range(self.tail_steps - 1, -1, -1):
+                end = tail[:, 4 * j:4 * j + 4] @ tail_zero.T + end[:, self.tail_next]
+            beta[steps] = end - end.max(axis=1, keepdims=True)
+        else:
+            beta[steps] = 0.0
+        for x in range(steps - 1, -1, -1):
+            prev = logsumexp4(gamma[x] + beta[x + 1][:, self.db_next])
+            beta[x] = prev - prev.max(axis=1, keepdims=True)
+
+        total = alpha[:steps, :, :, None] + gamma + beta[1:][:, :, self.db_next]
+        return np.logaddexp.reduce(total, axis=2).transpose(1, 0, 2)
+
+    def half_db(self, sys_a, sys_b, ly, lw, tail, prior, exchange):
+        """One DB half-iteration in the decoder's own step order. sys_a, sys_b, ly
+        and lw [B, N] are the channel LLRs of a, b, y and w, tail the decoder's tail
+        LLRs. Returns the extrinsic values and the bit LLRs L [B, K].
+
+        exchange "bit" (the architecture's rule): prior and extrinsic are [B, K]
+        (a_0 b_0 a_1 ...), A = Ls + La per bit and the extrinsic is L - A, so the
+        extrinsic of a still holds A of b.
+        exchange "symbol": prior and extrinsic are [B, N, 4] log-ratios
+        log P(00)/P(u), u = 2a + b, 0 at u = 00.
+        exchange "bit-marginal" (not in the architecture, for comparison): bit
+        memories and branch metrics as "bit", but the extrinsic of each bit is the
+        bit marginal of the symbol extrinsic, the M(u) with the A terms of both
+        bits removed."""
+        if exchange in BIT_EXCHANGES:
+            a_value = sys_a + prior[:, 0::2]
+            b_value = sys_b + prior[:, 1::2]
+            metric = self.map_decode_db(a_value, b_value, None, ly, lw, tail)
+        elif exchange == "symbol":
+            metric = self.map_decode_db(sys_a, sys_b, prior, ly, lw, tail)
+        else:
+            raise ValueError(f"exchange {exchange!r} is none of {EXCHANGES}")
+        llr = np.empty((sys_a.shape[0], self.k))
+        llr[:, 0::2] = (np.logaddexp(metric[..., 0], metric[..., 1])
+                        - np.logaddexp(metric[..., 2], metric[..., 3]))
+        llr[:, 1::2] = (np.logaddexp(metric[..., 0], metric[..., 2])
+                        - np.logaddexp(metric[..., 1], metric[..., 3]))
+        a_zero = np.array([1.0, 1.0, 0.0, 0.0])
+        b_zero = np.array([1.0, 0.0, 1.0, 0.0])
+        if exchange == "bit":
+            extrinsic = np.empty_like(llr)
+            extrinsic[:, 0::2] = llr[:, 0::2] - a_value
+            extrinsic[:, 1::2] = llr[:, 1::2] - b_value
+        elif exchange == "bit-marginal":
+            rest = metric - a_value[..., None] * a_zero - b_value[..., None] * b_zero
+            extrinsic = np.empty_like(llr)
+            extrinsic[:, 0::2] = (np.logaddexp(rest[..., 0], rest[..., 1])
+                                  - np.logaddexp(rest[..., 2], rest[..., 3]))
+            extrinsic[:, 1::2] = (np.logaddexp(rest[..., 0], rest[..., 2])
+                                  - np.logaddexp(rest[..., 1], rest[..., 3]))
+        else:
+            # sys(u) = [a = 0] Ls_a + [b = 0] Ls_b, the channel term of value u
+            sys = sys_a[..., None] * a_zero + sys_b[..., None] * b_zero
+            extrinsic = (metric[..., :1] - metric) + (sys - sys[..., :1]) - prior
+        return extrinsic, llr
+
+    def _decode_db(self, ls, lp1, lp2, lt, max_half, stop_crc, stop_stab, scale, exchange):
+        """Turbo decoding of DB codes, exchange one of EXCHANGES (see half_db)."""
+        batch = ls.shape[0]
+        tail_count = 4 * self.tail_steps
+        tail = lt if self.term else np.zeros((batch, 0))
+        ls2 = ls[:, self.pi]
+        inputs = [(ls[:, 0::2], ls[:, 1::2], lp1[:, 0::2], lp1[:, 1::2], tail[:, :tail_count]),
+                  (ls2[:, 0::2], ls2[:, 1::2], lp2[:, 0::2], lp2[:, 1::2],
+                   tail[:, tail_count:2 * tail_count])]
+        shape = (batch, self.k) if exchange in BIT_EXCHANGES else (batch, self.couples, 4)
+        # ext[0] is read by decoder 1 (A), ext[1] by decoder 2 (B), both in natural order
+        ext = [np.zeros(shape), np.zeros(shape)]
+        hd_out = np.zeros((batch, self.k), dtype=np.int64)
+        half_out = np.zeros(batch, dtype=np.int64)
+        done = np.zeros(batch, dtype=bool)
+        previous = None
+        matrix = self.crc_matrix()
+        for h in range(1, max_half + 1):
+            live = ~done
+            rows = np.flatnonzero(live)
+            d = 0 if h % 2 == 1 else 1
+            prior = ext[d][live]
+            if d == 1:
+                prior = (prior[:, self.pi] if exchange in BIT_EXCHANGES
+                         else prior[:, self.pic[:, None], self.sym_map])
+            extrinsic, llr = self.half_db(*[v[live] for v in inputs[d]], prior, exchange)
+            hd_live = np.zeros((rows.size, self.k), dtype=np.int64)
+            if d == 0:
+                ext[1][rows] = scale * extrinsic
+                hd_live[:] = llr < 0
+            else:
+                if exchange in BIT_EXCHANGES:
+                    ext[0][rows[:, None], self.pi[None, :]] = scale * extrinsic
+                else:
+                    ext[0][rows[:, None, None], self.pic[None, :, None],
+                           self.sym_map[None]] = scale * extrinsic
+                hd_live[:, self.pi] = llr < 0
+            hd = np.zeros((batch, self.k), dtype=np.int64)
+            hd[live] = hd_live
+            crc_ok = self.crc_ok(hd, matrix)
+            stable = (np.all(hd == previous, axis=1) if previous is not None
+                      else np.zeros(batch, dtype=bool))
+            stop = live & ((stop_crc & crc_ok) | (stop_stab & stable) | (h == max_half))
+            hd_out[stop] = hd[stop]
+            half_out[stop] = h
+            done |= stop
+            previous = hd
+            if done.all():
+                break
+        return hd_out, half_out
+
+
+def logsumexp4(cand):
+    """Jacobian logarithm over the last axis of length 4."""
+    return np.logaddexp(np.logaddexp(cand[..., 0], cand[..., 1]),
+                        np.logaddexp(cand[..., 2], cand[..., 3]))
+
+
 def random_payloads(code, batch, rng):
     return rng.integers(0, 2, size=(batch, code.k - code.filler - code.crc_len))
 
@@ -401,3 +668,40 @@ def simulate_frames(code, batch, ebn0_db, rng, max_half=16, stop_crc=True, stop_
                            stop_stab=stop_stab)
     errors = np.any(hd[:, code.filler:] != blocks[:, code.filler:], axis=1)
     return int(errors.sum()), half
+
+
+def channel_images(code, blocks, ebn0_db, rng):
+    """Soft-buffer images [B, Ncb] of a batch of blocks sent over AWGN, with
+    Eb/N0 counting the K - F bits of a block as information bits."""
+    batch = blocks.shape[0]
+    positions = code.positions()
+    slots = code.stream_index()
+    info = code.k - code.filler
+    esn0 = 10.0 ** (ebn0_db / 10.0) * info * code.qm / code.e
+    sigma2 = code.symbol_energy() / (2.0 * esn0)
+    bits = code.encode_batch(blocks).reshape(batch, -1)[:, slots]
+    weights = 1 << np.arange(code.qm - 1, -1, -1)
+    symbols = code.modulate(bits.reshape(batch, -1, code.qm) @ weights)
+    noise = rng.normal(0.0, np.sqrt(sigma2), size=(2,) + symbols.shape)
+    llr = code.demap(symbols + noise[0] + 1j * noise[1], sigma2)
+    image = np.zeros((batch, code.ncb))
+    for b in range(batch):
+        np.add.at(image[b], positions, llr[b])
+    return image
+
+
+def simulate_frames_db(code, batch, ebn0_db, rng, exchanges=("symbol", "bit"), max_half=16,
+                       stop_crc=True, stop_stab=False):
+    """The same frames and noise decoded with each exchange mode of a DB code, a
+    mode being an exchange of EXCHANGES or a pair (exchange, extrinsic scale);
+    returns {mode: (frame errors, half-iterations [B])}."""
+    blocks = np.array([code.make_block(p) for p in random_payloads(code, batch, rng)])
+    loaded = code.load(channel_images(code, blocks, ebn0_db, rng))
+    result = {}
+    for mode in exchanges:
+        name, scale = (mode, 1.0) if isinstance(mode, str) else mode
+        hd, half = code.decode(*loaded, max_half=max_half, stop_crc=stop_crc,
+                               stop_stab=stop_stab, scale=scale, exchange=name)
+        errors = np.any(hd[:, code.filler:] != blocks[:, code.filler:], axis=1)
+        result[mode] = (int(errors.sum()), half)
+    return result

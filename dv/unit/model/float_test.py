@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model", "float"))
+import hk_fer  # noqa: E402
 import hk_float  # noqa: E402
 
 # tutorial Example 1, Table 1: u, state (a_k-1 a_k-2), a_k, next state, x, z
@@ -106,6 +107,208 @@ def test_awgn(rng):
     check("awgn at 2.5 dB decodes every frame", errors == 0)
 
 
+# DB codes: binary polynomials (FB, FF) whose two-step reading is checked, and
+# DB polynomials (FB, FB2, FY, FW) with FB2 != FB for the decoder tests
+BINARY_CODES = ((2, 0b111, 0b101), (3, 0b1011, 0b1101), (4, 0b10011, 0b11101))
+DB_CODES = ((2, 0b111, 0b101, 0b1011, 0b0111), (3, 0b1011, 0b1011, 0b10110, 0b10010),
+            (4, 0b10011, 0b11001, 0b111011, 0b101101))
+
+
+def stream_tail(streams, k, count):
+    return np.stack([streams[:, m % 3, k + m // 3] for m in range(count)], axis=1)
+
+
+def test_db_encoder(rng):
+    """With FB2 = FB, FY = FF and FW = FF << 1 the DB encoder is two steps of the
+    binary encoder: equal streams when the binary encoder 2 reads the DB bit
+    order, and the tail of ceil(nu / 2) steps equal to the binary tail with the
+    missing step of odd nu shifting in zeros."""
+    ok = True
+    k = 128
+    for nu, fb, ff in BINARY_CODES:
+        steps = (nu + 1) // 2
+        for term in (0, 1):
+            for swap in (0, 1):
+                db = hk_float.Code(k, nu=nu, fb=fb, term=term, f1=7, f2=16, filler=8,
+                                   crc_len=0, db=1, fy=ff, fw=ff << 1, swap=swap)
+                binary = hk_float.Code(k, nu=nu, fb=fb, ff=ff, term=term, filler=8,
+                                       crc_len=0)
+                ok &= np.array_equal(np.sort(db.pic), np.arange(k // 2))
+                binary.pi = db.pi
+                blocks = rng.integers(0, 2, size=(3, k))
+                blocks[:, :8] = 0
+                sd = db.encode_batch(blocks)
+                sb = binary.encode_batch(blocks)
+                ok &= np.array_equal(sd[:, :, :k], sb[:, :, :k])
+                ok &= np.array_equal(sd[0], np.array(db.encode(blocks[0])))
+                ok &= sd.shape[2] == k + (db.tail_len if term else 0)
+                if not term:
+                    continue
+                tb = stream_tail(sb, k, 4 * nu).reshape(3, 2, nu, 2)
+                td = stream_tail(sd, k, 8 * steps).reshape(3, 2, steps, 4)
+                bits = np.zeros((3, 2, 2 * steps, 2), dtype=np.int64)
+                bits[:, :, :nu] = tb
+                ok &= np.array_equal(td[..., 0], bits[:, :, 0::2, 0])
+                ok &= np.array_equal(td[..., 1], bits[:, :, 1::2, 0])
+                ok &= np.array_equal(td[..., 2], bits[:, :, 0::2, 1])
+                ok &= np.array_equal(td[..., 3], bits[:, :, 1::2, 1])
+                ok &= all(np.all(sd[:, m % 3, k + m // 3] == -1) == (m >= 8 * steps)
+                          for m in range(3 * db.tail_len))
+    check("db encoder is two binary steps", ok)
+
+
+def test_db_map_exhaustive(rng):
+    """The DB log-MAP equals the sum over every information sequence of a short
+    block, tail steps included, with bit and symbol a priori terms."""
+    ok = True
+    for nu, fb, fb2, fy, fw in DB_CODES[:2]:
+        for term in (0, 1):
+            code = hk_float.Code(8, nu=nu, fb=fb, term=term, f1=1, f2=0, crc_len=0, db=1,
+                                 fb2=fb2, fy=fy, fw=fw)
+            n = code.couples
+            sys_a, sys_b, ly, lw = rng.normal(0.0, 2.0, size=(4, 1, n))
+            sym = np.concatenate([np.zeros((1, n, 1)), rng.normal(0.0, 2.0, (1, n, 3))], axis=2)
+            tail = rng.normal(0.0, 2.0, size=(1, 4 * code.tail_steps))
+            metric = code.map_decode_db(sys_a, sys_b, sym, ly, lw, tail)[0]
+            zero = (code.db_labels == 0).astype(float)
+            ref = np.full((n, 4), -np.inf)
+            for seq in range(4 ** n):
+                values = [(seq >> (2 * i)) & 3 for i in range(n)]
+                state = 0
+                total = 0.0
+                for i, u in enumerate(values):
+                    z = zero[state, u]
+                    total += (z[0] * sys_a[0, i] + z[1] * sys_b[0, i] + z[2] * ly[0, i]
+                              + z[3] * lw[0, i] - sym[0, i, u])
+                    state = code.db_next[state, u]
+                for j in range(code.tail_steps):
+                    u = code.tail_input[state]
+                    total += zero[state, u] @ tail[0, 4 * j:4 * j + 4]
+                    state = code.db_next[state, u]
+                if term and state != 0:
+                    continue
+                for i, u in enumerate(values):
+                    ref[i, u] = np.logaddexp(ref[i, u], total)
+            diff = (metric - metric[:, :1]) - (ref - ref[:, :1])
+            ok &= np.allclose(diff, 0.0, atol=1e-9)
+    check("db log-MAP against enumeration", ok)
+
+
+def test_db_extrinsic(rng):
+    """An extrinsic value does not depend on the terms it is extrinsic to: bit a's
+    on A_a (Ls and La of a), a couple's symbol extrinsic on Ls_a, Ls_b and its
+    symbol a priori. The first half-iteration gives the same LLRs in both modes."""
+    ok = True
+    nu, fb, fb2, fy, fw = DB_CODES[1]
+    code = hk_float.Code(64, nu=nu, fb=fb, f1=3, f2=2, crc_len=0, db=1, fb2=fb2, fy=fy, fw=fw)
+    n = code.couples
+    sys_a, sys_b, ly, lw = rng.normal(1.0, 2.0, size=(4, 2, n))
+    tail = rng.normal(1.0, 2.0, size=(2, 4 * code.tail_steps))
+    bit_prior = rng.normal(0.0, 2.0, size=(2, code.k))
+    sym_prior = rng.normal(0.0, 2.0, size=(2, n, 4))
+    sym_prior[..., 0] = 0.0
+    zero_bit = code.half_db(sys_a, sys_b, ly, lw, tail, np.zeros((2, code.k)), "bit")
+    zero_sym = code.half_db(sys_a, sys_b, ly, lw, tail, np.zeros((2, n, 4)), "symbol")
+    ok &= np.allclose(zero_bit[1], zero_sym[1])
+    ext_bit, llr_bit = code.half_db(sys_a, sys_b, ly, lw, tail, bit_prior, "bit")
+    ext_sym, _ = code.half_db(sys_a, sys_b, ly, lw, tail, sym_prior, "symbol")
+    ok &= np.allclose(llr_bit[:, 0::2], sys_a + bit_prior[:, 0::2] + ext_bit[:, 0::2])
+    ok &= np.all(ext_sym[..., 0] == 0.0)
+    for i in (0, n // 2, n - 1):
+        for bit, values in ((0, sys_a), (1, sys_b)):
+            moved_sys = values.copy()
+            moved_sys[:, i] += 3.0
+            moved_prior = bit_prior.copy()
+            moved_prior[:, 2 * i + bit] -= 5.0
+            args = (moved_sys, sys_b) if bit == 0 else (sys_a, moved_sys)
+            ext, _ = code.half_db(*args, ly, lw, tail, moved_prior, "bit")
+            ok &= np.allclose(ext[:, 2 * i + bit], ext_bit[:, 2 * i + bit])
+            ok &= not np.allclose(ext[:, 2 * i + 1 - bit], ext_bit[:, 2 * i + 1 - bit])
+        moved_a, moved_b, moved_prior = sys_a.copy(), sys_b.copy(), sym_prior.copy()
+        moved_a[:, i] -= 2.0
+        moved_b[:, i] += 4.0
+        moved_prior[:, i, 1:] += rng.normal(0.0, 3.0, size=(2, 3))
+        ext, _ = code.half_db(moved_a, moved_b, ly, lw, tail, moved_prior, "symbol")
+        ok &= np.allclose(ext[:, i], ext_sym[:, i])
+        ok &= not np.allclose(ext, ext_sym)
+    check("db extrinsic values", ok)
+
+
+def test_db_bit_decoder_is_binary(rng):
+    """With the two-step polynomials of a binary code of even nu and a bit
+    interleaver in place of the couple QPP, bit-level DB decoding is exact
+    log-MAP of the binary turbo code, so it gives the binary decoder's
+    decisions in every half-iteration."""
+    ok = True
+    k, batch = 192, 4
+    for nu, fb, ff in (BINARY_CODES[0], BINARY_CODES[2]):
+        for term in (0, 1):
+            binary = hk_float.Code(k, nu=nu, fb=fb, ff=ff, term=term, f1=11, f2=24, crc_len=0)
+            db = hk_float.Code(k, nu=nu, fb=fb, term=term, f1=1, f2=0, crc_len=0, db=1,
+                               fy=ff, fw=ff << 1)
+            db.pi = binary.pi
+            blocks = rng.integers(0, 2, size=(batch, k))
+            streams = binary.encode_batch(blocks)
+            llr = np.where(streams < 0, 0.0, 1.6 * (1 - 2 * streams)
+                           + 1.8 * rng.normal(size=streams.shape))
+            ls, lp1, lp2 = llr[:, 0, :k], llr[:, 1, :k], llr[:, 2, :k]
+            lt = stream_tail(llr, k, 4 * nu) if term else np.zeros((batch, 0))
+            # binary tail (x, z) per step to DB tail (a, b, y, w) per couple step
+            lt_db = lt.reshape(batch, 2, term * nu // 2, 2, 2).transpose(0, 1, 2, 4, 3)
+            lt_db = lt_db.reshape(batch, -1)
+            for max_half in (3, 6):
+                ref = binary.decode(ls, lp1, lp2, lt, max_half=max_half, stop_crc=False)
+                got = db.decode(ls, lp1, lp2, lt_db, max_half=max_half, stop_crc=False,
+                                exchange="bit")
+                ok &= np.array_equal(ref[0], got[0]) and np.array_equal(ref[1], got[1])
+    check("db bit-level decoder equals binary decoder", ok)
+
+
+def test_db_noiseless(rng):
+    """Noiseless DB blocks decode with both exchanges, SWAP on and off, nu 2 to 4,
+    terminated and not: in one half-iteration with every systematic bit, and with
+    the systematic bits of every third couple erased."""
+    ok = True
+    erased_ok = True
+    for nu, fb, fb2, fy, fw in DB_CODES:
+        for term in (0, 1):
+            for swap in (0, 1):
+                code = hk_float.Code(256, nu=nu, fb=fb, term=term, f1=15, f2=32, filler=16,
+                                     crc_len=16, crc_poly=0x1021, db=1, fb2=fb2, fy=fy, fw=fw,
+                                     swap=swap, perm=[int(v) for v in rng.permutation(32)])
+                payloads = hk_float.random_payloads(code, 3, rng)
+                blocks = np.array([code.make_block(p) for p in payloads])
+                images = np.zeros((3, code.ncb))
+                for b, u in enumerate(blocks):
+                    bits, pos = code.transmit(code.circular(code.encode(u)))
+                    images[b, pos] = 8.0 * (1 - 2 * bits)
+                loaded = code.load(images)
+                erased = [v.copy() for v in loaded]
+                gone = (np.arange(code.k) // 2) % 3 == 1
+                gone[:code.filler] = False
+                erased[0][:, gone] = 0.0
+                for mode in ("bit", "symbol"):
+                    hd, half = code.decode(*loaded, max_half=8, exchange=mode)
+                    ok &= np.array_equal(hd, blocks) and np.all(half == 1)
+                    # decoder 2's decisions, written back through the interleaver
+                    hd, half = code.decode(*loaded, max_half=2, stop_crc=False, exchange=mode)
+                    ok &= np.array_equal(hd, blocks) and np.all(half == 2)
+                    hd, half = code.decode(*erased, max_half=8, exchange=mode)
+                    erased_ok &= np.array_equal(hd, blocks)
+                    # decoder 1 with the a priori values of decoder 2
+                    hd, half = code.decode(*erased, max_half=3, stop_crc=False, exchange=mode)
+                    erased_ok &= np.array_equal(hd, blocks)
+    check("db noiseless decode, decoders 1 and 2", ok)
+    check("db noiseless decode with erased systematic couples", erased_ok)
+
+
+def test_db_awgn(rng):
+    code = hk_fer.db_target_code()
+    result = hk_float.simulate_frames_db(code, 16, 2.0, rng, exchanges=("symbol", "bit"))
+    check("db awgn at 2.0 dB decodes every frame, both exchanges",
+          all(errors == 0 for errors, _ in result.values()))
+
+
 def main():
     rng = np.random.default_rng(5)
     test_table1()
@@ -114,6 +317,12 @@ def main():
     test_rate_matching(rng)
     test_noiseless(rng)
     test_awgn(rng)
+    test_db_encoder(rng)
+    test_db_map_exhaustive(rng)
+    test_db_extrinsic(rng)
+    test_db_bit_decoder_is_binary(rng)
+    test_db_noiseless(rng)
+    test_db_awgn(rng)
     passed = sum(ok for _, ok in results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1
