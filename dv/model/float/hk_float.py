@@ -1,10 +1,9 @@
 """Floating-point turbo code reference: the code definition of the interface
 specification with exact log-MAP decoding over the whole block.
 
-With db = 1 the constituent codes are double-binary (the DB code of the
-architecture's later work): couples (a_i, b_i) = (u_2i, u_2i+1), N = K/2 trellis
-steps of four branches, a couple QPP with optional SWAP, and decoding with either
-bit-level or symbol-level extrinsic exchange."""
+With db = 1 the constituent codes are double-binary: couples (a_i, b_i) =
+(u_2i, u_2i+1), N = K/2 trellis steps of four branches, a couple QPP with optional
+SWAP, and decoding with bit-level or symbol-level extrinsic exchange."""
 
 import numpy as np
 
@@ -521,6 +520,8 @@ class Code:
             nxt = logsumexp4(alpha[x][:, self.db_prev_state] + gamma_in[x])
             alpha[x + 1] = nxt - nxt.max(axis=1, keepdims=True)
 
+        # At odd nu the first d1 of the tail leaves the register before the end, so
+        # the tail steps take only their own branch instead of a free trellis.
         beta = np.empty((steps + 1, batch, states))
         if self.term:
             end = np.full((batch, states), -np.inf)
@@ -543,15 +544,13 @@ class Code:
         and lw [B, N] are the channel LLRs of a, b, y and w, tail the decoder's tail
         LLRs. Returns the extrinsic values and the bit LLRs L [B, K].
 
-        exchange "bit" (the architecture's rule): prior and extrinsic are [B, K]
-        (a_0 b_0 a_1 ...), A = Ls + La per bit and the extrinsic is L - A, so the
-        extrinsic of a still holds A of b.
+        exchange "bit": prior and extrinsic are [B, K] (a_0 b_0 a_1 ...), A = Ls + La
+        per bit and the extrinsic is L - A, so the extrinsic of a still holds A of b.
         exchange "symbol": prior and extrinsic are [B, N, 4] log-ratios
         log P(00)/P(u), u = 2a + b, 0 at u = 00.
-        exchange "bit-marginal" (not in the architecture, for comparison): bit
-        memories and branch metrics as "bit", but the extrinsic of each bit is the
-        bit marginal of the symbol extrinsic, the M(u) with the A terms of both
-        bits removed."""
+        exchange "bit-marginal": bit memories and branch metrics as "bit", but the
+        extrinsic of each bit is the bit marginal of the symbol extrinsic, the M(u)
+        with the A terms of both bits removed."""
         if exchange in BIT_EXCHANGES:
             a_value = sys_a + prior[:, 0::2]
             b_value = sys_b + prior[:, 1::2]

@@ -159,7 +159,7 @@ def test_db_encoder(rng):
 
 def test_db_map_exhaustive(rng):
     """The DB log-MAP equals the sum over every information sequence of a short
-    block, tail steps included, with bit and symbol a priori terms."""
+    block, tail steps included, with systematic and symbol a priori terms."""
     ok = True
     for nu, fb, fb2, fy, fw in DB_CODES[:2]:
         for term in (0, 1):
@@ -238,7 +238,7 @@ def test_db_bit_decoder_is_binary(rng):
     """With the two-step polynomials of a binary code of even nu and a bit
     interleaver in place of the couple QPP, bit-level DB decoding is exact
     log-MAP of the binary turbo code, so it gives the binary decoder's
-    decisions in every half-iteration."""
+    decisions."""
     ok = True
     k, batch = 192, 4
     for nu, fb, ff in (BINARY_CODES[0], BINARY_CODES[2]):
