@@ -35,6 +35,13 @@ TESTS :=
 LINT_CFGS :=
 SHARED_SIMS :=
 
+# Tests that CI runs in a short form have their long form as a test of its own, listed here,
+# which make regress runs beside everything that make ci runs.
+REGRESS_TESTS :=
+
+# Builds without coverage counters list their tests here, and make coverage leaves them out.
+UNCOUNTED_TESTS :=
+
 # The C++ of every Verilator build goes through ccache when it is installed. Most builds share
 # the runtime library objects, and a mutant copy shares with the build of its test the files
 # that its mutated line leaves alone. Mutant copies compile in other folders, so the folder is
@@ -90,7 +97,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 # coverage, formal, mutants, gate-level and synthesis rules each bring a flow.mk in their own folder
 include $(sort $(wildcard */flow.mk dv/*/flow.mk))
 
-.PHONY: all lint test elab ci clean
+.PHONY: all lint test elab ci regress clean
 all: lint test elab
 
 lint:
@@ -123,23 +130,29 @@ test:
 # the one before. Each kind still prints its own lines and summary and fails on its own failures.
 # A mutant starts after the run of its test, whose build has then filled the C++ cache, and
 # coverage merges the data once every test has ended.
-ELAB_FIRST := tdec_r4_m16_llr8 top_r4_map16 tdec_r4_m8 top_map16 top_r4_map8 top_r4_map4 \
+ELAB_FIRST := top_r4_map16 top_map16 top_r4_map8 top_r4_map4 \
   top_map12 tdec_r4_m4_llr8 top_default iter_r4_m16_llr8
 ELAB_ORDER = $(filter $(LINT_CFGS),$(ELAB_FIRST)) $(filter-out $(ELAB_FIRST),$(LINT_CFGS))
+
+CI_TESTS ?= $(TESTS)
 
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@status=0; MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh \
 	  build $(BUILD_DIR)/shared_builds $(SIM_ORDER) \
-	  -- run $(BUILD_DIR) $(filter $(TESTS),$(TESTS_FIRST)) \
+	  -- run $(BUILD_DIR) $(filter $(CI_TESTS),$(TESTS_FIRST)) \
 	  -- mutant $(MUTANT_DIR) $(filter $(MUTANT_IDS),$(MUTANTS_FIRST)) \
-	  -- run $(BUILD_DIR) $(filter-out $(TESTS_FIRST),$(TESTS)) \
+	  -- run $(BUILD_DIR) $(filter-out $(TESTS_FIRST),$(CI_TESTS)) \
 	  -- mutant $(MUTANT_DIR) $(filter-out $(MUTANTS_FIRST),$(MUTANT_IDS)) \
 	  -- elab $(BUILD_DIR)/elab $(ELAB_ORDER) \
 	  -- formal $(BUILD_DIR)/formal/logs $(FORMAL) \
 	  -- lint $(BUILD_DIR)/lint $(LINT_CFGS) || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	exit $$status
+
+# everything that make ci runs, and the long forms of the tests that CI runs short
+regress:
+	@$(MAKE) --no-print-directory ci CI_TESTS="$(TESTS) $(REGRESS_TESTS)"
 
 elab:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh elab $(BUILD_DIR)/elab $(LINT_CFGS)

@@ -10,4 +10,4 @@ COVERAGE_WITHOUT_RTL := model_core model_pkg model_float model_xcheck common_reg
 coverage:
 	$(PYTHON) scripts/coverage_report.py --build $(BUILD_DIR) --out $(COVERAGE_DIR) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --plan $(COVERAGE_PLAN) \
-	  --without-rtl "$(COVERAGE_WITHOUT_RTL)" $(TESTS)
+	  --without-rtl "$(COVERAGE_WITHOUT_RTL)" $(filter-out $(UNCOUNTED_TESTS),$(TESTS))

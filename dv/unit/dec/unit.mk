@@ -88,13 +88,9 @@ $(eval $(call dec_run,r4_m2,r4_m2,+test=all +count=16 +seed=42))
 # CRC results held back past the next half-iteration at radix 4
 $(eval $(call dec_test,r4_m2_late,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4 -GREAL_OUT=0,+test=stoplate +count=12 +seed=6))
 
-# the whole block at the radix-4 decoder-core sizes
-DEC_R4_LINT := r4_m8 r4_m4_llr8 r4_m16_llr8 r4_m1_llr5 r4_m2
-LINT_CFGS += $(addprefix tdec_,$(DEC_R4_LINT))
-$(foreach config,$(DEC_R4_LINT),$(eval LINT_TOP_tdec_$(config) := hk_tdec))
-$(foreach config,$(DEC_R4_LINT),$(eval LINT_FILES_tdec_$(config) := rtl/hk_tdec.f))
-LINT_PARAMS_tdec_r4_m8 := -GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6 -GRADIX=4
+# The whole block at the one radix-4 decoder-core size that no top-level build has. The other
+# four sizes are the top-level builds r4_map8, r4_map16, r4_map1 and r4_small.
+LINT_CFGS += tdec_r4_m4_llr8
+LINT_TOP_tdec_r4_m4_llr8 := hk_tdec
+LINT_FILES_tdec_r4_m4_llr8 := rtl/hk_tdec.f
 LINT_PARAMS_tdec_r4_m4_llr8 := -GNUM_MAP=4 -GKMAX=4096 -GLLR_W=8 -GRADIX=4
-LINT_PARAMS_tdec_r4_m16_llr8 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=8 -GRADIX=4
-LINT_PARAMS_tdec_r4_m1_llr5 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4
-LINT_PARAMS_tdec_r4_m2 := -GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4

@@ -145,9 +145,11 @@ $(foreach build,$(TOP_BUILDS),$(eval $(call top_variant,$(build))))
 $(foreach build,$(TOP_BUILDS),$(foreach test,$(TOP_TESTS_$(build)),\
   $(eval $(call top_test,top_$(build)_$(test),$(BUILD_DIR)/top_$(build)/obj/sim,$(test),1))))
 
-# eight rings at once, on fixed seeds in CI and on many more in the soak run
+# Eight rings at once, on fixed seeds in CI and on many more in the soak run. CI runs 60 jobs a
+# seed, and make regress also runs the 200-job form of each seed.
 TOP_RINGS_SEEDS ?= 1 2 3
-TOP_RINGS_JOBS ?= 200
+TOP_RINGS_JOBS ?= 60
+TOP_RINGS_FULL_JOBS ?= 200
 TOP_RINGS_CYCLES_PER_JOB := 20000
 SOAK_SEEDS ?= 101 102 103 104 105 106 107 108 109 110
 SOAK_JOBS ?= 2000
@@ -155,17 +157,22 @@ SOAK_ARGS ?=
 
 # CI runs each seed apart, and make run-top_rings runs them side by side
 TESTS += $(addprefix top_rings_,$(TOP_RINGS_SEEDS)) top_reset_rings
+REGRESS_TESTS += $(addprefix top_rings_full_,$(TOP_RINGS_SEEDS))
 
 # $(call rings_run,name,seeds,jobs,extra arguments)
 rings_run = $(call seeds_run,$(1),$(TOP_SIM),$(2),+TEST=rings +JOBS=$(3) \
   +WATCHDOG=$$(( $(3) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )) $(4))
 
-.PHONY: run-top_rings soak $(addprefix run-top_rings_,$(TOP_RINGS_SEEDS))
+.PHONY: run-top_rings soak $(addprefix run-top_rings_,$(TOP_RINGS_SEEDS)) \
+  $(addprefix run-top_rings_full_,$(TOP_RINGS_SEEDS))
 run-top_rings: $(TOP_SIM)
 	$(call rings_run,top_rings,$(TOP_RINGS_SEEDS),$(TOP_RINGS_JOBS),)
 
 $(addprefix run-top_rings_,$(TOP_RINGS_SEEDS)): run-top_rings_%: $(TOP_SIM)
 	$(call rings_run,top_rings_$*,$*,$(TOP_RINGS_JOBS),)
+
+$(addprefix run-top_rings_full_,$(TOP_RINGS_SEEDS)): run-top_rings_full_%: $(TOP_SIM)
+	$(call rings_run,top_rings_full_$*,$*,$(TOP_RINGS_FULL_JOBS),)
 
 soak: $(TOP_SIM)
 	$(call rings_run,soak,$(SOAK_SEEDS),$(SOAK_JOBS),$(SOAK_ARGS))

@@ -50,18 +50,24 @@ RADIX_MAP8_SIM := $(BUILD_DIR)/top_r4_map8/obj/sim
 TESTS += top_r4_map8_random
 $(eval $(call top_test,top_r4_map8_random,$(RADIX_MAP8_SIM),random +RADIX=4,$(TOP_SEEDS)))
 
-# eight rings at once, as at the default build
-RADIX_RINGS_ARGS = +TEST=rings +RADIX=4 +JOBS=$(TOP_RINGS_JOBS) \
-  +WATCHDOG=$$(( $(TOP_RINGS_JOBS) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 ))
+# eight rings at once, as at the default build, with the long form in make regress
+# $(call radix_rings_args,jobs)
+radix_rings_args = +TEST=rings +RADIX=4 +JOBS=$(1) \
+  +WATCHDOG=$$(( $(1) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 ))
 
 # CI runs each seed apart, and make run-top_r4_map8_rings runs them side by side
 TESTS += $(addprefix top_r4_map8_rings_,$(TOP_RINGS_SEEDS))
-.PHONY: run-top_r4_map8_rings $(addprefix run-top_r4_map8_rings_,$(TOP_RINGS_SEEDS))
+REGRESS_TESTS += $(addprefix top_r4_map8_rings_full_,$(TOP_RINGS_SEEDS))
+.PHONY: run-top_r4_map8_rings $(addprefix run-top_r4_map8_rings_,$(TOP_RINGS_SEEDS)) \
+  $(addprefix run-top_r4_map8_rings_full_,$(TOP_RINGS_SEEDS))
 run-top_r4_map8_rings: $(RADIX_MAP8_SIM)
-	$(call seeds_run,top_r4_map8_rings,$(RADIX_MAP8_SIM),$(TOP_RINGS_SEEDS),$(RADIX_RINGS_ARGS))
+	$(call seeds_run,top_r4_map8_rings,$(RADIX_MAP8_SIM),$(TOP_RINGS_SEEDS),$(call radix_rings_args,$(TOP_RINGS_JOBS)))
 
 $(addprefix run-top_r4_map8_rings_,$(TOP_RINGS_SEEDS)): run-top_r4_map8_rings_%: $(RADIX_MAP8_SIM)
-	$(call seeds_run,top_r4_map8_rings_$*,$(RADIX_MAP8_SIM),$*,$(RADIX_RINGS_ARGS))
+	$(call seeds_run,top_r4_map8_rings_$*,$(RADIX_MAP8_SIM),$*,$(call radix_rings_args,$(TOP_RINGS_JOBS)))
+
+$(addprefix run-top_r4_map8_rings_full_,$(TOP_RINGS_SEEDS)): run-top_r4_map8_rings_full_%: $(RADIX_MAP8_SIM)
+	$(call seeds_run,top_r4_map8_rings_full_$*,$(RADIX_MAP8_SIM),$*,$(call radix_rings_args,$(TOP_RINGS_FULL_JOBS)))
 
 # The half-iteration span of the radix-4 build is held against the span that
 # the default build gives in the same test, run first here.

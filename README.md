@@ -154,6 +154,7 @@ without a finished layout are in `doc/verification.rst` (Layout).
 | hk_ratematch_cmb | 11,856 | +41.0 ps | +53.6 ps | +526.6 ps | +48.1 ps | e4cbe7a |
 | hk_ratematch_load | 18,033 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 03235ad |
 | hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
+| hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 0edf707 |
 | hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
 
 ## Gate-level checks
@@ -177,7 +178,7 @@ detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 10 of the 19 modules of `PNR_MODULES` pass `make pnr-report`; hk_enc and hk_dma_wr fail on hold, hk_softbuf_ctrl failed on setup, and six others lacked machine time |
+| Layout (`make pnr`) | 11 of the 19 modules of `PNR_MODULES` pass `make pnr-report`; hk_enc and hk_dma_wr fail on hold, hk_softbuf_ctrl failed on setup, and five others lacked machine time |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | the reset fans out unbuffered until placement, so the synthesis figures leave it out; counted as a data input it has negative slack, and the layouts time it |
