@@ -23,20 +23,37 @@ $(eval $(call dec_test,m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6,+test=all +count=16 
 DEC_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.svh \
   dv/coverage/*/*.sv $(DEC_TB)/*.sv)
 
-# $(call dec_build,build,parameters)
+# Of the shared builds only dec_m8 and dec_r4_m2 count coverage. The lines, branches and cover
+# points that the larger sizes reach are reached by them and the one-test builds as well.
+DEC_COUNTED = $(VL_COVERAGE_FLAGS) $(call cover_files,$(DEC_FILES))
+
+# $(call dec_build,build,parameters,coverage flags and cover points)
 define dec_build
 SHARED_SIMS += $(BUILD_DIR)/dec_$(1)/obj/sim
 $(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
 	@mkdir -p $(BUILD_DIR)/dec_$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(2) $(DEC_CFLAGS) --top-module hk_dec_tb \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(3) $(2) $(DEC_CFLAGS) --top-module hk_dec_tb \
 	  --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
-	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
-	  $(call cover_files,$(DEC_FILES))
+	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES)
 endef
 
 # $(call dec_run,test,build,run arguments)
 define dec_run
 TESTS += dec_$(1)
+UNCOUNTED_TESTS += $(if $(filter m8 r4_m2,$(2)),,dec_$(1))
+$(call dec_target,$(1),$(2),$(3))
+endef
+
+# the long form of a test that CI runs with fewer jobs, for make regress
+# $(call dec_run_full,test,build,run arguments)
+define dec_run_full
+REGRESS_TESTS += dec_$(1)
+UNCOUNTED_TESTS += dec_$(1)
+$(call dec_target,$(1),$(2),$(3))
+endef
+
+# $(call dec_target,test,build,run arguments)
+define dec_target
 .PHONY: run-dec_$(1)
 run-dec_$(1): $(BUILD_DIR)/dec_$(2)/obj/sim
 	@mkdir -p $(BUILD_DIR)/dec_$(1)
@@ -46,14 +63,19 @@ endef
 
 # The largest builds are made with the shared builds, ahead of every run, because
 # their compile takes far longer than their simulation.
-$(eval $(call dec_build,m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6))
-$(eval $(call dec_run,m8,m8,+test=all +count=24 +seed=8))
+$(eval $(call dec_build,m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6,$(DEC_COUNTED)))
+# CI runs the random decoder-core tests of eight or more engines with half the jobs of their long
+# forms
+$(eval $(call dec_run,m8,m8,+test=all +count=12 +seed=8))
+$(eval $(call dec_run_full,m8_full,m8,+test=all +count=24 +seed=8))
 $(eval $(call dec_build,m4_llr8,-GNUM_MAP=4 -GKMAX=4096 -GLLR_W=8))
 $(eval $(call dec_run,m4_llr8,m4_llr8,+test=all +count=16 +seed=4))
 $(eval $(call dec_build,m12,-GNUM_MAP=12 -GKMAX=8192 -GLLR_W=6))
-$(eval $(call dec_run,m12,m12,+test=all +count=12 +seed=12))
+$(eval $(call dec_run,m12,m12,+test=all +count=6 +seed=12))
+$(eval $(call dec_run_full,m12_full,m12,+test=all +count=12 +seed=12))
 $(eval $(call dec_build,m16,-GNUM_MAP=16 -GKMAX=8192 -GLLR_W=6))
-$(eval $(call dec_run,m16,m16,+test=all +count=12 +seed=16))
+$(eval $(call dec_run,m16,m16,+test=all +count=6 +seed=16))
+$(eval $(call dec_run_full,m16_full,m16,+test=all +count=12 +seed=16))
 
 # CRC results held back past the next half-iteration, against the stop rule by index
 $(eval $(call dec_test,m2_late,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GREAL_OUT=0,+test=stoplate +count=12 +seed=5))
@@ -82,7 +104,7 @@ $(eval $(call dec_run,r4_m16_llr8_errors,r4_m16_llr8,$(DEC_R4_ERRORS) +count=8 +
 $(eval $(call dec_build,r4_m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4))
 $(eval $(call dec_run,r4_m1_llr5,r4_m1_llr5,+test=all +count=16 +seed=41))
 
-$(eval $(call dec_build,r4_m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4))
+$(eval $(call dec_build,r4_m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4,$(DEC_COUNTED)))
 $(eval $(call dec_run,r4_m2,r4_m2,+test=all +count=16 +seed=42))
 
 # CRC results held back past the next half-iteration at radix 4

@@ -32,7 +32,9 @@ run-$(1): $(RX_SIM)
 	$(RX_SIM) $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(2)
 endef
 
-$(eval $(call rx_run,rx,))
+# The full sequence ends near 400,000 cycles, so a hang is cut off at 2,000,000 rather than at the
+# bench's default of 20,000,000.
+$(eval $(call rx_run,rx,+cycles=2000000))
 $(eval $(call rx_run,rx_ctx_kill,+tests=ctx_kill))
 $(eval $(call rx_run,rx_ctx_lift,+tests=ctx_lift))
 $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=5 -GKMAX=1024,+random=20))

@@ -31,15 +31,21 @@ TOP_RANDOM := random
 TOP_SMALL := directed random
 
 TESTS += $(addprefix top_,$(TOP_DIRECTED) $(TOP_RANDOM)) $(addprefix top_small_,$(TOP_SMALL))
+UNCOUNTED_TESTS += $(addprefix top_small_,$(TOP_SMALL))
 TESTS += top_spill
 
-# $(call top_build,build folder,parameter overrides)
+# Only the default build counts coverage. Every line, branch and cover point that the other
+# builds reach is also reached by the default build, the unit benches and the counted decoder
+# benches, so their counters would cost time and add nothing to the figure.
+TOP_COUNTED = $(VL_COVERAGE_FLAGS) $(call cover_files,$(TOP_RTL_LIST))
+
+# $(call top_build,build folder,parameter overrides,coverage flags and cover points)
 define top_build
 	@mkdir -p $(BUILD_DIR)/$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(3) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  $(addprefix -f ,$(TOP_RTL_LIST) $(MACRO_FILES) $(SVA_COMMON)) $(TOP_MODULE_FILE) \
-	  $(TOP_CHECKERS) $(call cover_files,$(TOP_RTL_LIST)) -f $(TOP_TB_LIST)
+	  $(TOP_CHECKERS) -f $(TOP_TB_LIST)
 endef
 
 # The builds compiled at -Os are cut into 16 C++ files, because Verilator otherwise
@@ -52,11 +58,11 @@ TOP_SPLIT_FLAGS = --output-groups 16 --build-jobs $(TOP_BUILD_JOBS)
 # layout uses runs two
 SHARED_SIMS += $(TOP_SIM)
 $(TOP_SIM): $(TOP_SOURCES)
-	$(call top_build,top,$(TOP_SPLIT_FLAGS))
+	$(call top_build,top,$(TOP_SPLIT_FLAGS),$(TOP_COUNTED))
 
 SHARED_SIMS += $(TOP_SMALL_SIM)
 $(TOP_SMALL_SIM): $(TOP_SOURCES)
-	$(call top_build,top_small,$(TOP_SMALL_PARAMS))
+	$(call top_build,top_small,$(TOP_SMALL_PARAMS) $(TOP_VARIANT_CFLAGS))
 
 # Seeds of one test run side by side, each with its own log, which is printed
 # once all have ended so that the caller sees every error line.
@@ -131,6 +137,7 @@ TOP_VARIANT_CFLAGS := -MAKEFLAGS OPT_FAST=-O0
 
 define top_variant
 TESTS += $$(addprefix top_$(1)_,$$(TOP_TESTS_$(1)))
+UNCOUNTED_TESTS += $$(addprefix top_$(1)_,$$(TOP_TESTS_$(1)))
 SHARED_SIMS += $$(BUILD_DIR)/top_$(1)/obj/sim
 $$(BUILD_DIR)/top_$(1)/obj/sim: $$(TOP_SOURCES)
 	$$(call top_build,top_$(1),$$(TOP_PARAMS_$(1)) $$(TOP_VARIANT_CFLAGS))

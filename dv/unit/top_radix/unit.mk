@@ -1,6 +1,7 @@
 # stop rules and decode time at the default build, where RADIX is 2
 TOP_RADIX2 := stop_rules stop_mirror stop_limit crc_cost half_iter
 TESTS += $(addprefix top_,$(TOP_RADIX2)) top_map16_crc_cost
+UNCOUNTED_TESTS += top_map16_crc_cost
 $(foreach test,$(TOP_RADIX2),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),1)))
 $(eval $(call top_test,top_map16_crc_cost,$(BUILD_DIR)/top_map16/obj/sim,crc_cost,1))
 
@@ -30,6 +31,7 @@ RADIX_TESTS_r4_small := directed random short crc_first saturate
 
 define radix_variant
 TESTS += $$(addprefix top_$(1)_,$$(RADIX_TESTS_$(1)))
+UNCOUNTED_TESTS += $$(addprefix top_$(1)_,$$(RADIX_TESTS_$(1)))
 SHARED_SIMS += $$(BUILD_DIR)/top_$(1)/obj/sim
 $$(BUILD_DIR)/top_$(1)/obj/sim: $$(TOP_SOURCES)
 	$$(call top_build,top_$(1),$$(RADIX_PARAMS_$(1)) $$(RADIX_CFLAGS_$(1)))
@@ -48,6 +50,7 @@ RADIX_MAP8_SIM := $(BUILD_DIR)/top_r4_map8/obj/sim
 
 # random traffic on the seeds of the default build
 TESTS += top_r4_map8_random
+UNCOUNTED_TESTS += top_r4_map8_random
 $(eval $(call top_test,top_r4_map8_random,$(RADIX_MAP8_SIM),random +RADIX=4,$(TOP_SEEDS)))
 
 # eight rings at once, as at the default build, with the long form in make regress
@@ -57,7 +60,9 @@ radix_rings_args = +TEST=rings +RADIX=4 +JOBS=$(1) \
 
 # CI runs each seed apart, and make run-top_r4_map8_rings runs them side by side
 TESTS += $(addprefix top_r4_map8_rings_,$(TOP_RINGS_SEEDS))
+UNCOUNTED_TESTS += $(addprefix top_r4_map8_rings_,$(TOP_RINGS_SEEDS))
 REGRESS_TESTS += $(addprefix top_r4_map8_rings_full_,$(TOP_RINGS_SEEDS))
+UNCOUNTED_TESTS += $(addprefix top_r4_map8_rings_full_,$(TOP_RINGS_SEEDS))
 .PHONY: run-top_r4_map8_rings $(addprefix run-top_r4_map8_rings_,$(TOP_RINGS_SEEDS)) \
   $(addprefix run-top_r4_map8_rings_full_,$(TOP_RINGS_SEEDS))
 run-top_r4_map8_rings: $(RADIX_MAP8_SIM)
@@ -75,6 +80,7 @@ RADIX2_SPAN_FILE := $(BUILD_DIR)/top_r4_map8_half_iter_r2/span
 RADIX_SPAN_ARGS = +TEST=half_iter +RADIX=4 +RADIX2_SPAN=$$(cat $(RADIX2_SPAN_FILE))
 
 TESTS += top_r4_map8_half_iter
+UNCOUNTED_TESTS += top_r4_map8_half_iter
 .PHONY: run-top_r4_map8_half_iter
 run-top_r4_map8_half_iter: $(TOP_SIM) $(RADIX_MAP8_SIM)
 	$(call seeds_run,top_r4_map8_half_iter_r2,$(TOP_SIM),1,+TEST=half_iter)
