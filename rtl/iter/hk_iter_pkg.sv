@@ -66,4 +66,9 @@ package hk_iter_pkg;
     return ($clog2(lmax / 8) > 4) ? $clog2(lmax / 8) : 4;
   endfunction
 
+  // row of an engine lane offset in its bank port, for an offset of up to K_W bits
+  function automatic logic [K_W-1:0] port_row(input logic [K_W-1:0] offset, input int lanes);
+    return offset >> (lanes - 1);
+  endfunction
+
 endpackage

@@ -51,11 +51,6 @@ module hk_iter_read #(
   // step_start leads the first step by this many cycles
   localparam int START_LEAD = 1;
 
-  // row of an engine lane address in its bank port
-  function automatic logic [PORT_OFS_W-1:0] port_row(input logic [OFS_W-1:0] offset);
-    return PORT_OFS_W'(offset >> (LANES - 1));
-  endfunction
-
   // address capture
   logic                             r1_valid;
   logic                             r1_first;
@@ -86,7 +81,7 @@ module hk_iter_read #(
         r1_port[PORT] <= PORT_W'(port_of(
             P_W'(rd_bank[engine][lane]), rd_ofs[engine][lane][0], LANES
         ));
-        r1_ofs[PORT] <= port_row(rd_ofs[engine][lane]);
+        r1_ofs[PORT] <= PORT_OFS_W'(hk_iter_pkg::port_row(K_W'(rd_ofs[engine][lane]), LANES));
       end
     end
   end

@@ -34,11 +34,6 @@ module hk_iter_write #(
 
   localparam int DATA_W = PORT_OFS_W + EXT_W + 1;
 
-  // row of an engine lane address in its bank port
-  function automatic logic [PORT_OFS_W-1:0] port_row(input logic [OFS_W-1:0] offset);
-    return PORT_OFS_W'(offset >> (LANES - 1));
-  endfunction
-
   // capture
   logic                         w1_valid;
   logic [PORTS-1:0][PORT_W-1:0] w1_port;
@@ -63,7 +58,11 @@ module hk_iter_write #(
         w1_port[PORT] <= PORT_W'(port_of(
             P_W'(wr_bank[engine][lane]), wr_ofs[engine][lane][0], LANES
         ));
-        w1_data[PORT] <= {port_row(wr_ofs[engine][lane]), le[engine][lane], hd[engine][lane]};
+        w1_data[PORT] <= {
+          PORT_OFS_W'(hk_iter_pkg::port_row(K_W'(wr_ofs[engine][lane]), LANES)),
+          le[engine][lane],
+          hd[engine][lane]
+        };
       end
     end
   end
