@@ -136,9 +136,13 @@ ELAB_ORDER = $(filter $(LINT_CFGS),$(ELAB_FIRST)) $(filter-out $(ELAB_FIRST),$(L
 
 CI_TESTS ?= $(TESTS)
 
+# every pool item's wall and CPU seconds, for the table of CI times
+CI_CPU_LOG = $(abspath $(BUILD_DIR))/ci_cpu.tsv
+
 ci:
 	@mkdir -p $(BUILD_DIR)
-	@status=0; MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh \
+	@rm -f $(CI_CPU_LOG)
+	@status=0; MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) CPU_LOG=$(CI_CPU_LOG) scripts/run_each.sh \
 	  build $(BUILD_DIR)/shared_builds $(SIM_ORDER) \
 	  -- run $(BUILD_DIR) $(filter $(CI_TESTS),$(TESTS_FIRST)) \
 	  -- mutant $(MUTANT_DIR) $(filter $(MUTANT_IDS),$(MUTANTS_FIRST)) \
