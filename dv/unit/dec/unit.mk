@@ -25,16 +25,17 @@ DEC_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*
 
 # Of the shared builds only dec_m8 and dec_r4_m2 count coverage. The lines, branches and cover
 # points that the larger sizes reach are reached by them and the one-test builds as well.
-DEC_COUNTED = $(VL_COVERAGE_FLAGS) $(call cover_files,$(DEC_FILES))
+DEC_COUNTED = $(VL_COVERAGE_FLAGS)
 
-# $(call dec_build,build,parameters,coverage flags and cover points)
+# $(call dec_build,build,parameters,coverage flags), the cover points with the flags
 define dec_build
 SHARED_SIMS += $(BUILD_DIR)/dec_$(1)/obj/sim
 $(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
 	@mkdir -p $(BUILD_DIR)/dec_$(1)
 	$(VERILATOR) $(VL_TEST_FLAGS) $(3) $(2) $(DEC_CFLAGS) --top-module hk_dec_tb \
 	  --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
-	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES)
+	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
+	  $(if $(3),$(call cover_files,$(DEC_FILES)))
 endef
 
 # $(call dec_run,test,build,run arguments)

@@ -37,15 +37,16 @@ TESTS += top_spill
 # Only the default build counts coverage. Every line, branch and cover point that the other
 # builds reach is also reached by the default build, the unit benches and the counted decoder
 # benches, so their counters would cost time and add nothing to the figure.
-TOP_COUNTED = $(VL_COVERAGE_FLAGS) $(call cover_files,$(TOP_RTL_LIST))
+TOP_COUNTED = $(VL_COVERAGE_FLAGS)
 
-# $(call top_build,build folder,parameter overrides,coverage flags and cover points)
+# $(call top_build,build folder,parameter overrides,coverage flags), the cover points with the
+# flags; the cover points follow the RTL, whose packages they use
 define top_build
 	@mkdir -p $(BUILD_DIR)/$(1)
 	$(VERILATOR) $(VL_TEST_FLAGS) $(3) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  $(addprefix -f ,$(TOP_RTL_LIST) $(MACRO_FILES) $(SVA_COMMON)) $(TOP_MODULE_FILE) \
-	  $(TOP_CHECKERS) -f $(TOP_TB_LIST)
+	  $(TOP_CHECKERS) $(if $(3),$(call cover_files,$(TOP_RTL_LIST))) -f $(TOP_TB_LIST)
 endef
 
 # The builds compiled at -Os are cut into 16 C++ files, because Verilator otherwise
