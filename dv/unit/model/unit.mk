@@ -42,7 +42,15 @@ run-model_xcheck: $(MODEL_RUN_SIM)
 # options to the script, for example FER_ARGS="--ebn0 0.6,0.8 --frames 500".
 FER_ARGS ?=
 
-.PHONY: model-fer model-target2
+# Double-binary codes in the float model, with bit-level against symbol-level extrinsic exchange
+# on the DB accuracy workload, outside CI
+DB_EXCHANGE_ARGS ?= --ebn0 0.5:2.0:0.1 --frames 3000 --workers 2 --seed 1 \
+  --exchange 'symbol,bit,bit*0.8,bit-marginal'
+
+.PHONY: model-fer model-target2 model-db-exchange
+model-db-exchange:
+	OMP_NUM_THREADS=1 $(PYTHON) $(MODEL_FLOAT)/hk_fer.py db $(DB_EXCHANGE_ARGS)
+
 model-fer: $(MODEL_RUN_SIM)
 	$(PYTHON) $(MODEL_FLOAT)/hk_fer.py sweep --sim $(MODEL_RUN_SIM) $(FER_ARGS)
 
