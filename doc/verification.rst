@@ -1920,6 +1920,78 @@ next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
 Both checks pass on that netlist. ``top_directed`` ends after 3,389 cycles, as
 many as the RTL bench takes at the same build and seed.
 
+Double-binary codes in the float model
+--------------------------------------
+
+The float model decodes double-binary codes with exact log-MAP over the
+four-branch couple trellis, with bit-level extrinsic exchange (one value per
+bit, extrinsic L − A, as the radix-4 engine would exchange it) or symbol-level
+exchange (three log-ratios per couple). ``make model-db-exchange`` runs both on
+the same frames and noise. The workload is the DB accuracy workload: QPSK, rate
+1/3, K = 1,024 (512 couples), F = 0, CRC-24, ν = 3 with FB = FB2 = 1011,
+FY = 01101 and FW = 11010 (the binary accuracy code read two steps at a time),
+the couple QPP f1 = 15, f2 = 32 with SWAP, termination, and at most 16
+half-iterations with the CRC stop. Each point has 3,000 frames, seed 1, on
+commit 76761d8 (the later model commits change comments only).
+
+.. list-table:: DB frame error rates in the float model
+   :header-rows: 1
+   :widths: 14 20 20 22
+
+   * - Eb/N0
+     - Symbol-level exchange
+     - Bit-level exchange
+     - Bit-level, extrinsic × 0.8
+   * - 0.5 dB
+     - 7.87 %
+     - 37.2 %
+     - 37.9 %
+   * - 0.6 dB
+     - 4.10 %
+     - 26.0 %
+     - 24.8 %
+   * - 0.7 dB
+     - 1.97 %
+     - 17.3 %
+     - 15.2 %
+   * - 0.8 dB
+     - 0.73 %
+     - 11.5 %
+     - 8.10 %
+   * - 0.9 dB
+     - 0.50 %
+     - 7.03 %
+     - 4.60 %
+   * - 1.0 dB
+     - 0.10 %
+     - 3.60 %
+     - 1.97 %
+   * - 1.2 dB
+     - 0.03 %
+     - 1.77 %
+     - 0.67 %
+   * - 1.3 dB
+     - 0.03 %
+     - 0.70 %
+     - 0.23 %
+   * - 1.5 dB
+     - 0
+     - 0.43 %
+     - 0.27 %
+
+The FER reaches 1 % at 0.77 dB with symbol-level exchange and at 1.26 dB with
+bit-level exchange, so bit-level exchange alone loses 0.49 dB (at least
+0.40 dB within the 95 % bounds of both curves). Scaling the bit-level
+extrinsic by 0.8 leaves 0.38 dB. At 0.77 dB the bit-level FER is about 13 %,
+above the symbol-level FER 0.3 dB lower (about 9.6 %), so even a float decoder
+with bit-level exchange misses the DB accuracy target against a symbol-level
+reference. The bit-level curve also flattens near 0.5 % from 1.4 to 1.6 dB,
+where most failed frames were still changing their decisions at the last
+half-iteration and the symbol-level decoder decoded every frame. With
+symbol-level exchange the DB code is within about 0.07 dB of the binary
+accuracy code (1 % near 0.70 dB in the same model). The DB engine has not been
+built, because the exchange that the plan gives it cannot meet its target.
+
 Known issues in detail
 ----------------------
 

@@ -191,6 +191,7 @@ detail).
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI wall time | `.ci/run` is past the half-hour aim: the C++ cache starts empty on a clean clone, and eight compiling pool jobs overload eight cores |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
+| Double-binary codes | not built; in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`) |
 | Radix-4 closure | the full-size `make synth RADIX=4` was stopped twice by the memory guard, and of the radix-4 layouts only the backward recursion has finished |
 | hk_map at RADIX = 2 | regrouped by the radix-4 work and bit-exact in every test, but neither proved equivalent to the released engine nor synthesized since |
 | Trellis neighbour in the MAP checker | `hk_map_chk` takes it from the RTL's own package function, so a fault there is caught by the model comparison and the MAP bench, not by the checker |
