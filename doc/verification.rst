@@ -1667,6 +1667,10 @@ Every one of those layouts routed every net, with no router DRC violation:
      - 23,829
    * - hk_map_recursion, RADIX = 4
      - 18,591
+   * - hk_dma_wr
+     - 24,743
+   * - hk_map
+     - 42,526
 
 The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
 unchanged since their layouts. hk_ratematch_cmb has changed since (it holds a
@@ -1683,23 +1687,28 @@ since: its second layout (commit 02e5323) was stopped in global routing by the
 memory guard when the builds of a CI run started beside it, and its restart was
 stopped in detail routing to give that CI run the machine.
 
-The layout of hk_dma_wr did not close. Clock tree synthesis stopped at the
-hold buffer limit of the flow after 4,381 buffers, with −68.5 ps of hold slack
-left at the write data pins of a fakeregfile_32x46 macro in a client write
-buffer. That layout was of an earlier hk_dma_wr, in which the client's write
-data drove the macro pins straight from the input port. hk_dma_wr_intake
-registers each taken beat with its buffer and beat address and writes it into
-the macro one cycle later, which removes that port-to-macro hold path. A burst
-is read no sooner than three cycles after its last beat is taken, so the extra
-cycle is never seen, and ``a_read_after_write`` in hk_dma_intake_chk asserts
-that no beat is read in the cycle in which its delayed write lands. The
-second attempt (hk_dma_wr as in commit 2400bca, with the 25 ps hold margin)
-stopped at the same limit after 4,721 hold buffers with −68.9 ps left at the
-D pins of those input registers. The module has 2,108 flops fed from its
-ports, and each of them needs about 190 ps of delay, because the clock reaches
-the flops through the tree's insertion delay while the minimum input delay of
-the ports (5 % of the period) is counted from the ideal clock. In the whole
-block these inputs come from flops on the same clock tree.
+Two layouts of hk_dma_wr did not close. Clock tree synthesis stopped at the
+hold buffer limit of the flow, first with −68.5 ps left at the write data pins
+of a fakeregfile_32x46 macro, which were then driven straight from the input
+ports, and then, once hk_dma_wr_intake registered each taken beat ahead of the
+macro, with −68.9 ps at the D pins of those input registers (commit 2400bca,
+4,721 hold buffers). The module has 2,108 flops fed from its ports. Their clock
+arrives through the tree's insertion delay, while the minimum input delay was
+counted from the ideal clock, so each such flop needed about 190 ps of hold
+buffers. In the whole block those inputs come from flops on the same tree.
+``syn/constraint.sdc`` now counts the input delays of a module from the
+clock's arrival at one of its own flops (``-reference_pin``), which is zero
+before the clock tree exists. OpenSTA keeps one reference per port and clock,
+so the setup budget takes it too, which is never looser than the ideal clock.
+With it hk_dma_wr (commit 0edf707) needed 1,577 hold buffers and passes, and
+hk_map, laid out on the same tree, needed 88. The earlier layouts in the
+README table ran with the ideal-clock input delays.
+
+hk_dma_wr_intake writes each registered beat into the macro one cycle after
+it is taken. A burst is read no sooner than three cycles after its last beat
+is taken, so the extra cycle is never seen, and ``a_read_after_write`` in
+hk_dma_intake_chk asserts that no beat is read in the cycle in which its
+delayed write lands.
 
 The first layout of hk_softbuf_ctrl (commit 665f7e2) left −96.0 ps setup at
 the ``fill_addr`` output port after clock tree synthesis, where the spill
@@ -1710,8 +1719,10 @@ order decision. The location is now read a cycle ahead into registers:
 35,457 cells against 26,643, and the worst port path is now ``evt`` at
 +196.6 ps. The module has not been laid out again.
 
-hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_map, hk_demap and hk_iter
-have no finished layout for lack of machine time. At about 30,000 cells an
+hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_demap and hk_iter have no
+finished layout for lack of machine time. hk_map (42,087 cells) took 73 min
+with six flow threads, peaking at 15.0 GB in detail routing, and hk_dma_wr
+42 min. At about 30,000 cells an
 hour on a machine with eight cores, and far less while other builds share it,
 their layouts did not fit in the time given to them: a layout of about
 20,000 cells took 80 min beside CI and another layout, and the layout of

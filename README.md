@@ -155,6 +155,7 @@ without a finished layout are in `doc/verification.rst` (Layout).
 | hk_ratematch_cmb | 11,856 | +41.0 ps | +53.6 ps | +526.6 ps | +48.1 ps | e4cbe7a |
 | hk_ratematch_load | 18,033 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 03235ad |
 | hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
+| hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 0edf707 |
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 0edf707 |
 | hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
 
@@ -179,12 +180,12 @@ detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 11 of the 19 modules of `PNR_MODULES` pass `make pnr-report`; hk_enc and hk_dma_wr fail on hold, hk_softbuf_ctrl failed on setup, and five others lacked machine time |
+| Layout (`make pnr`) | 12 of the 19 modules of `PNR_MODULES` pass `make pnr-report`; hk_enc failed on hold and hk_softbuf_ctrl on setup before their fixes and have not been laid out again, and hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_demap and hk_iter lacked machine time |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | the reset fans out unbuffered until placement, so the synthesis figures leave it out; counted as a data input it has negative slack, and the layouts time it |
 | Hard-decision buffers of hk_iter | kept in flops, because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
-| hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096 | each systematic channel RAM is then small enough to fall to flops in the wrapper |
+| hk_iter at NUM_MAP = 16 | at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, each channel and extrinsic bank RAM is small enough to fall to flops in the wrapper (363,394 of 401,251 flops at RADIX = 4, KMAX = 8,192), so that build of hk_iter has not been timed |
 | One completion per job | proved: at most one record per job, no early slot reuse, a bounded record time; that every accepted job ends is shown in simulation only |
 | Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
@@ -195,7 +196,7 @@ detail).
 | Radix-4 closure | the full-size `make synth RADIX=4` was stopped twice by the memory guard, and of the radix-4 layouts only the backward recursion has finished |
 | hk_map at RADIX = 2 | regrouped by the radix-4 work and bit-exact in every test, but neither proved equivalent to the released engine nor synthesized since |
 | Trellis neighbour in the MAP checker | `hk_map_chk` takes it from the RTL's own package function, so a fault there is caught by the model comparison and the MAP bench, not by the checker |
-| Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; its timing and area at NUM_MAP = 16 have not been synthesized |
+| Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; synthesized in hk_iter_hd alone at NUM_MAP = 16 (+299.6 ps with port budgets), not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the fix of design-review row R10 is tested at the unit level only; no top-level test lifts a kill before the context answer |
 | Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros; read in the RTL and seen in the job queue bench only |
