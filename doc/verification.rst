@@ -1497,6 +1497,19 @@ are the table of the radix-4 engine in Layout.
      - +511.6 ps (all paths, ``rst_n`` included, +89.6 ps)
      - c933399 or earlier
 
+The hard-decision buffers of hk_iter hold the check lane's read: CHK_W/8
+byte multiplexers over every buffer flop. ``make synth-unit UNIT=hk_iter_hd
+NUM_MAP=16 KMAX=8192 LLR_W=8`` synthesizes them alone at the sizes hk_iter
+gives them (commit ff6590f). At RADIX = 4 (CHK_W = 32) that is 262,010 cells
+and 25,353 flops, register to register +924.7 ps, and +299.6 ps on the worst
+path, from the ``chk_buf`` port to ``chk_rd_data`` after the 30 % input
+budget. At RADIX = 2 (CHK_W = 16) it is 250,396 cells, +880.0 ps and
++269.5 ps. The read takes 5,981 µm² of logic at CHK_W = 32 and 4,553 µm² at
+CHK_W = 16. The whole hk_iter at NUM_MAP = 16, KMAX = 8,192 and RADIX = 4
+synthesized to 2,114,989 cells and 401,251 flops, 363,394 of them the bank
+RAMs that fall to flops in the wrapper at that size. Its timing run passed
+8 GB and was stopped, so it has no timing figure.
+
 Layout
 ------
 

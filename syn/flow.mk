@@ -45,6 +45,11 @@ SYN_UNIT_EXTRA_hk_map_llr := rtl/map/map.f
 SYN_UNIT_PARAMS_hk_map_recursion = BACKWARD 1
 SYN_UNIT_PARAMS_hk_map_llr = MET_W hk_pkg::met_w($(4),$(RADIX))
 
+# the hard-decision buffers of hk_iter with their check-lane read, at the sizes hk_iter gives them
+SYN_UNIT_EXTRA_hk_iter_hd := rtl/iter/iter.f
+SYN_UNIT_PARAMS_hk_iter_hd = L_MAX hk_pkg::l_max($(3),$(2)) HD_BUFS hk_pkg::hd_bufs($(2)) \
+  CHK_W hk_pkg::check_w($(2),$(RADIX))
+
 # sub-modules of hk_regs_jobq, which take their sizes from the package
 SYN_JOBQ_PARTS := hk_job_table hk_job_end hk_cpl_writer hk_desc_check hk_job_issue hk_job_sweep \
   hk_tag_cam hk_ring_ctrl
