@@ -265,7 +265,6 @@ task hk_top_tests::own_post_pass(hk_kill_watch watch, bit failing, ref int port_
     int dropped;
     int late_records;
     int follower_records;
-    bit drop_free;
     bit expect_drop;
     string what;
 
@@ -350,18 +349,13 @@ task hk_top_tests::own_post_pass(hk_kill_watch watch, bit failing, ref int port_
         int'(longint'(lookup) - longint'(watch.kill))
     );
 
-    // A run that missed its cycles still has a known outcome, except for a
-    // lookup in the cycle of both the posting and the write, for which
-    // either is accepted.
-    drop_free = 1'b0;
-    if (lookup > watch.kill || lookup < posting) begin
+    // a run that missed its cycles still has a known outcome, because a job
+    // posted in cycle P is found by lookups from P + 1 on
+    if (lookup > watch.kill || lookup <= posting) begin
       expect_drop = 1'b1;
-    end else if (lookup > posting) begin
+    end else begin
       expect_drop = 1'b0;
       env.model.invalidate(cfg.proc);
-    end else begin
-      expect_drop = 1'b1;
-      drop_free   = 1'b1;
     end
 
     // the same tag on the other ring, posted after the write
@@ -386,9 +380,9 @@ task hk_top_tests::own_post_pass(hk_kill_watch watch, bit failing, ref int port_
 
     env.apb.read(REG_DROPPED, dropped_after);
     dropped = int'(dropped_after - dropped_before);
-    hk_tb_log::check(dropped == int'(expect_drop) || (drop_free && dropped == 0), $sformatf(
+    hk_tb_log::check(dropped == int'(expect_drop), $sformatf(
                      "%s: DROPPED went up by %0d, expected %0d", what, dropped, expect_drop));
-    env.dropped_expected += drop_free ? dropped : int'(expect_drop);
+    env.dropped_expected += int'(expect_drop);
     hk_tb_log::check(aborted.records - late_records == 1 && other.records - follower_records == 1,
                      $sformatf(
                      "%s: %0d records on ring 0 and %0d on ring 1, one each expected",
