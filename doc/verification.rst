@@ -361,7 +361,10 @@ their cases as three tests each.
      - hk_iter, hk_qpp, NUM_MAP hk_map and hk_crc_out bit-exact against the
        model: basic and random jobs, each stop rule, back-to-back jobs with
        the output lane held off, kills, extrinsic ECC, an interleaver
-       conflict, the largest block and the decode rate
+       conflict, the largest block and the decode rate; ``dec_m8``,
+       ``dec_m12`` and ``dec_m16`` run half the jobs of their long forms
+       ``dec_m8_full``, ``dec_m12_full`` and ``dec_m16_full``, which
+       ``make regress`` runs
    * - ``dec_m2_late``
      - hk_dec_tb
      - CRC results held back by a behavioural check lane until the next
@@ -565,9 +568,10 @@ their cases as three tests each.
    * - ``top_abort_writes``
      - an abort during held output writes while ring 1 runs
    * - ``top_rings_1``, ``top_rings_2``, ``top_rings_3``
-     - eight rings at once with backpressure and gaps on every port, 200 jobs
+     - eight rings at once with backpressure and gaps on every port, 60 jobs
        on seed 1, 2 or 3 (``make run-top_rings`` runs the three seeds side by
-       side)
+       side); ``top_rings_full_1`` to ``_3`` in ``make regress`` run 200 jobs
+       on the same seeds
    * - ``top_reset_rings``, ``top_reset_spill``
      - reset while several rings decode and a block is sent, the second with
        spill and refill traffic, then clean jobs on every ring
@@ -777,13 +781,21 @@ record; the worst case is given in the README.
 Coverage
 --------
 
-Every RTL simulation of ``test`` is built with Verilator line, branch and
-user coverage, and each run writes its own data file next to its log
-(``build/<test>/coverage_<run>.dat``). ``make coverage`` does not simulate.
-It merges the files of the tests that passed with ``verilator_coverage``,
+The counted builds are built with Verilator line, branch and user coverage:
+every unit bench, the decoder benches dec_m8 and dec_r4_m2 and the decoder
+benches of one test each, and the default top-level build. Each of their runs
+writes its own data file next to its log
+(``build/<test>/coverage_<run>.dat``). The other top-level builds and the
+larger decoder builds carry no counters, and ``UNCOUNTED_TESTS`` lists their
+tests. On the data of a run in which every build counted (commit 04f851b),
+leaving those tests out changed neither figure (lines 3,208 of 3,240,
+branches 2,573 of 2,627) and left every cover point hit, while leaving out all
+top-level tests lost ``c_abort_crc_out`` and leaving out all decoder benches
+lost ``c_stop_crc_late``. ``make coverage`` does not simulate.
+It merges the files of the counted tests that passed with ``verilator_coverage``,
 writes annotated sources to ``build/coverage/annotated`` and the report to
 ``build/coverage/report.txt``, and lists every missed line and branch in
-``build/coverage/missed.txt``. It fails when a test of ``TESTS`` has not run,
+``build/coverage/missed.txt``. It fails when a counted test has not run,
 when a passing test wrote no data, when line or branch coverage of ``rtl/`` is
 below 90 % or when a cover point of the test plan is never hit. A failing test
 adds no data, and the report names it.
