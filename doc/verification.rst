@@ -320,7 +320,10 @@ their cases as three tests each.
        handle into a slot, and the time of a
        maximum-size spill and refill (``rx`` at the default build, ``rx_w5``
        at LLR_W = 5 and KMAX = 1,024, ``rx_w8`` at LLR_W = 8 and
-       KMAX = 2,048, where the K = 6,144 cases are left out)
+       KMAX = 2,048, where the K = 6,144 cases are left out). The full
+       sequence ends near 400,000 cycles, and ``rx`` stops a hung run at
+       2,000,000 cycles (``+cycles``) instead of the bench's default of
+       20,000,000
    * - ``rx_ctx_kill``
      - hk_rx_tb
      - a bound job killed in each cycle from 0 to 40 after its bind request,
@@ -1332,7 +1335,11 @@ of ``make mutants`` are given in the README.
 ``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to its
 own copy of the tree and runs the row's test there with the build flags of
 the test's own build, coverage counters included, so that ccache can serve
-the C++ files that the mutated line leaves alone,
+the C++ files that the mutated line leaves alone. Without counters a copy
+would take nothing from its test's build, and a cold rx build without
+counters took 154 s of CPU time against 150 to 170 s for a whole rx mutant
+(copy, build from the cache and run) with them, so the counters were kept
+there,
 with a time limit of 1,800 s. A failing test kills the mutant. A survivor
 counts only when it is proved equivalent (below) or waived in
 ``dv/mutants/waivers.tsv``, which holds rows 3 and 10 with their reasons. A
