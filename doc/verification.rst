@@ -1337,7 +1337,7 @@ own copy of the tree and runs the row's test there with the build flags of
 the test's own build, coverage counters included, so that ccache can serve
 the C++ files that the mutated line leaves alone. Without counters a copy
 would take nothing from its test's build, and a cold rx build without
-counters took 154 s of CPU time against 150 to 170 s for a whole rx mutant
+counters took 158 s of CPU time against 150 to 170 s for a whole rx mutant
 (copy, build from the cache and run) with them, so the counters were kept
 there,
 with a time limit of 1,800 s. A failing test kills the mutant. A survivor
