@@ -57,82 +57,147 @@ own failures. ``make test`` uses the same pool for the shared builds and the
 tests. The seeds of one test run side by side, except those of ``top_rings``
 and of ``top_r4_map8_rings``, which CI runs as one test per seed.
 
+CI keeps to 180 min of CPU time (user and system) for a whole ``.ci/run``, so
+that it ends within two hours on a machine of two cores. ``.ci/run`` on a clean
+clone of commit ebaf927 with an empty HOME, pinned to two cores
+(``taskset -c 0,1``, so that ``nproc`` gives two) on an otherwise idle
+machine, passed in 62 min 27 s with 117.0 min of user and 7.3 min of system
+time, 124.4 min in all, the package install and ``make coverage`` included.
+``make ci`` writes every pool item's wall and CPU seconds to
+``build/ci_cpu.tsv``, and the tables below come from that run.
+
+.. list-table:: CI CPU time by kind, commit ebaf927, two cores
+   :header-rows: 1
+   :widths: 20 12 16
+
+   * - Kind
+     - Items
+     - CPU time
+   * - shared builds
+     - 26
+     - 33.9 min
+   * - tests, with the builds of single-test benches
+     - 199
+     - 51.0 min
+   * - mutants
+     - 36
+     - 21.5 min
+   * - proofs
+     - 19
+     - 8.1 min
+   * - elaboration
+     - 73
+     - 6.5 min
+   * - lint
+     - 73
+     - 2.9 min
+
+.. list-table:: Largest CI items other than mutants, commit ebaf927, two cores
+   :header-rows: 1
+   :widths: 16 40 14
+
+   * - Kind
+     - Item
+     - CPU time
+   * - build
+     - ``top``
+     - 270 s
+   * - build
+     - ``top_r4_map8``
+     - 245 s
+   * - build
+     - ``top_r4_map16``
+     - 142 s
+   * - build
+     - ``jobq``
+     - 124 s
+   * - formal
+     - ``jobq_big``
+     - 120 s
+   * - build
+     - ``dec_r4_m16_llr8``
+     - 108 s
+   * - test
+     - ``top_abort_retx_window``
+     - 103 s
+   * - build
+     - ``rx``
+     - 101 s
+   * - test
+     - ``map_r4_llr5``
+     - 100 s
+   * - build
+     - ``top_map16``
+     - 92 s
+   * - formal
+     - ``jobq_live``
+     - 91 s
+   * - test
+     - ``top_r4_map16_crc_cost``
+     - 88 s
+
+The largest mutant, row 29 on ``dec_m2``, took 194 s. The figures of the other
+mutant items were not kept.
+
+The steps below brought the pool from about 227 min to 124 min. The earlier
+figure comes from the same items on commit 04f851b, each run with its CPU time
+recorded on a machine shared with a layout and other builds (the default
+top-level build, which did not change, took 287 s there against 270 s in the
+final run), so each saving is approximate.
+
+.. list-table:: CI savings
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Step
+     - Saving
+   * - Coverage counters only in the counted builds (Coverage), and
+       top_small at -O0: the 17 other shared builds went from 3,160 s to
+       1,346 s (top_r4_map8 at -Os from 1,184 s to 245 s), and the runs of
+       their tests were faster by about as much again
+     - about 55 min
+   * - The rings tests at 60 jobs a seed, with the 200-job forms in
+       ``make regress``: 582 s to 183 s
+     - 6.7 min
+   * - dec_m8, dec_m12 and dec_m16 at half their jobs, with the long forms in
+       ``make regress``: 268 s to 174 s
+     - 1.6 min
+   * - The four lint and elaboration configurations that repeated top-level
+       builds exactly (tdec_r4_m8, tdec_r4_m16_llr8, tdec_r4_m1_llr5 and
+       tdec_r4_m2) dropped
+     - 4.0 min
+   * - ``rx`` stops a hung run at 2,000,000 cycles: mutants 6 and 9 ran to
+       the 20,000,000-cycle watchdog in 421 s and 373 s before, most of it
+       simulation, and now stop after a tenth of those cycles (estimated from
+       the cycle limit, not measured alone)
+     - about 7 min
+
+The 36 mutants took 60.1 min in the loaded run against 21.5 min, more than
+these steps explain, so the load of that machine accounts for much of the
+difference there.
+
+The optimisation level of each build was chosen from measured build and run
+times. top_r4_map8 without counters took 344 s to build at -Os against 141 s
+at -O0, and its runs took 3 to 5 times as long at -O0 (``rings`` at 60 jobs
+31 s against 165 s, ``crc_cost`` 24 s against 76 s), so it stays at -Os, as
+does the default build. The other top-level builds and the decoder builds run
+short tests and compile at -O0. rx compiled with counters in 137 s at -Os and
+69 s at -O0, but its run took 5 s against 31 s, and its six mutants run it
+again, so it stays at -Os.
+
 The unit benches named in ``VL_UNIT_O0`` (demap, map_r4 and rx_w5 and
 rx_w8) compile their C++ at -O0, because their runs take seconds and at -Os
-the compile was nearly all of their time. The other unit benches keep -Os,
-where the figures below showed no gain, and the shared builds keep the levels
-that their ``unit.mk`` gives them.
+the compile was nearly all of their time.
 
 The C++ of every Verilator build goes through ccache when it is installed
-(``.ci/run`` installs it), with the cache in ``build/ccache``.
-Every build with coverage compiles the same Verilator runtime objects, and a
-mutant copy is built with the flags of its test's build, so it takes from the
-cache every file that the mutated line leaves unchanged. A mutated line that
-changes a generated header changes the precompiled header, and then nothing
-but the runtime objects comes from the cache. The mutant runs count coverage
-as their tests do, which costs them about a quarter more simulation time.
+(``.ci/run`` installs it), with the cache in ``build/ccache``. A mutant copy is
+built with the flags of its test's build, so it takes from the cache every
+file that the mutated line leaves unchanged. A mutated line that changes a
+generated header changes the precompiled header, and then nothing but the
+runtime objects comes from the cache.
 
-The figures below were measured on single targets, with two build jobs, on a
-machine shared with a synthesis and a layout run. CPU time is user and system
-time. The whole ``.ci/run`` on commit d88b0b5 took 65 min 19 s and 418 min of
-CPU time on a machine shared for its first 44 min with two layouts and a
-synthesis, against 69 min 59 s and 338 min on commit a62411d under a similar
-load and 45 min 29 s on commit e4cbe7a, whose phases ran one after another.
-That is past the half-hour aim (README, Known issues). The CPU time went up,
-not down as estimated from single targets (about 259 min): the cache starts
-empty on a clean clone, the mutant copies now count coverage, four tests were
-added, and eight pool jobs that each compile with two or more jobs overload
-eight cores, so the top_r4_map8 build, which its runs wait for, took 30.6 min.
-No quiet-machine figure of the pool has been measured. Shared builds at -Os
-with short runs are a further saving (top_small, last row of the table below),
-and four lint and elab configurations repeat others exactly: tdec_r4_m8,
-tdec_r4_m16_llr8, tdec_r4_m1_llr5 and tdec_r4_m2 are top_r4_map8,
-top_r4_map16, top_r4_map1 and top_r4_small.
-
-.. list-table:: Build figures behind the CI pool
-   :header-rows: 1
-   :widths: 46 54
-
-   * - Measurement
-     - Result
-   * - Verilator runtime objects of one build with coverage, at -Os
-     - 21.7 s of CPU time (``verilated.cpp`` 9.7 s, ``verilated_cov.cpp``
-       4.0 s, ``verilated_threads.cpp`` 4.0 s, ``verilated_covergroup.cpp``
-       2.6 s, ``verilated_timing.cpp`` 2.4 s), taken from the cache by every
-       later build
-   * - rx build, empty cache, then the copy of mutant 4
-     - 169 s and 214 s of CPU time, then 88 s and 88 s, with 11 of 13
-       compiles from the cache
-   * - jobq build, empty cache
-     - 160 s and 231 s of CPU time
-   * - Mutant 25 (jobq_random), build and run
-     - 253 s of CPU time with the cache and coverage, 248 s without either,
-       because the mutated line changes the generated headers
-   * - Mutant 27 (jobq_invalid), build and run, with the cache
-     - 125 s of CPU time
-   * - Mutant 6 (rx), build and run, with the cache
-     - 600 s, most of it until the bench's watchdog at 20,000,001 cycles
-   * - The generated C++ of all 36 mutant copies against that of their
-       tests' builds (Verilator without the C++ compile)
-     - 33 copies keep every generated header, and a copy recompiles 49 % of
-       the generated design source on average (12 % to 100 %)
-   * - demap_llr6, build and run, one build job, without the cache
-     - 143 s of CPU time at -Os, 74 s at -O0 (simulation 2.4 s and 4.4 s)
-   * - map_r4_llr6, the same
-     - 223 s of CPU time at -Os, 79 s at -O0 (simulation 4.1 s and 12.4 s)
-   * - map_r4_llr5 at -O0, the same
-     - compile about 92 s and simulation 114 s, against a simulation of 21 s
-       at -Os in the last CI run
-   * - rx_w5, the same
-     - 253 s of CPU time at -Os, 124 s at -O0 (simulation 4.5 s and 18.7 s)
-   * - qpp_m8, the same
-     - 45 s of CPU time at -Os, 55 s at -O0 (simulation 6.9 s and 6.0 s)
-   * - enc_kmax8192 and map_llr5, the same
-     - enc_kmax8192 121 s of CPU time at -Os, its compile and simulation at
-       -O0 about 93 s and 38 s; map_llr5 simulation 15 s at -Os against 80 s
-       at -O0
-   * - top_small build and its two runs, two build jobs, without the cache
-     - 423 s and 13 s of CPU time at -Os, 163 s and 31 s at -O0
+``make regress`` runs everything that ``make ci`` runs and, in the same pool,
+the long forms of ``REGRESS_TESTS``.
 
 Tests
 -----
