@@ -306,6 +306,22 @@ class Code:
         extrinsic = (metric[:, :, 0] - metric[:, :, 1]).T
         return extrinsic, a_value + extrinsic
 
+    def half_end(self, hd_live, live, previous, h, matrix, max_half, stop_crc, stop_stab,
+                 hd_out, half_out, done):
+        """Stop rules after half-iteration h: records the frames that stop in
+        hd_out, half_out and done, and returns the hard decisions of every frame."""
+        batch = live.shape[0]
+        hd = np.zeros((batch, self.k), dtype=np.int64)
+        hd[live] = hd_live
+        crc_ok = self.crc_ok(hd, matrix)
+        stable = (np.all(hd == previous, axis=1) if previous is not None
+                  else np.zeros(batch, dtype=bool))
+        stop = live & ((stop_crc & crc_ok) | (stop_stab & stable) | (h == max_half))
+        hd_out[stop] = hd[stop]
+        half_out[stop] = h
+        done |= stop
+        return hd
+
     def decode(self, ls, lp1, lp2, lt, max_half=16, stop_crc=True, stop_stab=False, scale=1.0,
                exchange="bit"):
         """Turbo decoding of a batch; returns hard decisions [B, K] and
@@ -339,16 +355,8 @@ class Code:
                 ext_a[rows[:, None], self.pi[None, :]] = scale * extrinsic
                 hd_live = np.zeros((rows.size, self.k), dtype=np.int64)
                 hd_live[:, self.pi] = (llr < 0).astype(np.int64)
-            hd = np.zeros((batch, self.k), dtype=np.int64)
-            hd[live] = hd_live
-            crc_ok = self.crc_ok(hd, matrix)
-            stable = (np.all(hd == previous, axis=1) if previous is not None
-                      else np.zeros(batch, dtype=bool))
-            stop = live & ((stop_crc & crc_ok) | (stop_stab & stable) | (h == max_half))
-            hd_out[stop] = hd[stop]
-            half_out[stop] = h
-            done |= stop
-            previous = hd
+            previous = self.half_end(hd_live, live, previous, h, matrix, max_half, stop_crc,
+                                     stop_stab, hd_out, half_out, done)
             if done.all():
                 break
         return hd_out, half_out
@@ -620,16 +628,8 @@ class Code:
                     ext[0][rows[:, None, None], self.pic[None, :, None],
                            self.sym_map[None]] = scale * extrinsic
                 hd_live[:, self.pi] = llr < 0
-            hd = np.zeros((batch, self.k), dtype=np.int64)
-            hd[live] = hd_live
-            crc_ok = self.crc_ok(hd, matrix)
-            stable = (np.all(hd == previous, axis=1) if previous is not None
-                      else np.zeros(batch, dtype=bool))
-            stop = live & ((stop_crc & crc_ok) | (stop_stab & stable) | (h == max_half))
-            hd_out[stop] = hd[stop]
-            half_out[stop] = h
-            done |= stop
-            previous = hd
+            previous = self.half_end(hd_live, live, previous, h, matrix, max_half, stop_crc,
+                                     stop_stab, hd_out, half_out, done)
             if done.all():
                 break
         return hd_out, half_out
