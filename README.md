@@ -117,8 +117,10 @@ and does not fail the run. Every such test is also listed below.
 Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
 are from seed 1 of one run of `.ci/run` on a clean clone of commit ebaf927
 with an empty HOME on two cores, unless a row says otherwise. Later commits
-change documents, one test's expected outcome in a case the specification now
-gives, and the synthesis variables of one module. The recovery cases and the figures without a
+change documents, the layout of the float model's code (its self-tests and
+cross-check pass), one test's expected outcome in a case that the
+specification now gives (the test passes), and the synthesis variables of one
+module. The recovery cases and the figures without a
 target of their own are in `doc/verification.rst`.
 
 | Target | Figure | Measured | Make target |
