@@ -197,7 +197,12 @@ generated header changes the precompiled header, and then nothing but the
 runtime objects comes from the cache.
 
 ``make regress`` runs everything that ``make ci`` runs and, in the same pool,
-the long forms of ``REGRESS_TESTS``.
+the long forms of ``REGRESS_TESTS``. It passed on commit ebaf927, run with
+eight jobs in the clone of the CI run above, whose shared builds it reused:
+208 of 208 tests (the 199 of CI and the nine long forms), 36 mutant rows
+(30 killed, 4 proved equivalent, 2 waived), 73 lint and 73 elaboration
+configurations, 19 proofs and coverage as in CI, in 14 min 56 s and 114 min
+of CPU time.
 
 Tests
 -----
