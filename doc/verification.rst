@@ -2157,9 +2157,10 @@ nothing beyond its README line.
      - No more.
    * - Closing beat after a complete block
      - No more.
-   * - CI wall time
-     - The run times, the reasons that the CPU time went up and the further
-       savings are in CI run.
+   * - CI wall time on eight cores
+     - The two-core run and the savings are in CI run. The half-hour aim on
+       eight cores was last missed on commit d88b0b5 (65 min 19 s and 418 min
+       of CPU time on a loaded machine) and has not been measured since.
    * - W channel latency
      - No more.
    * - Radix-4 closure
