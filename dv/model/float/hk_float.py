@@ -648,21 +648,8 @@ def random_payloads(code, batch, rng):
 def simulate_frames(code, batch, ebn0_db, rng, max_half=16, stop_crc=True, stop_stab=False):
     """Frames through AWGN and the float decoder; returns the number of frame
     errors (decoded block other than the sent block) and half-iterations."""
-    positions = code.positions()
-    slots = code.stream_index()
-    info = code.k - code.filler
-    esn0 = 10.0 ** (ebn0_db / 10.0) * info * code.qm / code.e
-    sigma2 = code.symbol_energy() / (2.0 * esn0)
     blocks = np.array([code.make_block(p) for p in random_payloads(code, batch, rng)])
-    bits = code.encode_batch(blocks).reshape(batch, -1)[:, slots]
-    weights = 1 << np.arange(code.qm - 1, -1, -1)
-    symbols = code.modulate(bits.reshape(batch, -1, code.qm) @ weights)
-    noise = rng.normal(0.0, np.sqrt(sigma2), size=(2,) + symbols.shape)
-    llr = code.demap(symbols + noise[0] + 1j * noise[1], sigma2)
-    image = np.zeros((batch, code.ncb))
-    for b in range(batch):
-        np.add.at(image[b], positions, llr[b])
-    ls, lp1, lp2, lt = code.load(image)
+    ls, lp1, lp2, lt = code.load(channel_images(code, blocks, ebn0_db, rng))
     hd, half = code.decode(ls, lp1, lp2, lt, max_half=max_half, stop_crc=stop_crc,
                            stop_stab=stop_stab)
     errors = np.any(hd[:, code.filler:] != blocks[:, code.filler:], axis=1)

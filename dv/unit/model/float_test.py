@@ -25,6 +25,15 @@ TABLE1 = [
 results = []
 
 
+def noiseless_images(code, blocks):
+    """Soft-buffer images of blocks sent once without noise, every LLR at +-8."""
+    images = np.zeros((blocks.shape[0], code.ncb))
+    for b, u in enumerate(blocks):
+        bits, pos = code.transmit(code.circular(code.encode(u)))
+        images[b, pos] = 8.0 * (1 - 2 * bits)
+    return images
+
+
 def check(name, ok):
     results.append((name, bool(ok)))
     if not ok:
@@ -91,11 +100,8 @@ def test_noiseless(rng):
                                  perm=[int(v) for v in rng.permutation(32)])
             payloads = hk_float.random_payloads(code, 4, rng)
             blocks = np.array([code.make_block(p) for p in payloads])
-            images = np.zeros((4, code.ncb))
-            for b, u in enumerate(blocks):
-                bits, pos = code.transmit(code.circular(code.encode(u)))
-                images[b, pos] = 8.0 * (1 - 2 * bits)
-            hd, half = code.decode(*code.load(images), max_half=8, stop_crc=True)
+            hd, half = code.decode(*code.load(noiseless_images(code, blocks)), max_half=8,
+                                   stop_crc=True)
             ok &= np.array_equal(hd, blocks) and np.all(half == 1)
     check("noiseless decode", ok)
 
@@ -278,11 +284,7 @@ def test_db_noiseless(rng):
                                      swap=swap, perm=[int(v) for v in rng.permutation(32)])
                 payloads = hk_float.random_payloads(code, 3, rng)
                 blocks = np.array([code.make_block(p) for p in payloads])
-                images = np.zeros((3, code.ncb))
-                for b, u in enumerate(blocks):
-                    bits, pos = code.transmit(code.circular(code.encode(u)))
-                    images[b, pos] = 8.0 * (1 - 2 * bits)
-                loaded = code.load(images)
+                loaded = code.load(noiseless_images(code, blocks))
                 erased = [v.copy() for v in loaded]
                 gone = (np.arange(code.k) // 2) % 3 == 1
                 gone[:code.filler] = False
