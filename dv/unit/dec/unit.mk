@@ -25,23 +25,24 @@ DEC_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*
 
 # Of the shared builds only dec_m8 and dec_r4_m2 count coverage. The lines, branches and cover
 # points that the larger sizes reach are reached by them and the one-test builds as well.
-DEC_COUNTED = $(VL_COVERAGE_FLAGS)
+DEC_COUNTED := m8 r4_m2
+dec_counted = $(filter $(1),$(DEC_COUNTED))
 
-# $(call dec_build,build,parameters,coverage flags), the cover points with the flags
+# $(call dec_build,build,parameters)
 define dec_build
 SHARED_SIMS += $(BUILD_DIR)/dec_$(1)/obj/sim
 $(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
 	@mkdir -p $(BUILD_DIR)/dec_$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(3) $(2) $(DEC_CFLAGS) --top-module hk_dec_tb \
-	  --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(if $(call dec_counted,$(1)),$(VL_COVERAGE_FLAGS)) $(2) \
+	  $(DEC_CFLAGS) --top-module hk_dec_tb --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
 	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
-	  $(if $(3),$(call cover_files,$(DEC_FILES)))
+	  $(if $(call dec_counted,$(1)),$(call cover_files,$(DEC_FILES)))
 endef
 
 # $(call dec_run,test,build,run arguments)
 define dec_run
 TESTS += dec_$(1)
-UNCOUNTED_TESTS += $(if $(filter m8 r4_m2,$(2)),,dec_$(1))
+UNCOUNTED_TESTS += $(if $(call dec_counted,$(2)),,dec_$(1))
 $(call dec_target,$(1),$(2),$(3))
 endef
 
@@ -64,7 +65,7 @@ endef
 
 # The largest builds are made with the shared builds, ahead of every run, because
 # their compile takes far longer than their simulation.
-$(eval $(call dec_build,m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6,$(DEC_COUNTED)))
+$(eval $(call dec_build,m8,-GNUM_MAP=8 -GKMAX=8192 -GLLR_W=6))
 # CI runs the random decoder-core tests of eight or more engines with half the jobs of their long
 # forms
 $(eval $(call dec_run,m8,m8,+test=all +count=12 +seed=8))
@@ -105,7 +106,7 @@ $(eval $(call dec_run,r4_m16_llr8_errors,r4_m16_llr8,$(DEC_R4_ERRORS) +count=8 +
 $(eval $(call dec_build,r4_m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4))
 $(eval $(call dec_run,r4_m1_llr5,r4_m1_llr5,+test=all +count=16 +seed=41))
 
-$(eval $(call dec_build,r4_m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4,$(DEC_COUNTED)))
+$(eval $(call dec_build,r4_m2,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4))
 $(eval $(call dec_run,r4_m2,r4_m2,+test=all +count=16 +seed=42))
 
 # CRC results held back past the next half-iteration at radix 4
