@@ -119,8 +119,8 @@ are from seed 1 of one run of `.ci/run` on a clean clone of commit ebaf927
 with an empty HOME on two cores, unless a row says otherwise. Later commits
 change documents, the layout of the float model's code (its self-tests and
 cross-check pass), one test's expected outcome in a case that the
-specification now gives (the test passes), and the synthesis variables of one
-module. The recovery cases and the figures without a
+specification now gives (the test passes), the synthesis variables of one
+module, and the form of the decoder build rule (the same commands). The recovery cases and the figures without a
 target of their own are in `doc/verification.rst`.
 
 | Target | Figure | Measured | Make target |
