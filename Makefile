@@ -52,8 +52,12 @@ ifneq ($(CCACHE),)
 export OBJCACHE := $(CCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_NOHASHDIR := 1
-export CCACHE_MAXSIZE ?= 20G
+export CCACHE_MAXSIZE ?= 5G
 endif
+
+# Each simulation build goes through scripts/vl_build.sh, which deletes the build's precompiled
+# headers and objects once its executable is linked.
+VL_BUILD = scripts/vl_build.sh $(VERILATOR)
 
 VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique $(LINT_WAIVERS)
@@ -86,7 +90,7 @@ define vl_test
 run-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(call vl_unit_cflags,$(1)) $(5) --top-module $(2) \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(call vl_unit_cflags,$(1)) $(5) --top-module $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $(call cover_files,$(3))
 	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(6)
@@ -184,3 +188,5 @@ elab-%:
 	@mkdir -p $(BUILD_DIR)/elab/$*
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*/yosys.log -p '$(call elab_script,$*)'
 	$(PYTHON) scripts/elab_undriven.py $(BUILD_DIR)/elab/$*/design.json
+	@# the netlist is read once, and at the largest builds it takes 400 MB
+	@rm -f $(BUILD_DIR)/elab/$*/design.json

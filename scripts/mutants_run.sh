@@ -61,6 +61,8 @@ run_one() {
   else
     result="SURVIVED"
   fi
+  # the copy's executables and C++ are not read again; its sources stay for the proofs
+  rm -rf "$copy"/build/*/obj
   echo "$result mutant $id $unit $file:$line ($test)"
 }
 

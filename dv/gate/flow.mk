@@ -71,7 +71,7 @@ gate-sim: gate-synth
 	@test -f $(GATE_LIBRARY)/hk_tdec.v || { echo "FAIL gate: no hk_tdec module in the netlist"; exit 1; }
 	set -o pipefail; time dv/gate/build_units.sh $(GATE_LIBRARY) $(GATE_SIM)/units $(VERILATOR) \
 	  $(GATE_UNIT_FLAGS) 2>&1 | tee $(GATE_SIM)/units.log
-	set -o pipefail; /usr/bin/time -v $(VERILATOR) $(VL_TEST_FLAGS) $(GATE_VL_FLAGS) \
+	set -o pipefail; /usr/bin/time -v $(VL_BUILD) $(VL_TEST_FLAGS) $(GATE_VL_FLAGS) \
 	  --top-module hk_tb_top $(GATE_PARAMS) --Mdir $(GATE_SIM)/obj -o sim -f rtl/pkg/pkg.f \
 	  -f $(MACRO_FILES) $(GATE_VL_CELLS) $(GATE_LIBRARY)/hk_tdec.v $(GATE_SIM)/units/wrappers/*.sv \
 	  -f $(GATE_SIM)/units/libraries.f -f $(TOP_TB_LIST) $(GATE_BENCH) 2>&1 | tee $(GATE_SIM)/bench.log

@@ -33,7 +33,7 @@ define dec_build
 SHARED_SIMS += $(BUILD_DIR)/dec_$(1)/obj/sim
 $(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
 	@mkdir -p $(BUILD_DIR)/dec_$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(if $(call dec_counted,$(1)),$(VL_COVERAGE_FLAGS)) $(2) \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(if $(call dec_counted,$(1)),$(VL_COVERAGE_FLAGS)) $(2) \
 	  $(DEC_CFLAGS) --top-module hk_dec_tb --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
 	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
 	  $(if $(call dec_counted,$(1)),$(call cover_files,$(DEC_FILES)))

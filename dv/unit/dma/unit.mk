@@ -11,7 +11,7 @@ TESTS += $(addprefix dma_,$(DMA_TESTS))
 SHARED_SIMS += $(DMA_SIM)
 $(DMA_SIM): $(DMA_SOURCES) $(DMA_TB)/dma.f
 	@mkdir -p $(BUILD_DIR)/dma
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) --top-module hk_dma_tb --Mdir $(BUILD_DIR)/dma/obj -o sim \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) --top-module hk_dma_tb --Mdir $(BUILD_DIR)/dma/obj -o sim \
 	  -f $(DMA_TB)/dma.f -f $(MACRO_FILES) -f $(SVA_COMMON) $(call cover_files,$(DMA_TB)/dma.f)
 
 define dma_test

@@ -10,7 +10,7 @@ MODEL_TB_SIM := $(BUILD_DIR)/model_tb/obj/sim
 SHARED_SIMS += $(MODEL_TB_SIM)
 $(MODEL_TB_SIM): $(MODEL_SOURCES) rtl/pkg/hk_pkg.sv $(MODEL_TB)/hk_model_tb.sv
 	@mkdir -p $(BUILD_DIR)/model_tb
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_model_tb --Mdir $(BUILD_DIR)/model_tb/obj -o sim \
+	$(VL_BUILD) $(VL_TEST_FLAGS) --top-module hk_model_tb --Mdir $(BUILD_DIR)/model_tb/obj -o sim \
 	  -f rtl/pkg/pkg.f -f dv/model/model.f $(MODEL_TB)/hk_model_tb.sv
 
 .PHONY: run-model_core run-model_pkg
@@ -31,7 +31,7 @@ MODEL_RUN_SIM := $(BUILD_DIR)/model_run/obj/sim
 SHARED_SIMS += $(MODEL_RUN_SIM)
 $(MODEL_RUN_SIM): $(MODEL_SOURCES) $(MODEL_TB)/hk_model_run_tb.sv
 	@mkdir -p $(BUILD_DIR)/model_run
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module hk_model_run_tb --Mdir $(BUILD_DIR)/model_run/obj \
+	$(VL_BUILD) $(VL_TEST_FLAGS) --top-module hk_model_run_tb --Mdir $(BUILD_DIR)/model_run/obj \
 	  -o sim -f dv/model/model.f $(MODEL_TB)/hk_model_run_tb.sv
 
 .PHONY: run-model_xcheck

@@ -18,7 +18,7 @@ SHARED_SIMS += $(RX_SIM)
 
 $(RX_SIM): $(RX_DEPS)
 	@mkdir -p $(BUILD_DIR)/rx
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_rx_tb \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_rx_tb \
 	  --Mdir $(BUILD_DIR)/rx/obj -o sim \
 	  $(addprefix -f ,$(RX_LISTS) dv/model/model.f $(MACRO_FILES) $(SVA_COMMON)) $(RX_SOURCES) \
 	  $(call cover_files,$(RX_LISTS) dv/model/model.f)
@@ -48,7 +48,7 @@ SHARED_SIMS += $(SB_SIM)
 
 $(SB_SIM): $(RX_DEPS)
 	@mkdir -p $(BUILD_DIR)/rx_softbuf
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_sb_tb \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_sb_tb \
 	  --Mdir $(BUILD_DIR)/rx_softbuf/obj -o sim \
 	  $(addprefix -f ,$(RX_LISTS) $(MACRO_FILES) $(SVA_COMMON)) $(SB_SOURCES) \
 	  $(call cover_files,$(RX_LISTS))

@@ -43,7 +43,7 @@ TOP_COUNTED = $(VL_COVERAGE_FLAGS)
 # flags; the cover points follow the RTL, whose packages they use
 define top_build
 	@mkdir -p $(BUILD_DIR)/$(1)
-	$(VERILATOR) $(VL_TEST_FLAGS) $(3) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(3) --timescale 1ns/1ps --top-module hk_tb_top $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
 	  $(addprefix -f ,$(TOP_RTL_LIST) $(MACRO_FILES) $(SVA_COMMON)) $(TOP_MODULE_FILE) \
 	  $(TOP_CHECKERS) $(if $(3),$(call cover_files,$(TOP_RTL_LIST))) -f $(TOP_TB_LIST)
