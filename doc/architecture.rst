@@ -122,7 +122,7 @@ therefore cannot be given to a new job while the request is in flight. The
 wait adds a context read (granted within six cycles by the round robin) and
 the drop to the release of a killed job. With its random stub delays, the unit
 testbench saw up to 22 cycles from the kill to the release (demap_llr5,
-demap_llr6 and demap_llr8 at seed 1).
+demap_llr6 and demap_llr8 of ``make test`` at seed 1, commit a600484).
 
 Interfaces
 ~~~~~~~~~~
