@@ -996,7 +996,7 @@ A half-iteration takes (⌈L/W⌉ + 1)·W/2 cycles plus the pipeline. The
 decoder-core testbench measures it from hi_begin to hi_end at K = 6,144, P = 8
 and W = 64 (test mode halfcycles). The figures below are from ``dec_m8``
 (RADIX = 2) and ``dec_r4_m8_basic`` (RADIX = 4) of ``make test`` on commit
-9a9de6f, and the CI run of the README on commit 00cd56e gave the same. The
+9a9de6f, and a CI run on commit 00cd56e gave the same. The
 radix-4 figure is 51.6 % of the radix-2 one, against the 55 % target. At the
 top level ``top_r4_map8_half_iter`` measures 51.7 % (README, Measured
 results).
@@ -1110,8 +1110,8 @@ hk_hd_if differs from its own.
 A check takes one cycle per word and 12 more from the context response to
 chk_done, eight of them for the table. The tests ``crc_out``,
 ``crc_out_chk16`` and ``crc_out_chk32`` of ``make test`` measured the
-following checks of K = 8,192 and F = 0 on commit 9a9de6f, and the CI run of
-the README on commit 00cd56e gave the same.
+following checks of K = 8,192 and F = 0 on commit 9a9de6f, and a CI run on
+commit 00cd56e gave the same.
 
 .. list-table::
    :header-rows: 1

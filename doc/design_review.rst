@@ -348,7 +348,7 @@ README.
        independent and the soft buffer serves a combine and a load on
        different slots in one cycle, so burst n + 1 combines while burst n
        loads (887 shared cycles for two bursts at K = 6,144, measured by rx
-       in the CI run of the README on commit 00cd56e).
+       in a CI run on commit 00cd56e).
      - rx (overlap of combine and load asserted), top_r4_map8_radix_throughput
        (at least 0.90 bits per clock)
    * - 16
