@@ -561,9 +561,11 @@ Every engine has two channel RAMs with one read and one write port, one for
 systematic and one for parity LLRs. A word holds 8 consecutive positions of one
 set. The set, and for parity the constituent stream, are the low address bits,
 so both sets share each RAM and the load of one set never takes a port from the
-decoding of the other. At KMAX = 8192 every channel RAM is above 4,096 bits up
-to NUM_MAP = 16, so the channel memory is built from macros at every engine
-count. The hard-decision buffers stay in flops, because the engines write single
+decoding of the other. At KMAX = 8192 and RADIX = 2 every channel RAM is above
+4,096 bits up to NUM_MAP = 16, so the channel memory is built from macros at
+every engine count. At RADIX = 4 and NUM_MAP = 16 the systematic RAMs and the
+extrinsic RAMs hold 3,072 bits each and fall to flops in the wrapper, while the
+parity RAMs stay macros. The hard-decision buffers stay in flops, because the engines write single
 bits at interleaved offsets and the RAM wrappers write whole words only. They
 hold HD_BUFS × NUM_MAP × L_MAX bits, which is HD_BUFS × KMAX when NUM_MAP is a
 power of two.
