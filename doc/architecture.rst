@@ -84,9 +84,9 @@ Units
 
 Units are connected by SystemVerilog interfaces with modports (rtl/if). A job
 is named everywhere by its handle, the index of its job slot. Each unit reports
-on the jobs it holds through its own event port: it takes a job no later than
-the cycle in which the previous unit passes it on, so a live job always has a
-holder, and after a kill every holder reports the job released. A handle is
+on the jobs it holds through its own event port. A unit takes a job no later
+than the cycle in which the previous unit passes it on, so a live job always
+has a holder, and after a kill every holder reports the job released. A handle is
 reused only when every holder has released it, its writes have drained and its
 completion has been written.
 
@@ -1026,7 +1026,7 @@ Radix-4 engines
 
 At RADIX = 4 every hk_map takes two trellis steps per cycle. Step pair n holds
 steps 2n and 2n + 1 in lanes 0 and 1 of the engine port, and every count of the
-schedule is in pairs: a window of W steps takes W/2 cycles, a window buffer
+schedule is in pairs. A window of W steps takes W/2 cycles, a window buffer
 word holds a pair, and the backward unit reads window w from tick
 (w + 1)·W/2 + 2. Window ends, NII seeds and segment-end metrics fall on even
 steps, because L and W are multiples of 8.
@@ -1094,8 +1094,8 @@ advances it by a step of s bits (s a multiple of 8, at most CHK_W) per cycle::
 Here d holds the s bits of the step, first bit highest, and row i of T is
 x^(C+i) modulo the polynomial, left-aligned like r. The polynomial comes with
 the job, so T is built after the context response in eight cycles, each adding
-CHK_W/8 rows through at most four chained single-bit steps. The table takes 32·CHK_W flip-flops. The
-remainder loop is one AND-XOR tree of CHK_W + 1 terms per bit behind a
+CHK_W/8 rows through at most four chained single-bit steps. The table takes
+32·CHK_W flip-flops. The remainder loop is one AND-XOR tree of CHK_W + 1 terms per bit behind a
 multiplexer on the step length.
 
 The lane reads word addresses ⌊F/CHK_W⌋ to ⌊(K − 1)/CHK_W⌋ of the buffer, one
@@ -1156,8 +1156,8 @@ within the decode time of the previous job.
 Recovery. A kill drops the job's unissued writes at once, every holder releases
 it within 200 cycles, its issued writes end by response or by the 800-cycle
 time limit, and the completion write, which has a live write of its own and
-priority, ends within another 800 cycles: about 1,650 cycles against the
-2,000-cycle bound.
+priority, ends within another 800 cycles. The record therefore comes about
+1,650 cycles after the kill, against the 2,000-cycle bound.
 
 Metric range. With symmetric saturation and Ls + La clipped to
 ±(2^LLR_W − 1), the branch metric spread per step is at most 94 at LLR_W = 6.
