@@ -4,14 +4,17 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had no
 part in it and worked from the requirements and the plan alone. Each finding
 below was shown with a concrete failing case, and the plan was changed as given.
-A second review of the plan added the findings numbered S1 to S5, and a
-review of the finished RTL and tests added R1 to R4, and a reading of the
-specification against the RTL before the release added R5 and R6. A review of
-the released RTL added R7 to R9, a reading of the receive path added R10,
-the review of the radix-4 plan added 13 to 17, a reading of the abort path
-added R11, and a reading of the soft buffer added R12 and R13. The last column names the tests that cover each finding. Every one of them runs in
-``make test`` or, where it is a proof (jobq_*, qpp_*), in ``make formal``, and a test that still fails is listed in the known issues of the
-README.
+Findings 1 to 12 come from that review and S1 to S5 from a second review of the
+plan. A review of the finished RTL and tests added R1 to R4, and a reading of
+the specification against the RTL before the release added R5 and R6. A review
+of the released RTL added R7 to R9, and a reading of the receive path added
+R10. The review of the radix-4 plan added 13 to 17. A reading of the abort path
+added R11, and a reading of the soft buffer added R12 and R13.
+
+The last column names the tests that cover each finding. Each of them runs in
+``make test``, or in ``make formal`` where it is a proof (the jobq_big,
+jobq_small, jobq_live and qpp_* entries of that target). A test that still
+fails is listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
