@@ -41,8 +41,9 @@ fails is listed in the known issues of the README.
        labelled with it.
      - data corruption
      - On a kill the demapper drains the burst in a state tied to no handle
-       and releases the job at once. A handle is reused only when every stage
-       has released it.
+       and releases the job at once, or, while its slot request is still
+       unanswered, once the soft buffer answers it (R13). A handle is reused
+       only when every stage has released it.
      - demap_llr6 (kill mid-burst, rest drained, no LLR after the kill) and
        top_abort_reuse at the top level
    * - 3
