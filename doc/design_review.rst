@@ -279,7 +279,7 @@ fails is listed in the known issues of the README.
        events are counted from the soft buffer and decoder ports only, the
        units that own ECC memories. The unit is 117,560 cells at the layout
        build (``make synth-unit UNIT=hk_regs_jobq NUM_MAP=2 KMAX=2048 LLR_W=6``
-       on commit 9a9de6f), short of the 60,000 aimed at (README, Known
+       on commit 9a9de6f), still above the 60,000 aimed at (README, Known
        issues).
      - jobq_* unit tests with checks of every ring count against a count of
        the slots, jobq_big, jobq_small, jobq_live, top_recover_* (figures
