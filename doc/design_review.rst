@@ -365,18 +365,19 @@ fails is listed in the known issues of the README.
        included.
      - the tests of R9, top_r4_map8_qpp and top_r4_map8_qpp_cases (the same
        at RADIX = 4), qpp_r4_m8, qpp_r4_m4, qpp_r4_m16, qpp_r4_m1_k1024,
-       formal qpp_r4_p2_* and qpp_r4_p4_* (permutation and (bank, half) freedom at two and four
-       engines)
+       formal qpp_r4_p2_* and qpp_r4_p4_* (permutation and (bank, half)
+       freedom at two and four engines)
    * - 17
      - K = 64, F1 = 7, F2 = 16, x = 1. The three-operand two-step update
        gave 23 + 110 + 32 = 165, and neither wrap candidate (165, 101) is
        π(3) = 37.
      - data corruption
-     - Each generator carries h(x) = (2g(x) + 2F2) mod K, and steps as
+     - Each generator carries h(x) = (2F1 + 4F2·(x + 1)) mod K, and steps as
        π(x + 2) = π(x) + h(x) and h(x + 2) = h(x) + 8F2 mod K, two-operand
        mixed-radix adds with both wrap candidates formed in parallel.
-     - qpp_r4_* (this case at P = 1, 2, 4 and 8 against the polynomial),
-       formal qpp_r4_p2_* and qpp_r4_p4_*, ``a_polynomial`` of the hk_qpp checker, and
+     - qpp_r4_m8, qpp_r4_m1_k1024, qpp_r4_m4 and qpp_r4_m16 (this case at
+       P = 1, 2, 4 and 8 against the polynomial), formal qpp_r4_p2_* and
+       qpp_r4_p4_*, ``a_polynomial`` of the hk_qpp checker, and
        top_r4_map8_qpp_cases (this case decoded at P = 1, 2, 4 and 8 and
        encoded, against the model)
    * - R11
