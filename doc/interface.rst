@@ -1065,7 +1065,8 @@ Status codes
      - Cause
    * - 0
      - OK
-     - decode: block written; encode: every label sent
+     - the decoded block was written (decode) or every label was sent
+       (encode)
    * - 1
      - INVALID
      - a validation check failed, the job was not executed
@@ -1518,10 +1519,10 @@ Encoder
 An encode job reads (K − F)/8 payload bytes from DATA_ADDR, which give
 u_F … u_{K−1} in the bit order of the decoded block, prepends F zero filler
 bits, forms the three streams with TERM as defined above, reads E bits from K0,
-and sends the E/Qm labels λ_i on the label stream. The block attaches no CRC: a
-CRC is part of the payload software supplies. A payload read that fails ends
-the job with AXI_ERR. A block that has presented labels is then closed as
-given under Label output stream.
+and sends the E/Qm labels λ_i on the label stream. The block attaches no CRC.
+Any CRC is carried in the payload that software supplies. A payload read that
+fails ends the job with AXI_ERR. A block that has presented labels is then
+closed as given under Label output stream.
 
 ECC
 ---
