@@ -82,11 +82,11 @@ Units
        matching, label stream
      - payload and coded-bit buffers
 
-Units are connected by SystemVerilog interfaces with modports (rtl/if). A job
-is named everywhere by its handle, the index of its job slot. Each unit reports
-on the jobs it holds through its own event port. A unit takes a job no later
-than the cycle in which the previous unit passes it on, so a live job always
-has a holder, and after a kill every holder reports the job released. A handle is
+Units are connected by SystemVerilog interfaces with modports (rtl/if). A job is
+named everywhere by its handle, the index of its job slot. Each unit reports on
+the jobs it holds through its own event port. A unit takes a job no later than
+the cycle in which the previous unit passes it on, so a live job always has a
+holder, and after a kill every holder reports the job released. A handle is
 reused only when every holder has released it, its writes have drained and its
 completion has been written.
 
@@ -565,10 +565,10 @@ decoding of the other. At KMAX = 8192 and RADIX = 2 every channel RAM is above
 4,096 bits up to NUM_MAP = 16, so the channel memory is built from macros at
 every engine count. At RADIX = 4 and NUM_MAP = 16 the systematic RAMs and the
 extrinsic RAMs hold 3,072 bits each and fall to flops in the wrapper, while the
-parity RAMs stay macros. The hard-decision buffers stay in flops, because the engines write single
-bits at interleaved offsets and the RAM wrappers write whole words only. They
-hold HD_BUFS × NUM_MAP × L_MAX bits, which is HD_BUFS × KMAX when NUM_MAP is a
-power of two.
+parity RAMs stay macros. The hard-decision buffers stay in flops, because the
+engines write single bits at interleaved offsets and the RAM wrappers write
+whole words only. They hold HD_BUFS × NUM_MAP × L_MAX bits, which is HD_BUFS ×
+KMAX when NUM_MAP is a power of two.
 
 Job queue
 ---------
@@ -1095,8 +1095,8 @@ Here d holds the s bits of the step, first bit highest, and row i of T is
 x^(C+i) modulo the polynomial, left-aligned like r. The polynomial comes with
 the job, so T is built after the context response in eight cycles, each adding
 CHK_W/8 rows through at most four chained single-bit steps. The table takes
-32·CHK_W flip-flops. The remainder loop is one AND-XOR tree of CHK_W + 1 terms per bit behind a
-multiplexer on the step length.
+32·CHK_W flip-flops. The remainder loop is one AND-XOR tree of CHK_W + 1 terms
+per bit behind a multiplexer on the step length.
 
 The lane reads word addresses ⌊F/CHK_W⌋ to ⌊(K − 1)/CHK_W⌋ of the buffer, one
 per cycle, in increasing order and without a gap, on chk_rd_en and

@@ -572,15 +572,15 @@ Each beat carries one 4-bit label in ``m_axis_tdata[3:0]``. An encode job sends
 E/Qm beats, one per symbol in order, and ``m_axis_tlast`` is high on the last.
 ``m_axis_tuser`` is low on these beats.
 
-When an encode job is killed after at least one of its beats has been
-presented, the beat being presented (if any) stays presented until it is
-accepted, as AXI4-Stream requires, and the block then sends one closing beat
-with ``m_axis_tdata`` = 0, ``m_axis_tlast`` = 1 and ``m_axis_tuser`` = 1. A
-killed job that has presented no beat sends nothing. The closing beat is sent
-even when the job's own tlast beat had already been presented, so a closing beat
-can follow a complete block. A receiver recognizes it by ``m_axis_tuser``. The
-job is released at once, so the closing beat does not delay the completion. Blocks are sent in the
-order in which the encode jobs were fetched.
+When an encode job is killed after at least one of its beats has been presented,
+the beat being presented (if any) stays presented until it is accepted, as
+AXI4-Stream requires, and the block then sends one closing beat with
+``m_axis_tdata`` = 0, ``m_axis_tlast`` = 1 and ``m_axis_tuser`` = 1. A killed
+job that has presented no beat sends nothing. The closing beat is sent even when
+the job's own tlast beat had already been presented, so a closing beat can
+follow a complete block. A receiver recognizes it by ``m_axis_tuser``. The job
+is released at once, so the closing beat does not delay the completion. Blocks
+are sent in the order in which the encode jobs were fetched.
 
 AXI master
 ----------
@@ -623,9 +623,10 @@ codes), and the job is then killed (see Abort).
 When a job is killed, its transfers that are not yet issued are dropped, except
 its completion write, so no transaction of the job is presented later than the
 200 cycles in which a killed job releases its resources (see Abort). A
-transaction presented before that is issued and ends as usual. Completion
-writes and spill writes are not counted as writes of a job, so they neither wait for nor count against the
-limit of 4 writes per job. Descriptor reads count against their job's 8 reads.
+transaction presented before that is issued and ends as usual. Completion writes
+and spill writes are not counted as writes of a job, so they neither wait for
+nor count against the limit of 4 writes per job. Descriptor reads count against
+their job's 8 reads.
 
 Spill writes of the soft buffer belong to a combining process, not a job. They
 are not dropped by a job kill and are not counted as writes of a job, and their
