@@ -10,6 +10,10 @@ module hk_sb_tb;
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
   localparam int HOT_WORDS = 6;
   localparam int DATA_W = 8 * LLR_W;
+  localparam int CODE_W = DATA_W + hk_secded_pkg::secded_check_w(DATA_W);
+  localparam int PACK = 2 * CODE_W <= AXI_DATA_W ? 2 : 1;
+  localparam int IMAGE_BEATS = (WORDS + PACK - 1) / PACK;
+  localparam int CASE_PROCS = 8;
 
   logic clk;
   logic rst_n;
@@ -74,8 +78,10 @@ module hk_sb_tb;
   typedef struct {
     evt_kind_e kind;
     handle_t   handle;
+    status_e   status;
   } sb_event_t;
   sb_event_t events[$];
+  longint cycle;
 
   assign evt_bus.ready = 1'b1;
   assign kill_bus.kill = kill_mask;
@@ -106,10 +112,15 @@ module hk_sb_tb;
     ctx_bus.rsp_ctx.spill_addr <= AXI_ADDR_W'(ctx_bus.req_handle) << 16;
   end
 
-  // refill reads are accepted and ended only when the case says so, with all-zero beats
+  // Refill reads are accepted and ended only when the case says so. Their beats are all zero,
+  // or come from what the spills wrote when the case asks for it.
+  logic [AXI_DATA_W-1:0] refill_data;
+  bit refill_from_memory;
+  int refill_beats_sent;
+
   assign refill_bus.req_ready   = refill_accept;
   assign refill_bus.data_valid  = refill_beat;
-  assign refill_bus.data        = '0;
+  assign refill_bus.data        = refill_data;
   assign refill_bus.data_ofs    = refill_beat_ofs;
   assign refill_bus.data_handle = refill_bus.req_handle;
   assign refill_bus.data_tag    = '0;
@@ -139,7 +150,32 @@ module hk_sb_tb;
   end
 
   always @(posedge clk) begin
-    if (rst_n && evt_bus.valid) events.push_back('{evt_bus.evt.kind, evt_bus.evt.handle});
+    if (rst_n && evt_bus.valid)
+      events.push_back('{evt_bus.evt.kind, evt_bus.evt.handle, evt_bus.evt.status});
+  end
+
+  // memory behind the spill client, in 16-byte beats
+  typedef struct {
+    int proc;
+    int beat;
+    int beats;
+  } spill_t;
+  logic [AXI_DATA_W-1:0] memory[int];
+  spill_t spills[$];
+  int spill_next;
+  int spill_dones;
+
+  always @(posedge clk) begin
+    if (rst_n && spill_bus.req_valid && spill_bus.req_ready) begin
+      spills.push_back('{int'(spill_bus.req_proc), int'(spill_bus.req_addr >> 4),
+                       int'(spill_bus.req_beats)});
+      spill_next = 0;
+    end
+    if (rst_n && spill_bus.data_valid && spill_bus.data_ready && spills.size() != 0) begin
+      memory[spills[$].beat+spill_next] = spill_bus.data;
+      spill_next++;
+    end
+    if (rst_n && spill_bus.done_valid) spill_dones++;
   end
 
   initial begin
@@ -161,12 +197,12 @@ module hk_sb_tb;
     return value;
   endfunction
 
-  task automatic bind_job(int handle, int proc, output int slot);
+  task automatic bind_job(int handle, int proc, output int slot, input bit new_data = 1'b1);
     @(negedge clk);
     bind_bus.req_valid = 1'b1;
     bind_bus.req_handle = handle_t'(handle);
     bind_bus.req_proc = proc_t'(proc);
-    bind_bus.req_new_data = 1'b1;
+    bind_bus.req_new_data = new_data;
     do @(posedge clk); while (!bind_bus.req_ready);
     @(negedge clk);
     bind_bus.req_valid = 1'b0;
@@ -227,8 +263,18 @@ module hk_sb_tb;
     sbrd_bus.req_valid = 1'b0;
   endtask
 
+  // the cases read one word at a time and judge each answer themselves
+  typedef struct {
+    logic [7:0][LLR_W-1:0] llr;
+    logic err;
+  } answer_t;
+  answer_t answers_q[$];
+  bit direct_reads;
+
   always @(posedge clk) begin
-    if (rst_n && sbrd_bus.rsp_valid) begin
+    if (rst_n && sbrd_bus.rsp_valid && direct_reads) begin
+      answers_q.push_back('{sbrd_bus.rsp_llr, sbrd_bus.rsp_err});
+    end else if (rst_n && sbrd_bus.rsp_valid) begin
       check(!sbrd_bus.rsp_err, "uncorrectable read");
       for (int lane = 0; lane < 8; lane++) begin
         int want;
@@ -265,16 +311,33 @@ module hk_sb_tb;
   int requests_after_injection;
   bit injected_last;
 
+  // injected words by path (combine, scrub, refill) and by single or double arming, and requests
+  // made in the cycle of a scrub or refill write
+  int landed[3][2];
+  int scrub_cycle_requests;
+  int fill_cycle_requests;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       model_armed   = 1'b0;
       injected_last = 1'b0;
     end else begin
       int written[$];
+      int paths  [$];
       written.delete();
-      if (u_softbuf.u_data.c4_valid_q) written.push_back(int'(u_softbuf.u_data.c4_slot_q));
-      if (u_softbuf.u_data.l4_valid_q) written.push_back(int'(u_softbuf.u_data.l4_slot_q));
-      if (u_softbuf.u_data.fill_valid) written.push_back(int'(u_softbuf.u_data.fill_slot));
+      paths.delete();
+      if (u_softbuf.u_data.c4_valid_q) begin
+        written.push_back(int'(u_softbuf.u_data.c4_slot_q));
+        paths.push_back(0);
+      end
+      if (u_softbuf.u_data.l4_valid_q) begin
+        written.push_back(int'(u_softbuf.u_data.l4_slot_q));
+        paths.push_back(1);
+      end
+      if (u_softbuf.u_data.fill_valid) begin
+        written.push_back(int'(u_softbuf.u_data.fill_slot));
+        paths.push_back(2);
+      end
       check(csr_bus.sb_ecc_armed == model_armed, $sformatf(
             "ARM of the soft buffer is %0d, expected %0d", csr_bus.sb_ecc_armed, model_armed));
       foreach (written[i]) begin
@@ -295,6 +358,9 @@ module hk_sb_tb;
             ));
       end
       if (inject_write && model_armed && written.size() != 0) requests_at_injection++;
+      if (inject_write && u_softbuf.u_data.l4_valid_q) scrub_cycle_requests++;
+      if (inject_write && u_softbuf.u_data.fill_valid) fill_cycle_requests++;
+      if (model_armed && written.size() != 0) landed[paths[0]][model_double]++;
       if (inject_write && injected_last) requests_after_injection++;
       injected_last = model_armed && written.size() != 0;
       if (injected_last) injections++;
@@ -405,9 +471,11 @@ module hk_sb_tb;
       if (refill_bus.req_valid) begin
         int beats;
         int first;
+        int base;
         idle = 0;
         beats = int'(refill_bus.req_beats);
         first = int'(refill_bus.req_ofs);
+        base = int'(refill_bus.req_addr >> 4);
         refill_accept = 1'b1;
         @(negedge clk);
         refill_accept = 1'b0;
@@ -415,9 +483,12 @@ module hk_sb_tb;
           for (int b = 0; b < beats; b++) begin
             refill_beat = 1'b1;
             refill_beat_ofs = DMA_OFS_W'(first + b);
+            refill_data = refill_from_memory && memory.exists(base + b) ? memory[base+b] : '0;
+            refill_beats_sent++;
             @(negedge clk);
           end
           refill_beat = 1'b0;
+          refill_data = '0;
         end
         repeat (3) @(negedge clk);
         refill_done = 1'b1;
@@ -564,6 +635,570 @@ module hk_sb_tb;
           ));
   endtask
 
+  // Slot model of the cases, kept from the ports. A slot is used when a burst is answered with it
+  // and when the close event of that job is sent. Both recency rules are kept, so that a case
+  // can show that it tells them apart.
+  longint bind_use[SB_SLOTS];
+  longint close_use[SB_SLOTS];
+  bit holds_image[SB_SLOTS];
+  int slot_proc[SB_SLOTS];
+  int bound_slot[int];
+  bit bound_failed[int];
+  int proc_of_job[int];
+  int spill_home[int];
+  int case_image[CASE_PROCS][WORDS][8];
+  int corr_pulses;
+  int uncorr_pulses;
+  int refill_requests;
+
+  always @(posedge clk) begin
+    bit closing;
+    if (!rst_n) begin
+      foreach (bind_use[s]) begin
+        bind_use[s] = -1;
+        close_use[s] = -1;
+        holds_image[s] = 1'b0;
+        slot_proc[s] = -1;
+      end
+      bound_slot.delete();
+      bound_failed.delete();
+    end else begin
+      if (evt_bus.valid && evt_bus.evt.kind == EVT_ERROR && bound_slot.exists(evt_bus.evt.handle))
+        bound_failed[evt_bus.evt.handle] = 1'b1;
+      closing = evt_bus.valid && evt_bus.evt.kind inside {EVT_PASS, EVT_RELEASED};
+      if (closing && bound_slot.exists(evt_bus.evt.handle)) begin
+        int s;
+        s = bound_slot[evt_bus.evt.handle];
+        close_use[s] = cycle;
+        holds_image[s] = !bound_failed.exists(evt_bus.evt.handle);
+        bound_slot.delete(evt_bus.evt.handle);
+      end
+      if (bind_bus.ack_valid && !bind_bus.ack_dropped && !bind_bus.ack_err) begin
+        int s;
+        int proc;
+        s = int'(bind_bus.ack_slot);
+        proc = proc_of_job.exists(bind_bus.ack_handle) ? proc_of_job[bind_bus.ack_handle] : -1;
+        bind_use[s] = cycle;
+        holds_image[s] = 1'b0;
+        slot_proc[s] = proc;
+        bound_slot[bind_bus.ack_handle] = s;
+        bound_failed.delete(bind_bus.ack_handle);
+        spill_home[proc] = int'(bind_bus.ack_handle) << 12;
+      end
+      if (spill_bus.req_valid && spill_bus.req_ready) begin
+        foreach (holds_image[s])
+        if (holds_image[s] && slot_proc[s] == int'(spill_bus.req_proc)) holds_image[s] = 1'b0;
+      end
+      if (refill_bus.req_valid && refill_bus.req_ready && refill_bus.req_ofs == '0)
+        refill_requests++;
+      if (csr_bus.sb_ecc_corr) corr_pulses++;
+      if (csr_bus.sb_ecc_uncorr) uncorr_pulses++;
+    end
+    cycle++;
+  end
+
+  // the image slot used least recently, by bind and close or by bind alone
+  function automatic int least_recent(bit with_close);
+    int victim;
+    longint oldest;
+    victim = -1;
+    oldest = 0;
+    foreach (holds_image[s]) begin
+      longint last;
+      last = with_close && close_use[s] > bind_use[s] ? close_use[s] : bind_use[s];
+      if (holds_image[s] && (victim < 0 || last < oldest)) begin
+        victim = s;
+        oldest = last;
+      end
+    end
+    return victim;
+  endfunction
+
+  function automatic int count_status(evt_kind_e kind, int handle, status_e status);
+    int count;
+    count = 0;
+    foreach (events[i])
+    if (events[i].kind == kind && events[i].handle == handle_t'(handle)
+        && events[i].status == status)
+      count++;
+    return count;
+  endfunction
+
+  function automatic void clear_image(int proc);
+    for (int w = 0; w < WORDS; w++) begin
+      for (int lane = 0; lane < 8; lane++) case_image[proc][w][lane] = 0;
+    end
+  endfunction
+
+  task automatic bind_case(int handle, int proc, bit new_data, output int slot);
+    proc_of_job[handle] = proc;
+    bind_job(handle, proc, slot, new_data);
+    if (new_data) clear_image(proc);
+  endtask
+
+  function automatic int closes(int handle);
+    return count_events(EVT_PASS, handle) + count_events(EVT_RELEASED, handle);
+  endfunction
+
+  task automatic close_job(int handle, int slot);
+    int earlier;
+    earlier = closes(handle);
+    end_job(handle, slot);
+    repeat (200) begin
+      if (closes(handle) != earlier) break;
+      @(posedge clk);
+    end
+    check(closes(handle) != earlier, $sformatf("job %0d closed", handle));
+  endtask
+
+  task automatic combine_word(int handle, int slot, int proc, int addr);
+    logic [7:0] mask;
+    logic [7:0][LLR_W-1:0] llr;
+    mask = 8'($urandom_range(255, 1));
+    for (int lane = 0; lane < 8; lane++) llr[lane] = LLR_W'($urandom_range(2 * LLR_MAX) - LLR_MAX);
+    @(negedge clk);
+    cmb_bus.valid = 1'b1;
+    cmb_bus.handle = handle_t'(handle);
+    cmb_bus.slot = SB_SLOT_W'(slot);
+    cmb_bus.addr = ADDR_W'(addr);
+    cmb_bus.mask = mask;
+    cmb_bus.llr = llr;
+    do @(posedge clk); while (!cmb_bus.ready);
+    @(negedge clk);
+    cmb_bus.valid = 1'b0;
+    for (int lane = 0; lane < 8; lane++) begin
+      int sum;
+      sum = case_image[proc][addr][lane] + int'($signed(llr[lane]));
+      if (mask[lane]) case_image[proc][addr][lane] = saturate(sum);
+    end
+  endtask
+
+  task automatic combine_image(int handle, int slot, int proc);
+    for (int w = 0; w < WORDS; w++) combine_word(handle, slot, proc, w);
+  endtask
+
+  task automatic read_word(int slot, int addr, output logic [7:0][LLR_W-1:0] llr, output bit err);
+    int waited;
+    @(negedge clk);
+    sbrd_bus.req_valid = 1'b1;
+    sbrd_bus.req_slot  = SB_SLOT_W'(slot);
+    sbrd_bus.req_addr  = ADDR_W'(addr);
+    do @(posedge clk); while (!sbrd_bus.req_ready);
+    @(negedge clk);
+    sbrd_bus.req_valid = 1'b0;
+    waited = 0;
+    while (answers_q.size() == 0 && waited < 50) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(answers_q.size() == 1, $sformatf("one answer to the read of word %0d", addr));
+    llr = answers_q.size() != 0 ? answers_q[0].llr : '0;
+    err = answers_q.size() != 0 ? answers_q[0].err : 1'b1;
+    answers_q.delete();
+  endtask
+
+  function automatic bit word_matches(int proc, int addr, logic [7:0][LLR_W-1:0] llr);
+    for (int lane = 0; lane < 8; lane++)
+    if (int'($signed(llr[lane])) != case_image[proc][addr][lane]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // counts are sent a few cycles after the read that found the error
+  task automatic settle();
+    repeat (12) @(posedge clk);
+  endtask
+
+  // one read, its value or its uncorrectable mark, and the words it counted
+  task automatic read_check(int slot, int proc, int addr, bit want_err, int want_corr, string what);
+    logic [7:0][LLR_W-1:0] llr;
+    bit err;
+    int corr_before;
+    int uncorr_before;
+    corr_before   = corr_pulses;
+    uncorr_before = uncorr_pulses;
+    read_word(slot, addr, llr, err);
+    settle();
+    check(err == want_err && (want_err || word_matches(proc, addr, llr)), $sformatf(
+          "%s: word %0d read with error %0d, expected %0d", what, addr, err, want_err));
+    check(corr_pulses - corr_before == want_corr && uncorr_pulses - uncorr_before == int'(want_err),
+          $sformatf(
+          "%s: %0d corrected and %0d uncorrectable counted, expected %0d and %0d",
+          what,
+          corr_pulses - corr_before,
+          uncorr_pulses - uncorr_before,
+          want_corr,
+          want_err
+          ));
+  endtask
+
+  // the whole image in order, with the corrected words it counted
+  task automatic read_image(int slot, int proc, int first, output int wrong, output int corrected);
+    logic [7:0][LLR_W-1:0] llr;
+    bit err;
+    int corr_before;
+    corr_before = corr_pulses;
+    wrong = 0;
+    for (int w = first; w < WORDS; w++) begin
+      read_word(slot, w, llr, err);
+      if (err || !word_matches(proc, w, llr)) wrong++;
+    end
+    settle();
+    corrected = corr_pulses - corr_before;
+  endtask
+
+  task automatic inject_request(bit arm, bit double_bit);
+    @(negedge clk);
+    inject_write  = 1'b1;
+    inject_arm    = arm;
+    inject_double = double_bit;
+    inject_mem    = ECC_MEM_SOFTBUF;
+    @(negedge clk);
+    inject_write  = 1'b0;
+    inject_double = 1'b0;
+  endtask
+
+  // a combine write that takes a single-bit error, which the next read of the word finds
+  task automatic plant_single(int handle, int slot, int proc, int addr);
+    // earlier combine writes leave the pipeline first, so that the arming waits for this one
+    repeat (8) @(posedge clk);
+    inject_request(1'b1, 1'b0);
+    combine_word(handle, slot, proc, addr);
+    repeat (8) @(posedge clk);
+    check(!csr_bus.sb_ecc_armed, $sformatf("arming taken by the combine write of word %0d", addr));
+  endtask
+
+  // the victim the bench expects, named before the spill is started
+  function automatic int expect_victim(int proc, bit rules_differ);
+    int by_close;
+    int by_bind;
+    by_close = least_recent(1'b1);
+    by_bind  = least_recent(1'b0);
+    check(by_close >= 0 && slot_proc[by_close] == proc, $sformatf(
+          "slot model names process %0d as least recently used, the case expects %0d",
+          by_close >= 0 ? slot_proc[by_close] : -1,
+          proc
+          ));
+    check((by_bind != by_close) == rules_differ, $sformatf(
+          "recency by bind alone names slot %0d, by bind and close slot %0d", by_bind, by_close));
+    return by_close;
+  endfunction
+
+  // one spill of the expected process to its own location, holding its image
+  task automatic check_spill(int proc, int first);
+    int waited;
+    int wrong;
+    waited = 0;
+    while (spill_dones <= first && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(spills.size() == first + 1 && spill_dones == first + 1, $sformatf(
+          "one spill ended (%0d started, %0d ended, %0d before)", spills.size(), spill_dones, first
+          ));
+    if (spills.size() != first + 1) return;
+    check(
+        spills[first].proc == proc && spills[first].beat == spill_home[proc]
+          && spills[first].beats == IMAGE_BEATS,
+        $sformatf(
+        "spill of process %0d at beat %0h of %0d beats, expected process %0d at %0h of %0d",
+        spills[first].proc,
+        spills[first].beat,
+        spills[first].beats,
+        proc,
+        spill_home[proc],
+        IMAGE_BEATS
+        ));
+    wrong = 0;
+    for (int w = 0; w < WORDS; w++) begin
+      logic [AXI_DATA_W-1:0] beat;
+      logic [CODE_W-1:0] code;
+      if (!memory.exists(spills[first].beat + w / PACK)) begin
+        wrong++;
+        continue;
+      end
+      beat = memory[spills[first].beat+w/PACK];
+      code = beat[(w%PACK)*CODE_W+:CODE_W];
+      for (int lane = 0; lane < 8; lane++)
+      if (int'($signed(code[lane*LLR_W+:LLR_W])) != case_image[proc][w][lane]) wrong++;
+      if (PACK * CODE_W < AXI_DATA_W && beat[AXI_DATA_W-1:PACK*CODE_W] != '0) wrong++;
+    end
+    check(wrong == 0, $sformatf("spilled image of process %0d: %0d fields wrong", proc, wrong));
+  endtask
+
+  // A retransmission of a spilled process finds every slot holding an image, so it waits for the
+  // spill of the least recently used one and refills its own image into that slot. The arming is
+  // made before the first refill beat (single or double), or in the middle of the refill.
+  typedef enum int {
+    ARM_NONE,
+    ARM_SINGLE,
+    ARM_DOUBLE,
+    ARM_MIDWAY
+  } arm_e;
+
+  task automatic bind_refill(int handle, int proc, arm_e arm, output int slot);
+    int requests;
+    requests = refill_requests;
+    fork
+      bind_case(handle, proc, 1'b0, slot);
+      begin
+        wait_refill_request(handle);
+        check(int'(refill_bus.req_addr >> 4) == spill_home[proc] && refill_bus.req_ofs == '0,
+              $sformatf("refill of process %0d from its spill location", proc));
+        if (arm inside {ARM_SINGLE, ARM_DOUBLE}) begin
+          inject_request(1'b1, arm == ARM_DOUBLE);
+          @(negedge clk);
+          check(csr_bus.sb_ecc_armed, "armed ahead of the refill");
+        end
+        fork
+          answer_refill(1'b0);
+          if (arm == ARM_MIDWAY) begin
+            int start;
+            start = refill_beats_sent;
+            while (refill_beats_sent < start + IMAGE_BEATS / 3) @(negedge clk);
+            inject_request(1'b1, 1'b0);
+          end
+        join
+      end
+    join
+    check(refill_requests == requests + 1, "one refill of the image");
+    check(arm == ARM_NONE || !csr_bus.sb_ecc_armed, "arming taken by a refill write");
+  endtask
+
+  // Four images are closed in an order other than that of their binds, so recency by bind alone
+  // and by bind and close name different victims three times over. The spilled images come back
+  // through refills, which carry single and double armings.
+  task automatic test_spill_victim();
+    int slot[16];
+    int victim;
+    int first;
+    int wrong;
+    int corrected;
+    int earlier;
+    int error_at;
+    logic [7:0][LLR_W-1:0] llr;
+    bit err;
+
+    for (int j = 1; j <= 4; j++) begin
+      bind_case(j, j, 1'b1, slot[j]);
+      combine_image(j, slot[j], j);
+    end
+    close_job(2, slot[2]);
+    close_job(3, slot[3]);
+    close_job(4, slot[4]);
+    close_job(1, slot[1]);
+
+    // a bound burst with every slot holding an image
+    victim = expect_victim(2, 1'b1);
+    first  = spills.size();
+    bind_case(5, 5, 1'b1, slot[5]);
+    check_spill(2, first);
+    check(slot[5] == victim, $sformatf(
+          "bound burst took slot %0d, the spilled one is %0d", slot[5], victim));
+    combine_image(5, slot[5], 5);
+    close_job(5, slot[5]);
+
+    // a post with every slot holding an image starts the spill and leaves the slot to the bind
+    victim = expect_victim(3, 1'b1);
+    first  = spills.size();
+    post_job(6, 6, 1'b1);
+    check_spill(3, first);
+    bind_case(6, 6, 1'b1, slot[6]);
+    check(spills.size() == first + 1, "no second spill for the posted job");
+    check(slot[6] == victim, $sformatf(
+          "posted job took slot %0d, the spilled one is %0d", slot[6], victim));
+    combine_image(6, slot[6], 6);
+    close_job(6, slot[6]);
+
+    // the first victim comes back with a single-bit arming ahead of its refill
+    victim = expect_victim(4, 1'b1);
+    first  = spills.size();
+    bind_refill(7, 2, ARM_SINGLE, slot[7]);
+    check_spill(4, first);
+    check(slot[7] == victim, "refill into the spilled slot");
+
+    // the first refill beat holds words 0 and 1, so one of them took the error
+    earlier = corr_pulses;
+    wrong   = 0;
+    for (int w = 0; w < 2; w++) begin
+      read_word(slot[7], w, llr, err);
+      if (err || !word_matches(2, w, llr)) wrong++;
+    end
+    settle();
+    check(wrong == 0 && corr_pulses - earlier == 1, $sformatf(
+          "words 0 and 1 of the refill: %0d wrong, %0d corrected, expected 0 and 1",
+          wrong,
+          corr_pulses - earlier
+          ));
+    read_image(slot[7], 2, 2, wrong, corrected);
+    check(
+        wrong == 0 && corrected == 0, $sformatf(
+        "rest of the refilled image of process 2: %0d words wrong, %0d corrected", wrong, corrected
+        ));
+    check(count_events(EVT_ECC_CORR, 7) == 1, "corrected word counted for the job");
+    read_image(slot[7], 2, 0, wrong, corrected);
+    check(wrong == 0 && corrected == 0, "refilled word written back corrected");
+    close_job(7, slot[7]);
+
+    // an arming in the middle of a refill corrupts one later word
+    victim = expect_victim(1, 1'b0);
+    first  = spills.size();
+    bind_refill(8, 4, ARM_MIDWAY, slot[8]);
+    check_spill(1, first);
+    check(slot[8] == victim, "refill into the spilled slot");
+    read_image(slot[8], 4, 0, wrong, corrected);
+    check(wrong == 0 && corrected == 1, $sformatf(
+          "refilled image of process 4: %0d words wrong, %0d corrected, expected 0 and 1",
+          wrong,
+          corrected
+          ));
+    close_job(8, slot[8]);
+
+    // a double-bit arming ahead of the refill, found by the load at word 0 or 1
+    victim = expect_victim(5, 1'b0);
+    first  = spills.size();
+    bind_refill(9, 3, ARM_DOUBLE, slot[9]);
+    check_spill(5, first);
+    check(slot[9] == victim, "refill into the spilled slot");
+    earlier  = uncorr_pulses;
+    error_at = -1;
+    for (int w = 0; w < 2 && error_at < 0; w++) begin
+      read_word(slot[9], w, llr, err);
+      if (err) error_at = w;
+      else check(word_matches(3, w, llr), $sformatf("refilled word %0d of process 3", w));
+    end
+    settle();
+    check(error_at >= 0 && uncorr_pulses - earlier == 1, $sformatf(
+          "double-bit refill word found at %0d, %0d uncorrectable counted",
+          error_at,
+          uncorr_pulses - earlier
+          ));
+    check(count_status(EVT_ERROR, 9, ST_ECC_ERR) == 1, "job ends with ECC_ERR");
+    close_job(9, slot[9]);
+
+    // the image is invalidated, so the next retransmission starts from zeros in the freed slot
+    first   = spills.size();
+    earlier = refill_requests;
+    clear_image(3);
+    bind_case(10, 3, 1'b0, slot[10]);
+    check(spills.size() == first && refill_requests == earlier && slot[10] == slot[9],
+          "retransmission after a double-bit error takes the freed slot, without spill or refill");
+    read_image(slot[10], 3, 0, wrong, corrected);
+    check(wrong == 0 && corrected == 0,
+          "retransmission after a double-bit error starts from zeros");
+    close_job(10, slot[10]);
+
+    // a process that was never the victim kept its image in its slot
+    bind_case(11, 6, 1'b0, slot[11]);
+    check(spills.size() == first && refill_requests == earlier && slot[11] == slot[6],
+          "resident image bound in place");
+    read_image(slot[11], 6, 0, wrong, corrected);
+    check(wrong == 0 && corrected == 0, "resident image of process 6 unchanged");
+    close_job(11, slot[11]);
+  endtask
+
+  // Armings that land on the write-back of a corrected word. The word is first planted with a
+  // single-bit error by a combine write, so that a load read finds it and writes it back.
+  task automatic test_scrub_inject();
+    int slot;
+    int retx_slot;
+    int hits;
+    int misses;
+    int wrong;
+    int corrected;
+    logic [7:0][LLR_W-1:0] llr;
+    bit err;
+
+    bind_case(1, 1, 1'b1, slot);
+    for (int w = 0; w < 32; w++) combine_word(1, slot, 1, w);
+
+    // single arming on the write-back, which stays corrupted until written again
+    plant_single(1, slot, 1, 0);
+    inject_request(1'b1, 1'b0);
+    read_check(slot, 1, 0, 1'b0, 1, "planted word");
+    check(!csr_bus.sb_ecc_armed, "arming taken by the write-back");
+    read_check(slot, 1, 0, 1'b0, 1, "written back with a single-bit arming");
+    read_check(slot, 1, 0, 1'b0, 0, "written back again without arming");
+    check(count_events(EVT_ECC_CORR, 1) == 2, "two corrected words counted for the job");
+
+    // The request moves across the read, from its issue to past its write-back. Whether it came
+    // in time for the write-back is judged by the arming reference above.
+    hits   = 0;
+    misses = 0;
+    for (int k = 0; k < 8; k++) begin
+      int landed_before;
+      int corr_before;
+      landed_before = landed[1][0];
+      plant_single(1, slot, 1, 1 + k);
+      corr_before = corr_pulses;
+      fork
+        read_word(slot, 1 + k, llr, err);
+        begin
+          repeat (k) @(negedge clk);
+          inject_request(1'b1, 1'b0);
+        end
+      join
+      inject_request(1'b0, 1'b0);
+      settle();
+      check(!err && word_matches(1, 1 + k, llr) && corr_pulses - corr_before == 1, $sformatf(
+            "planted word %0d corrected", 1 + k));
+      if (landed[1][0] != landed_before) hits++;
+      else misses++;
+      read_check(slot, 1, 1 + k, 1'b0, landed[1][0] != landed_before, $sformatf(
+                 "request %0d cycles into the read", k));
+    end
+    check(hits > 0 && misses > 0, $sformatf(
+          "requests both before and after the write-back (%0d and %0d)", hits, misses));
+
+    // double arming on the write-back ends the job and invalidates the image
+    plant_single(1, slot, 1, 20);
+    inject_request(1'b1, 1'b1);
+    read_check(slot, 1, 20, 1'b0, 1, "planted word");
+    check(!csr_bus.sb_ecc_armed, "arming taken by the write-back");
+    read_check(slot, 1, 20, 1'b1, 0, "written back with a double-bit arming");
+    check(count_status(EVT_ERROR, 1, ST_ECC_ERR) == 1, "job ends with ECC_ERR");
+    close_job(1, slot);
+
+    clear_image(1);
+    bind_case(2, 1, 1'b0, retx_slot);
+    read_image(retx_slot, 1, 0, wrong, corrected);
+    check(wrong == 0 && corrected == 0,
+          "retransmission after a double-bit error starts from zeros");
+    close_job(2, retx_slot);
+  endtask
+
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    events.delete();
+    answers_q.delete();
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic test_cases();
+    direct_reads = 1'b1;
+    refill_from_memory = 1'b1;
+    test_spill_victim();
+    reset_unit();
+    test_scrub_inject();
+    check(landed[1][0] > 0 && landed[1][1] > 0 && landed[2][0] > 0 && landed[2][1] > 0, $sformatf(
+          "armings landed on write-backs %0d single %0d double, on refill writes %0d and %0d",
+          landed[1][0],
+          landed[1][1],
+          landed[2][0],
+          landed[2][1]
+          ));
+    check(scrub_cycle_requests > 0 && fill_cycle_requests > 0, $sformatf(
+          "requests in the cycle of a write-back %0d, of a refill write %0d",
+          scrub_cycle_requests,
+          fill_cycle_requests
+          ));
+    $display(
+        "hk_sb_tb cases: %0d spills, %0d refills, armed write-backs %0d/%0d, refill words %0d/%0d",
+        spill_dones, refill_requests, landed[1][0], landed[1][1], landed[2][0], landed[2][1]);
+  endtask
+
   initial begin
     int slot;
     string tests;
@@ -586,14 +1221,19 @@ module hk_sb_tb;
     inject_double = 1'b0;
     inject_mem = ECC_MEM_SOFTBUF;
     spill_fail = 1'b0;
+    refill_data = '0;
+    refill_from_memory = 1'b0;
+    direct_reads = 1'b0;
     foreach (image[j, w, lane]) image[j][w][lane] = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // +tests=lost_abort runs that case alone
+    // +tests=lost_abort runs that case alone, +tests=cases the spill victim and injection cases
     if (!$value$plusargs("tests=%s", tests)) tests = "all";
     if (tests == "lost_abort") begin
       test_lost_abort();
+    end else if (tests == "cases") begin
+      test_cases();
     end else begin
       bind_job(1, 1, slot);
       slot_of[0] = slot;

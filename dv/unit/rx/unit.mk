@@ -7,7 +7,7 @@ RX_SOURCES := $(RX_CHECKERS) $(RX_TB)/hk_rx_tb_pkg.sv $(RX_TB)/hk_rx_tb.sv
 # the decoder load interface has a signal named abort, which Verilator flags as a C++ word
 RX_FLAGS := -Wno-SYMRSVDWORD
 
-TESTS += rx rx_ctx_kill rx_w5 rx_w8 rx_softbuf rx_softbuf_lost
+TESTS += rx rx_ctx_kill rx_w5 rx_w8 rx_softbuf rx_softbuf_lost rx_softbuf_cases
 
 # The default build is made once, with the shared builds, and runs the full sequence and
 # ctx_kill, which is left out of it. rx_ctx_lift runs one case of the full sequence alone.
@@ -41,7 +41,8 @@ $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),
 $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=8 -GKMAX=2048,+random=20))
 
 # The soft buffer alone, with combine requests that meet the read-after-write hazard. One build
-# runs the full sequence and, as rx_softbuf_lost, the aborted retransmission of a lost process.
+# runs the full sequence, as rx_softbuf_lost the aborted retransmission of a lost process, and as
+# rx_softbuf_cases the spill victim choice and the ECC armings on write-backs and refills.
 SB_SIM := $(BUILD_DIR)/rx_softbuf/obj/sim
 SB_SOURCES := $(filter-out %ratematch_chk.sv,$(RX_CHECKERS)) $(RX_TB)/hk_sb_tb.sv
 SHARED_SIMS += $(SB_SIM)
@@ -64,6 +65,7 @@ endef
 
 $(eval $(call sb_run,rx_softbuf,))
 $(eval $(call sb_run,rx_softbuf_lost,+tests=lost_abort))
+$(eval $(call sb_run,rx_softbuf_cases,+tests=cases))
 
 # rate matcher and soft buffer joined, at the default and the extreme widths and sizes
 RX_LINT := default w5_k1024 w8_k2048
