@@ -1338,7 +1338,10 @@ process whose burst has bound, as the block needs room. A spilled image of Ncb
 positions occupies Ncb bytes from SPILL_ADDR, or 2·Ncb bytes at LLR_W = 8. A
 spill writes every byte of that range with all strobes set, and neither a spill
 nor a refill touches memory outside it. Software provides SPILL_MAX bytes at
-SPILL_ADDR for every process that may be spilled.
+SPILL_ADDR for every process that may be spilled. Which image is spilled, and
+when, is left to the block (the soft buffer spills the least recently bound or
+closed image, as given in the architecture document, Soft buffer, Slot choice),
+so software and a model must accept a spill of any image that is not in use.
 
 The layout of the image belongs to the block, except that bits 1:0 of every
 16-byte beat lie in one SECDED-protected word. A fault in memory that inverts
