@@ -152,6 +152,101 @@ module hk_map_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       input_read && input_write |-> input_read_addr != input_write_addr);
 
+  // encoder shift register of the specification, register bit i holding a_{k-i}, which is state
+  // bit nu - i
+  function automatic int encoder_next(int state, bit u, int fb, int nu);
+    bit [MAX_NU:1] register;
+    bit            a;
+    int            next;
+    for (int i = 1; i <= nu; i++) register[i] = 1'((state >> (nu - i)) & 1);
+    a = u;
+    for (int i = 1; i <= nu; i++) a ^= 1'((fb >> (nu - i)) & 1) & register[i];
+    for (int i = nu; i > 1; i--) register[i] = register[i-1];
+    register[1] = a;
+    next = 0;
+    for (int i = 1; i <= nu; i++) next |= int'(register[i]) << (nu - i);
+    return next;
+  endfunction
+
+  // A forward branch is named by the register bit it shifts out (a_{k-nu}) and a backward branch
+  // by the bit it shifts in (a_k), which is the candidate order of the branch metrics. The result
+  // is -1 unless exactly one branch of the code fits.
+  function automatic int trellis_step(bit backward, int state, bit branch, int fb, int nu);
+    int found;
+    int count;
+    found = -1;
+    count = 0;
+    for (int origin = 0; origin < (1 << nu); origin++) begin
+      for (int u = 0; u < 2; u++) begin
+        int target;
+        target = encoder_next(origin, 1'(u), fb, nu);
+        if (backward && origin == state && 1'((target >> (nu - 1)) & 1) == branch) begin
+          found = target;
+          count++;
+        end
+        if (!backward && target == state && 1'(origin & 1) == branch) begin
+          found = origin;
+          count++;
+        end
+      end
+    end
+    return count == 1 ? found : -1;
+  endfunction
+
+  // the top bit of a path names the branch next to the state
+  function automatic int trellis_neighbour(bit backward, int state, int path, int distance, int fb,
+                                           int nu);
+    int node;
+    node = state;
+    for (int k = distance - 1; k >= 0; k--) begin
+      if (node >= 0) node = trellis_step(backward, node, 1'((path >> k) & 1), fb, nu);
+    end
+    return node;
+  endfunction
+
+  // The shadow recursions take their neighbours from this table. It is built once, and the
+  // package function that the engine is built from must agree with it at every memory, direction,
+  // state, path and valid feedback polynomial.
+  int node_table[MAX_NU+1][2][MAX_STATES][CANDIDATES];
+
+  initial begin
+    for (int nu = 2; nu <= MAX_NU; nu++) begin
+      for (int backward = 0; backward < 2; backward++) begin
+        for (int s = 0; s < (1 << nu); s++) begin
+          for (int c = 0; c < CANDIDATES; c++) begin
+            node_table[nu][backward][s][c] =
+                trellis_neighbour(backward == 1, s, c, STEPS, (1 << nu) | 1, nu);
+          end
+
+          for (int distance = 1; distance <= 2; distance++) begin
+            for (int path = 0; path < (1 << distance); path++) begin
+              for (int fb = (1 << nu) | 1; fb < (2 << nu); fb += 2) begin
+                int encoder_node;
+                int package_node;
+                encoder_node = trellis_neighbour(backward == 1, s, path, distance, fb, nu);
+                package_node = neighbour(backward == 1, s, path, distance, nu);
+                a_trellis_neighbour :
+                assert (encoder_node == package_node)
+                else
+                  $error(
+                      "nu %0d %s state %0d path %0d distance %0d FB 0x%0h: package %0d, encoder %0d",
+                      nu,
+                      backward == 1 ? "successor" : "predecessor",
+                      s,
+                      path,
+                      distance,
+                      fb,
+                      package_node,
+                      encoder_node
+                  );
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // shadow recursions on unbounded metrics, checking the modulo invariant
   for (genvar dir = 0; dir < 2; dir++) begin : g_acs
     longint shadow_q       [MAX_STATES];
@@ -209,7 +304,7 @@ module hk_map_chk
             worst = 0;
             for (int c = 0; c < CANDIDATES; c++) begin
               int node;
-              node = neighbour(dir == 1, s, c, STEPS, nu);
+              node = node_table[nu][dir][s][c];
               candidate[c] = used[node] + longint'($signed(acs_gamma[dir][s][c]));
               candidate_reach[c] = used_reach[node];
               if (candidate_reach[c]) begin
