@@ -50,6 +50,7 @@ module hk_softbuf_chk
     input handle_t     [   SLOTS-1:0]                    slot_handle_q,
     input logic        [   SLOTS-1:0]                    slot_image_q,
     input logic        [   SLOTS-1:0]                    slot_killed_q,
+    input logic        [   SLOTS-1:0]                    slot_err_q,
     input logic        [   SLOTS-1:0][       SLOT_W-1:0] lru_rank_q,
     input logic        [   SLOTS-1:0]                    slot_busy,
     input logic        [   SLOTS-1:0]                    slot_clear,
@@ -303,6 +304,36 @@ module hk_softbuf_chk
   a_end_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid |-> slot_state_q[end_slot] == SLOT_BOUND && slot_handle_q[end_slot] == end_handle);
+
+  // A combine read flags a double-bit error in the slot three cycles later, and the ECC_ERR event
+  // can go out one cycle after that, but only while the slot is bound. A read in the cycle of the
+  // slot's end or in the three before it would close the slot without the event, so the load
+  // pass must keep its end clear of them.
+  localparam int CMB_EVENT_LAG = 4;
+
+  logic [SLOTS-1:0][CMB_EVENT_LAG-2:0] cmb_read_history_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmb_read_history_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        cmb_read_history_q[s] <= {
+          cmb_read_history_q[s][CMB_EVENT_LAG-3:0], cmb_fire && cmb_slot == SLOT_W'(s)
+        };
+      end
+    end
+  end
+
+  a_end_after_combine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> !(cmb_fire && cmb_slot == end_slot) && cmb_read_history_q[end_slot] == '0);
+
+  // an ECC_ERR already flagged must go out by the cycle of the end, which other events can delay
+  a_end_after_ecc_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && slot_err_q[end_slot] && !slot_kill_q[end_slot] |-> evt_valid
+      && evt.kind == EVT_ERROR && evt.status == ST_ECC_ERR && evt.handle == end_handle);
 
   // one access per slot port and cycle, one client per slot at a time
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -721,6 +752,7 @@ bind hk_softbuf hk_softbuf_chk #(
     .slot_handle_q(u_ctrl.slot_handle_q),
     .slot_image_q(u_ctrl.slot_image_q),
     .slot_killed_q(u_ctrl.slot_killed_q),
+    .slot_err_q(u_ctrl.slot_err_q),
     .lru_rank_q(u_ctrl.u_victim.lru_rank_q),
     .slot_busy(slot_busy),
     .slot_clear(slot_clear),
