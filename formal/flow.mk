@@ -21,3 +21,5 @@ formal-jobq_live:
 .PHONY: formal
 formal:
 	@MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) scripts/run_each.sh formal $(BUILD_DIR)/formal/logs $(FORMAL)
+
+include formal/eqv_map/flow.mk
