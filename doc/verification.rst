@@ -50,8 +50,9 @@ starts when a job is free and the items that it waits for have ended. A test
 waits for the shared builds that its target names, and a mutant waits for the
 run of its test. A test whose shared build failed is reported as failed
 without being run. The longest builds and runs are listed first in the
-Makefile (``SIMS_FIRST``, ``TESTS_FIRST``, ``MUTANT_TESTS_FIRST`` and
-``ELAB_FIRST``), so that none of them starts last. Each kind prints the same
+Makefile (``SIMS_FIRST``, ``TESTS_FIRST`` and ``ELAB_FIRST``) and in
+``dv/mutants/flow.mk`` (``MUTANT_TESTS_FIRST``), so that none of them starts
+last. Each kind prints the same
 PASS and FAIL lines and summary as its own target, and fails ``make ci`` on its
 own failures. ``make test`` uses the same pool for the shared builds and the
 tests. The seeds of one test run side by side, except those of ``top_rings``
@@ -408,6 +409,22 @@ their cases as three tests each.
      - a retransmission of a process whose spill failed, killed in the cycle
        its slot request is taken, and the next retransmission of the process,
        which must end with BUF_LOST
+   * - ``rx_softbuf_cases``
+     - hk_sb_tb
+     - four images closed in an order other than that of their binds, so that
+       recency kept at bind alone and recency kept at bind and close name
+       different victims in three spills (started by a bound burst, by a post
+       and ahead of a refill), with each spilled process, location and content,
+       the slot the waiting job takes and the refill that brings the image
+       back, and single and double ECC armings on write-backs of corrected
+       words and on refill words, swept across the read so that requests also
+       fall in the cycle of the write, each word read back through the load
+       port. Dropping the injection from refill or write-back words, storing a
+       double arming as a single one, or keeping recency at bind alone makes
+       it fail, and ``a_inject_fill``, ``a_inject_ld`` or ``a_spill_lru`` fires
+       as well. Recency kept at close alone always names the same victim,
+       because a slot holds an image again only after the close that follows
+       its last bind
    * - ``qpp_m8``, ``qpp_m1_k1024``, ``qpp_m2_k2048``, ``qpp_m16``
      - hk_qpp_tb
      - addresses against the interleaver polynomial with random read and
@@ -1352,6 +1369,22 @@ refill equal to the kill of their handles (``a_slot_kill``, ``a_fill_kill``).
 hk_ratematch_chk asserts that a job killed during the context read gets no
 setup (``a_ctx_kill_held``).
 
+The soft buffer flags a double-bit error of a combine read four cycles after
+the read at the earliest, and sends its ECC_ERR event only while the slot is
+bound. hk_softbuf_chk therefore asserts that no combine read of a slot falls
+in the cycle of the slot's end or in the three before it
+(``a_end_after_combine``), and that an error already flagged when the slot
+ends goes out in that cycle (``a_end_after_ecc_err``). The rate matcher's load
+pass makes at least 96 reads after the last combine, and ``rx`` saw at least
+112 cycles from a combine read to its slot's end.
+
+hk_map_chk builds its own trellis from the encoder shift register of the
+specification (Code definition), and its shadow recursions take their
+neighbours from that table. ``a_trellis_neighbour`` checks the package
+function that the engine is built from against it at time zero, at ν = 2, 3
+and 4, in both directions, for paths of one and two steps and every valid FB.
+Mutant row 1 fails it in ``map_llr6``.
+
 The proofs show that no job gets a second record and that no slot is reused
 before its one record is written. ``jobq_live`` adds the other half, that the
 record of an ended job is written in bounded time. Its environment releases an
@@ -1379,6 +1412,24 @@ limit is checked instead: while a ring aborts, every job of the ring has its
 record within 2,000 cycles in which its completion queue has space
 (``a_abort_record_in_time``). The recovery tests and the completion time limits
 of the top-level bench check the rest.
+
+Equivalence of the radix-2 engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The radix-4 work moved the LLR unit of hk_map into per-lane modules.
+``make eqv-map-r2`` proves ``hk_map_lint`` at RADIX = 2 sequentially
+equivalent to ``hk_map_lint`` on commit 1c81a6d, the released engine, at
+LLR_W = 5, 6 and 8, outside CI. ``formal/eqv_map/eqv_map.sh`` takes the
+released sources with ``git archive``, Yosys reads and flattens both sides, and
+abc's ``dprove`` checks the miter. The macros are cut out: their read data are
+inputs shared by both sides, and every pin that a side drives into a macro is
+compared. Every flop of both sides starts at zero, so the proof holds from that
+state for every input sequence, resets included, at the default L_MAX of the
+wrapper. x constants read as zero on both sides. The miter has 11,050 flops at
+LLR_W = 6. On commit 0574cc5 the three proofs passed in 4 min 7 s of wall time
+and 5 min 31 s of CPU time with two jobs, and three planted one-line faults in
+copies of the engine (an LLR rounding constant, the seed of a terminated
+segment and the window offset step) each gave a counterexample.
 
 Planted faults
 --------------
@@ -1605,7 +1656,8 @@ Layout
 ``make pnr`` lays out the layout build (NUM_MAP = 2, KMAX = 2,048,
 LLR_W = 6) with the stock OpenROAD flow on ASAP7, from the one
 ``syn/config.mk`` and ``syn/constraint.sdc``. The whole hk_tdec at this build
-is far past 40,000 cells (474,853 cells after synthesis), so it is laid out
+is far past 40,000 cells (474,853 cells in the netlist of ``make gate``, first
+described with commit 1c81a6d), so it is laid out
 unit by unit. Each unit is taken through its flat lint wrapper, as in
 ``make synth-unit``. Detail routing of hk_crc_out (README, Layout) peaked at
 about 7.5 GB, so a layout
@@ -1628,7 +1680,9 @@ last column. Commit 1c81a6d has the RTL of commit 15a40bb, and a3cb623 is the
 release tree. The hk_regs_jobq row is from the restructured unit, whose flops
 and macros were not recorded in that run. Before the restructure, on commit
 1c81a6d, it was 132,292 cells, 15,960 flops and 12 macros. Since its run
-hk_regs_jobq has changed only in the bound on ends per cycle of hk_job_end. The
+hk_regs_jobq has changed in the bound on ends per cycle of hk_job_end, in the
+ABORTED recording of design-review row R11 and in the cut-off of tag lookups at
+an abort. The
 files of hk_dma_rd and hk_enc are unchanged since their runs, and the other
 units have changed since. hk_iter was split into its read and write paths on commit 9105f11, a
 later tree, and then gave 53,148 cells, 5,925 flops and 28 macros, against
@@ -1774,9 +1828,11 @@ Every one of those layouts routed every net, with no router DRC violation:
    * - hk_map
      - 42,526
 
-The files of hk_tag_cam, hk_job_issue, hk_job_sweep and hk_dma_rd are
-unchanged since their layouts. hk_ratematch_cmb has changed since (it holds a
-kill seen during its context read, one register and its gating).
+The files named after each module of the README table are unchanged since
+its layout. Files that a module shares with others (packages, interfaces,
+modules of ``rtl/common``) have changed since for most of them, as have other
+files in the folders of hk_ring_ctrl, hk_desc_check, hk_tag_cam, hk_job_issue,
+hk_job_sweep, hk_dma_rd and hk_ratematch_load.
 
 The other modules of ``PNR_MODULES`` have no passing layout. hk_enc was laid
 out on commit 65976cc (32,400 cells, every net routed, no router DRC violation,
@@ -1932,9 +1988,10 @@ radix-4 ACS into a metric register. On commit 9a9de6f, after the radix-4 work
 had moved the LLR unit into per-lane modules and before the regrouping, the
 same build at RADIX = 2 and LLR_W = 6 gave 41,380 cells, 5,896 flops, 9 macros
 and +1,063.9 ps register to register, so the radix-4 engine is about twice the
-radix-2 one in cells. The 43,558 cells in the tables above are the engine as
-released, before the radix-4 work, and the regrouped radix-2 engine has no
-recorded synthesis.
+radix-2 one in cells. The 43,558 cells in the tables above are the engine as released, before the
+radix-4 work. The regrouped radix-2 engine was laid out on commit 0edf707
+(42,087 cells, README, Layout), and ``make eqv-map-r2`` proves it equivalent to
+the released engine (Formal proofs).
 
 Gate-level checks
 -----------------
@@ -2045,7 +2102,8 @@ the same frames and noise. The workload is the DB accuracy workload: QPSK, rate
 FY = 01101 and FW = 11010 (the binary accuracy code read two steps at a time),
 the couple QPP f1 = 15, f2 = 32 with SWAP, termination, and at most 16
 half-iterations with the CRC stop. Each point has 3,000 frames, seed 1, on
-commit 76761d8 (the later model commits change comments only).
+commit 76761d8. The later model commits restructure the model's code, and the
+study has not been run again on them.
 
 .. list-table:: DB frame error rates in the float model
    :header-rows: 1
@@ -2143,7 +2201,7 @@ nothing beyond its README line.
        reads, it gave −193.0 ps there, and +56.6 ps at KMAX = 1,024.
    * - Hard-decision buffers of hk_iter
      - They hold HD buffers × KMAX bits, 24,576 flops at NUM_MAP = 16.
-   * - hk_iter at NUM_MAP = 16 and KMAX ≤ 4,096
+   * - hk_iter at NUM_MAP = 16
      - Each systematic channel RAM is then at most 4,096 bits, and the flops
        that they fall to number up to about 49,000.
    * - One completion per job
@@ -2163,6 +2221,9 @@ nothing beyond its README line.
        of CPU time on a loaded machine) and has not been measured since.
    * - W channel latency
      - No more.
+   * - Double-binary codes
+     - The study and its figures are in Double-binary codes in the float
+       model.
    * - Radix-4 closure
      - ``make synth RADIX=4`` (full size) has no result after two runs. The
        first (commit 03235ad) was stopped by the memory guard at 6.7 GB in its
@@ -2171,18 +2232,6 @@ nothing beyond its README line.
        after 2 h 5 min in ABC technology mapping at about 7 GB, when the
        builds of a CI run started beside it. The radix-4 layouts are in
        Layout, after the table of the radix-4 engine.
-   * - hk_map at RADIX = 2
-     - The radix-4 work moved the LLR unit into per-lane modules. The radix-2
-       engine keeps its flops, macros and cycle timing, and every test is
-       bit-exact against the model. Its cells on commit 9a9de6f and as
-       released (commit 1c81a6d), and the lack of a synthesis of the
-       regrouped engine at RADIX = 2, are at the end of Layout. An eqy run to
-       prove the two equivalent did not finish.
-   * - Trellis neighbour in the MAP checker
-     - The shadow recursion of ``hk_map_chk`` takes the trellis neighbour of
-       a state from that function. The MAP bench checks the function at
-       ν = 2, 3 and 4 against a shift register written in the bench and
-       against the model's trellis.
    * - Check-lane read of the hard decisions
      - No more.
    * - Prefetch order against a kill
@@ -2200,21 +2249,11 @@ nothing beyond its README line.
    * - Late CRC pass of an aborted job
      - A decode job whose decoder reports a passing CRC after its ring's
        abort write is recorded ABORTED with CRC_OK 0.
-   * - ECC_ERR of a late combine read
-     - The soft buffer reports a double-bit error of a combine read only while
-       the slot is bound, so an error in a read taken 0 to 2 cycles before the
-       slot's end would close the slot with no ECC_ERR event. The image is
-       still dropped and ECC_SB_UNCORR counts the word. The rate matcher's
-       load pass makes at least 96 reads after the last combine.
    * - Process table write of a dropped bind
      - A bind dropped by a kill writes the process table after its context
        answer. No job of the same process can be posted in that time.
    * - ECC_CORR of a killed job
      - This holds for the record of an ABORTED or any other killed job.
-   * - Soft buffer checks without a test that reaches them
-     - Only the clean-word half of ``a_inject_ld`` and ``a_inject_fill`` has
-       been seen to fire on a planted fault. The two recency rules are
-       recency kept at bind alone and recency kept at bind and close.
    * - TAKE and PASS checks of the rx bench
      - The unit registers the kill one cycle after the job table raises it.
        Prefetch orders are still checked against the raw kill. The bench
