@@ -1375,8 +1375,9 @@ bound. hk_softbuf_chk therefore asserts that no combine read of a slot falls
 in the cycle of the slot's end or in the three before it
 (``a_end_after_combine``), and that an error already flagged when the slot
 ends goes out in that cycle (``a_end_after_ecc_err``). The rate matcher's load
-pass makes at least 96 reads after the last combine, and ``rx`` saw at least
-112 cycles from a combine read to its slot's end.
+pass makes at least 96 reads after the last combine, and a copy of the ``rx``
+bench that printed the gap saw at least 112 cycles from a combine read to its
+slot's end, over 243 slot ends.
 
 hk_map_chk builds its own trellis from the encoder shift register of the
 specification (Code definition), and its shadow recursions take their

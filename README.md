@@ -98,6 +98,7 @@ with N the number of cores, at most eight, and M half of N.
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
 | `accuracy-rtl` | 200 frames of target 2 through the RTL against the bit-exact model, outside CI (`RADIX=4` on the r4_map8 build) |
+| `eqv-map-r2` | proof that hk_map at RADIX = 2 equals the released engine, at LLR_W = 5, 6 and 8, outside CI |
 | `soak` | `top_rings` on `SOAK_SEEDS` with `SOAK_JOBS` jobs each (default 10 seeds of 2,000 jobs), outside CI |
 | `synth-unit UNIT=<module>` | synthesis and a post-synthesis timing report of one unit (`hk_rx` for the receive path, `hk_dma_rd` and `hk_dma_wr` for the DMA halves), `RADIX=4` for the radix-4 engine |
 | `synth` | full-size synthesis and its timing report (`RADIX=4` for the radix-4 build) |
@@ -126,14 +127,15 @@ target of their own are in `doc/verification.rst`.
 | Target | Figure | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput (target 1), default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
-| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.8 %); on the release tree a3cb623, and the model's decoder has not changed since | `model-target2` |
-| Target 2 through the RTL: 200 of its frames (0.70 dB) against the bit-exact model | every block and record equal | 0 mismatches, 10 frame errors in both, at RADIX = 2 and on r4_map8 at RADIX = 4 (the latter before the MAP engine and interleaver modules were regrouped, not run again; a Yosys equivalence run outside the repository found the regrouped hk_map equal at four builds) | `accuracy-rtl`, `accuracy-rtl RADIX=4` |
+| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.8 %); on the release tree a3cb623, and the bit-exact model's decoder is unchanged since, while the float model's code has been restructured without a new run | `model-target2` |
+| Target 2 through the RTL: 200 of its frames (0.70 dB) against the bit-exact model | every block and record equal | 0 mismatches, 10 frame errors in both, at RADIX = 2 and on r4_map8 at RADIX = 4, on commit 216840a | `accuracy-rtl`, `accuracy-rtl RADIX=4` |
 | Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | 560 at worst (extrinsic ECC); every case in `doc/verification.rst` | `test` (top_recover_* and others) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 8 | ≥ 0.90 decoded bits per clock | 0.987 | `test` (top_r4_map8_radix_throughput) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 4 | ≥ 0.58 decoded bits per clock | 0.617 | `test` (top_r4_map4_radix_throughput) |
 | Radix-4 half-iteration at K = 6,144, P = 8, W = 64, against RADIX = 2 | ≤ 55 % | 51.7 % at the top level (decode-time difference of 4 and 12 half-iterations, 6,872 cycles over 8 half-iterations at RADIX = 2); 442 against 857 cycles (51.6 %) in the decoder-core bench | `test` (top_r4_map8_half_iter, dec_r4_m8_basic) |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 and 8 and in the backward recursion alone (commit 03235ad; slacks in `doc/verification.rst`, Layout) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.0 % (3,208 of 3,240), branches 98.1 % (2,576 of 2,627), all 66 cover points hit, no exclusions | `coverage` |
+| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8, 4 min 7 s with two jobs (commit 0574cc5) | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows), 4 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 19 entries pass | `formal` |
 | Tests | every test passes | 199 of 199, no known failures; lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
@@ -197,16 +199,12 @@ detail).
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Double-binary codes | not built; in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`) |
 | Radix-4 closure | the full-size `make synth RADIX=4` was stopped twice by the memory guard, and of the radix-4 layouts only the backward recursion has finished |
-| hk_map at RADIX = 2 | regrouped by the radix-4 work and bit-exact in every test, but neither proved equivalent to the released engine nor synthesized since |
-| Trellis neighbour in the MAP checker | `hk_map_chk` takes it from the RTL's own package function, so a fault there is caught by the model comparison and the MAP bench, not by the checker |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; synthesized in hk_iter_hd alone at NUM_MAP = 16 (+299.6 ps with port budgets), not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the fix of design-review row R10 is tested at the unit level only; no top-level test lifts a kill before the context answer |
 | Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros; read in the RTL and seen in the job queue bench only |
-| ECC_ERR of a late combine read | a double-bit error read just before a slot's end would get no ECC_ERR event; the load pass rules this out in the block, but no assertion holds it |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
 | ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so its record can count fewer corrected words than the job met |
-| Soft buffer checks without a test that reaches them | no test arms ECC injection in the cycle of a scrub or refill write, or makes the two recency rules pick different spill victims |
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
 | ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories; `a_ecc_from_memory_units` checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
