@@ -152,6 +152,7 @@ package hk_top_tests_pkg;
         "expiry_burst_window": expiry_burst_window();
         "abort_dup_window": abort_dup_window();
         "abort_post_window": abort_post_window();
+        "kill_ctx_read": kill_ctx_read();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -223,6 +224,7 @@ package hk_top_tests_pkg;
     extern task kill_follow_up(hk_tb_job killed, int ring, string what, output bit hung);
     extern task abort_burst_window(bit retx);
     extern task expiry_burst_window();
+    extern task kill_ctx_read();
 
     // postings against an abort write
     extern task submit_timed(hk_kill_watch watch, hk_tb_job job, int ring,
@@ -343,6 +345,7 @@ package hk_top_tests_pkg;
   `include "hk_test_qpp.svh"
   `include "hk_test_refill.svh"
   `include "hk_test_kill_burst.svh"
+  `include "hk_test_kill_ctx.svh"
   `include "hk_test_abort_post.svh"
 
 endpackage
