@@ -309,7 +309,13 @@ README.
        the fix), rx_ctx_kill, ``a_ctx_kill_held`` of the rate matcher checker,
        top_abort_burst_window, top_abort_retx_window and
        top_expiry_burst_window (kills around the header at the top level,
-       which did not reach the case before the fix)
+       which did not reach the case before the fix). top_kill_ctx_read aborts
+       new-data jobs and retransmissions so that the rate matcher takes the
+       kill 1 to 4 cycles after the context request is taken. At the top
+       level the kill cannot be lifted before the answer, because the context
+       port answers in the cycle after the request and a kill is held until
+       the job's record is written, so the case itself
+       (``c_ctx_kill_lifted``) is reached in rx and rx_ctx_kill only.
    * - 13
      - K = 8,192, P = 16, W = 64, CRC stop on, a block that never passes. A
        radix-4 half-iteration takes about 313 cycles and an 8-bit check
