@@ -22,15 +22,14 @@ localparam int CTX_AFTER_ANSWER = 1;
 localparam int CTX_LIFTED = 2;
 localparam int CTX_CASES = 3;
 
-// Context requests, kills and cover point hits of the rate matcher's combiner, sampled at the
-// falling edge and counted in the cycles of a kill watch, so that they compare exactly with its
-// header and abort cycles. The signals are those of the cover module, which is built only with
-// coverage, so a build without it cannot run the test.
+// Context requests, kills and kill timing cases of the rate matcher's combiner, read from its
+// ports and kill registers, sampled at the falling edge and counted in the cycles of a kill
+// watch, so that they compare exactly with its header and abort cycles. The combiner has one
+// context request open at a time, so an answer on its port is the answer to that request.
 class hk_ctx_watch;
 
   hk_tb_env env;
   hk_kill_watch clock;
-  bit present;
   longint unsigned request_cycle[$];
   int request_handle[$];
   longint unsigned kill_cycle[$];
@@ -41,11 +40,6 @@ class hk_ctx_watch;
   function new(hk_tb_env env, hk_kill_watch clock);
     this.env   = env;
     this.clock = clock;
-`ifdef HK_RATEMATCH_CMB_COV
-    present = 1'b1;
-`else
-    present = 1'b0;
-`endif
   endfunction
 
   task start();
@@ -64,27 +58,32 @@ class hk_ctx_watch;
 
   local task run();
     bit killed_before;
+    bit answer_before;
     int handle_before;
     killed_before = 1'b0;
+    answer_before = 1'b0;
     handle_before = -1;
     forever begin
       @(negedge env.ctl.clk);
-`ifdef HK_RATEMATCH_CMB_COV
       begin
         bit taken;
+        bit answer;
         bit killed;
+        bit killed_held;
         bit hit[CTX_CASES];
         int handle;
-        taken = hk_tb_top.u_tdec.u_ratematch.u_cmb.u_hk_ratematch_cmb_cov.request_taken;
-        killed = hk_tb_top.u_tdec.u_ratematch.u_cmb.u_hk_ratematch_cmb_cov.killed;
-        handle = int'(hk_tb_top.u_tdec.u_ratematch.u_cmb.u_hk_ratematch_cmb_cov.handle);
-        hit[CTX_AT_ANSWER] =
-            hk_tb_top.u_tdec.u_ratematch.u_cmb.u_hk_ratematch_cmb_cov.kill_at_answer;
-        hit[CTX_AFTER_ANSWER] =
-            hk_tb_top.u_tdec.u_ratematch.u_cmb.u_hk_ratematch_cmb_cov.kill_after_answer;
-        hit[CTX_LIFTED] = hk_tb_top.u_tdec.u_ratematch.u_cmb.u_hk_ratematch_cmb_cov.kill_lifted;
+        taken = hk_tb_top.u_tdec.u_ratematch.u_cmb.ctx_req_valid
+            && hk_tb_top.u_tdec.u_ratematch.u_cmb.ctx_req_ready;
+        answer = hk_tb_top.u_tdec.u_ratematch.u_cmb.ctx_rsp_valid;
+        killed = hk_tb_top.u_tdec.u_ratematch.u_cmb.killed;
+        killed_held = hk_tb_top.u_tdec.u_ratematch.u_cmb.killed_q;
+        handle = int'(hk_tb_top.u_tdec.u_ratematch.u_cmb.handle_q);
+        hit[CTX_AT_ANSWER] = answer && killed && !killed_held;
+        hit[CTX_AFTER_ANSWER] = answer_before && killed && !killed_held;
+        hit[CTX_LIFTED] = answer && killed_held && !killed;
         if (!env.ctl.rst_n) begin
           killed_before = 1'b0;
+          answer_before = 1'b0;
           continue;
         end
         if (taken) begin
@@ -103,8 +102,8 @@ class hk_ctx_watch;
         end
         killed_before = killed;
         handle_before = handle;
+        answer_before = answer;
       end
-`endif
     end
   endtask
 
@@ -172,11 +171,6 @@ task hk_top_tests::kill_ctx_read();
   watch = new(env);
   watch.start();
   ctx = new(env, watch);
-  if (!ctx.present) begin
-    hk_tb_log::error("the bench was built without the rate matcher's cover points");
-    env.finish();
-    return;
-  end
   ctx.start();
   worst = -1;
   hung = 1'b0;

@@ -1,7 +1,3 @@
-// A bench that reads the kill timing below looks for this macro, because the cover points join
-// only the builds that count coverage.
-`define HK_RATEMATCH_CMB_COV
-
 module hk_ratematch_cmb_cov
   import hk_pkg::*;
 (
