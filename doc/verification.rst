@@ -635,6 +635,16 @@ their cases as three tests each.
        decodes; a descriptor of the ring that fails validation, ending from 3
        cycles before to 3 after the write, keeps INVALID up to offset 0 and
        ends ABORTED from +1
+   * - ``top_kill_ctx_read``
+     - a decode job of ring 0 aborted so that the rate matcher takes its kill
+       1 to 4 cycles after the job's context request is taken, one job per
+       offset, the abort moved by each run's measured timing, in five passes
+       (idle stream, back to back behind a burst of ring 1, a
+       retransmission, and the first and third with a bus that answers in
+       one cycle): every record, ring 1's jobs and a later job on the killed
+       job's process against the model, and a failure unless every offset and
+       both a kill taken with the context answer and one taken in the cycle
+       after it were reached
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
@@ -2242,11 +2252,13 @@ nothing beyond its README line.
        just past the 10 % routing margin. On commit 9a9de6f it had +329.1 ps,
        and the bind path to the event port was worse there at −19.9 ps.
    * - Kill during the rate matcher's context read at the top level
-     - The hang and data corruption of design-review row R10 are shown and
-       fixed in the rx bench. ``top_abort_burst_window``,
-       ``top_abort_retx_window`` and ``top_expiry_burst_window`` sweep kills
-       around a burst header and pass, but their killed jobs' records come 12
-       or more cycles after the kill.
+     - The context port answers in the cycle after a request, and the job
+       table lifts a kill only when it releases the job's slot, after the
+       record is written (11 cycles or more after the rate matcher takes the
+       kill in ``top_kill_ctx_read``). ``top_kill_ctx_read`` takes kills with
+       the answer and in the cycle after it, and it also passes on the RTL
+       without the fix of row R10. The cover point ``c_ctx_kill_lifted`` is
+       hit in ``rx`` and ``rx_ctx_kill`` only.
    * - Late CRC pass of an aborted job
      - A decode job whose decoder reports a passing CRC after its ring's
        abort write is recorded ABORTED with CRC_OK 0.

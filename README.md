@@ -201,7 +201,7 @@ detail).
 | Radix-4 closure | the full-size `make synth RADIX=4` was stopped twice by the memory guard, and of the radix-4 layouts only the backward recursion has finished |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; synthesized in hk_iter_hd alone at NUM_MAP = 16 (+299.6 ps with port budgets), not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
-| Kill during the rate matcher's context read at the top level | the fix of design-review row R10 is tested at the unit level only; no top-level test lifts a kill before the context answer |
+| Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, because the context port answers in the cycle after the request and a kill is held until the job's record is written; `top_kill_ctx_read` places kills 1 to 4 cycles after the context request, and the case itself is tested in the rx bench only |
 | Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros; read in the RTL and seen in the job queue bench only |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
 | ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so its record can count fewer corrected words than the job met |
