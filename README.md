@@ -163,6 +163,7 @@ without a finished layout are in `doc/verification.rst` (Layout).
 | hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 0edf707 |
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 0edf707 |
 | hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
+| hk_qpp (RADIX = 4) | 6,213 | +513.3 ps | +92.4 ps | +671.5 ps | +18.1 ps | d0be047 |
 
 ## Gate-level checks
 
