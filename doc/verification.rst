@@ -1960,10 +1960,10 @@ cells the engine is past what a 24 GB machine lays out, so ``make pnr RADIX=4``
 lays out the units that RADIX changes (``PNR_MODULES_R4`` in ``syn/flow.mk``:
 hk_qpp, hk_map_recursion, hk_map_llr and hk_iter) with hk_map as its backward
 recursion (hk_map_recursion, 18,358 cells at the layout build) and its LLR
-unit (hk_map_llr, 37,895 cells). Of these only the recursion has a finished
-layout (README, Layout). The layout of hk_qpp at RADIX = 4 (commit ee0ec74)
-was stopped in detail routing by the memory guard and has not been run again,
-and the LLR unit and hk_iter at RADIX = 4 have not been laid out.
+unit (hk_map_llr, 37,895 cells). The recursion, hk_qpp and the LLR unit have
+finished layouts (README, Layout). hk_map_llr (36,817 cells after layout on
+commit d0be047) took 71 min on two flow threads beside another layout, with a
+peak of 11.4 GB. hk_iter at RADIX = 4 has not been laid out.
 
 .. list-table::
    :header-rows: 1

@@ -164,6 +164,7 @@ without a finished layout are in `doc/verification.rst` (Layout).
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 0edf707 |
 | hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
 | hk_qpp (RADIX = 4) | 6,213 | +513.3 ps | +92.4 ps | +671.5 ps | +18.1 ps | d0be047 |
+| hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | d0be047 |
 
 ## Gate-level checks
 
