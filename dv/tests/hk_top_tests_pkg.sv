@@ -92,6 +92,8 @@ package hk_top_tests_pkg;
   typedef class hk_idle_watch;
   typedef class hk_inject_sample;
   typedef class hk_kill_watch;
+  typedef class hk_abort_crc_watch;
+  typedef class hk_abort_crc_case;
 
   class hk_top_tests;
 
@@ -152,6 +154,7 @@ package hk_top_tests_pkg;
         "expiry_burst_window": expiry_burst_window();
         "abort_dup_window": abort_dup_window();
         "abort_post_window": abort_post_window();
+        "abort_crc_pass": abort_crc_pass();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -232,6 +235,14 @@ package hk_top_tests_pkg;
     extern task abort_post_window();
     extern task own_post_pass(hk_kill_watch watch, bit failing, ref int port_delay,
                               ref longint worst, output bit hung);
+
+    // an abort against a late CRC pass
+    extern function hk_tb_burst late_crc_burst(hk_job_cfg cfg, bit payload[$], real ebn0_db);
+    extern function hk_tb_job late_crc_job(hk_job_cfg base, hk_tb_burst symbols, hk_cpl_rec rec,
+                                           byte_q bytes);
+    extern task late_crc_abort(hk_abort_crc_watch watch, hk_tb_ring ring, longint unsigned cycle,
+                               int port_delay);
+    extern task abort_crc_pass();
 
     extern task rings();
     extern task reset_rings();
@@ -344,5 +355,6 @@ package hk_top_tests_pkg;
   `include "hk_test_refill.svh"
   `include "hk_test_kill_burst.svh"
   `include "hk_test_abort_post.svh"
+  `include "hk_test_abort_crc.svh"
 
 endpackage

@@ -25,6 +25,7 @@ TOP_DIRECTED += reset_spill_write reset_refill refill_kill refill_expire refill_
 TOP_DIRECTED += enc_abort recover_expiry_burst
 TOP_DIRECTED += abort_burst_window abort_retx_window expiry_burst_window
 TOP_DIRECTED += abort_dup_window abort_post_window
+TOP_DIRECTED += abort_crc_pass
 TOP_DIRECTED += global_regs idle inject
 TOP_RANDOM := random
 
