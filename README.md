@@ -162,6 +162,9 @@ without a finished layout are in `doc/verification.rst` (Layout).
 | hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
 | hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 0edf707 |
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 0edf707 |
+| hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | d0be047 |
+| hk_cpl_writer | 22,105 | +28.1 ps | +103.3 ps | +427.1 ps | +50.8 ps | d0be047 |
+| hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | d0be047 |
 | hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
 | hk_qpp (RADIX = 4) | 6,213 | +513.3 ps | +92.4 ps | +671.5 ps | +18.1 ps | d0be047 |
 | hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | d0be047 |
@@ -187,7 +190,7 @@ detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 12 of the 19 modules of `PNR_MODULES` pass `make pnr-report`; hk_enc failed on hold and hk_softbuf_ctrl on setup before their fixes and have not been laid out again, and hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_demap and hk_iter lacked machine time |
+| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. hk_enc misses by −3.4 ps at WC on its second attempt, on the port-to-port path from `kill` to `evt`, whose input delay counts from the clock's arrival at a flop (257.4 ps of tree) while the output delay counts from the ideal clock. hk_job_table misses by −3.2 ps at WC on its first attempt. hk_softbuf_data stopped in detailed placement (nine tie cells between rows of macros) and hk_iter in the flow's final report step, each on its first attempt (tree d0be047) |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | the reset fans out unbuffered until placement, so the synthesis figures leave it out; counted as a data input it has negative slack, and the layouts time it |
@@ -200,7 +203,7 @@ detail).
 | CI wall time on eight cores | the half-hour aim has not been measured on this tree; CI was measured on two cores only |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
 | Double-binary codes | not built; in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`) |
-| Radix-4 closure | the full-size `make synth RADIX=4` was stopped twice by the memory guard, and of the radix-4 layouts only the backward recursion has finished |
+| Radix-4 closure | the full-size `make synth RADIX=4` has no result: two flat runs were stopped by the memory guard, and a hierarchical run beside two layouts was stopped by the kernel at 5.4 GB after 35 min. The units that RADIX changes pass alone at full size (tree 216840a: hk_map +471.1 ps, hk_iter at NUM_MAP = 8 +188.5 ps, hk_qpp +491.8 ps, hk_crc_out +191.7 ps, all paths at WC). hk_iter at RADIX = 4 has not been laid out |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; synthesized in hk_iter_hd alone at NUM_MAP = 16 (+299.6 ps with port budgets), not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, because the context port answers in the cycle after the request and a kill is held until the job's record is written; `top_kill_ctx_read` places kills 1 to 4 cycles after the context request, and the case itself is tested in the rx bench only |
@@ -210,5 +213,6 @@ detail).
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
 | ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories; `a_ecc_from_memory_units` checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
+| Late CRC pass of an aborted job at the top level | `top_abort_crc_pass` sweeps the abort over 121 cycles around the output write and sees ABORTED with the image kept, or OK with it released, never the release after an ABORTED record; at one offset an aborted job's output write was issued in the abort cycle, 16 cycles early, which the specification allows |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle; `top_refill_expire` covers expiry |
