@@ -871,11 +871,8 @@ record; the worst case is given in the README.
    * - Random soak, eight rings, decode and encode jobs, errors and
        retransmissions
      - every job ends in one correct record
-     - 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, 1,914,131
-       checks in 20,685,506 cycles, all pass, on commit a3cb623, the release
-       tree, and not run again since. The RTL has changed since (the job
-       queue, the refill hold, the CRC check lane and the radix-4 work), so
-       this figure describes the release RTL only.
+     - 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, all pass,
+       on commit e03d44b (1,964,512 checks in 21,730,119 cycles)
      - ``make soak``
 
 Coverage
