@@ -346,26 +346,10 @@ class hk_tb_env;
                                 int length_change = 0);
     hk_tb_job job;
     bit payload[$];
-    int d0[$];
-    int d1[$];
-    int d2[$];
-    int w[$];
-    int bits[$];
-    int pos[$];
-    int lbl[$];
-    real variance;
     if (!placed) place(cfg);
     job = new(cfg);
     repeat (cfg.k - cfg.filler - cfg.crc_len()) payload.push_back(1'($urandom));
-    model.code.encode(cfg, payload, d0, d1, d2);
-    model.code.circular(cfg, d0, d1, d2, w);
-    model.code.transmit(cfg, w, bits, pos);
-    model.code.labels(cfg, bits, lbl);
-    variance = hk_channel_model::sigma2(cfg, esn0_db);
-    job.burst = new();
-    job.burst.tag = cfg.tag & 'hffff;
-    job.burst.nv = hk_channel_model::nv_from_sigma2(variance);
-    channel.burst(cfg, lbl, variance, job.burst.sym_i, job.burst.sym_q);
+    job.burst = burst_of(cfg, payload, esn0_db);
     for (int n = 0; n < -length_change; n++) begin
       void'(job.burst.sym_i.pop_back());
       void'(job.burst.sym_q.pop_back());
@@ -382,6 +366,15 @@ class hk_tb_env;
   // keeps the payload and gives it again.
   function hk_tb_job decode_payload(hk_job_cfg cfg, bit payload[$], real esn0_db);
     hk_tb_job job;
+    job = new(cfg);
+    job.burst = burst_of(cfg, payload, esn0_db);
+    predict(job);
+    return job;
+  endfunction
+
+  // the payload encoded, rate matched, mapped and sent through the channel, with the job's tag
+  function hk_tb_burst burst_of(hk_job_cfg cfg, bit payload[$], real esn0_db);
+    hk_tb_burst burst;
     int d0[$];
     int d1[$];
     int d2[$];
@@ -390,18 +383,16 @@ class hk_tb_env;
     int pos[$];
     int lbl[$];
     real variance;
-    job = new(cfg);
     model.code.encode(cfg, payload, d0, d1, d2);
     model.code.circular(cfg, d0, d1, d2, w);
     model.code.transmit(cfg, w, bits, pos);
     model.code.labels(cfg, bits, lbl);
     variance = hk_channel_model::sigma2(cfg, esn0_db);
-    job.burst = new();
-    job.burst.tag = cfg.tag & 'hffff;
-    job.burst.nv = hk_channel_model::nv_from_sigma2(variance);
-    channel.burst(cfg, lbl, variance, job.burst.sym_i, job.burst.sym_q);
-    predict(job);
-    return job;
+    burst = new();
+    burst.tag = cfg.tag & 'hffff;
+    burst.nv = hk_channel_model::nv_from_sigma2(variance);
+    channel.burst(cfg, lbl, variance, burst.sym_i, burst.sym_q);
+    return burst;
   endfunction
 
   // decode job on the labels given, as a receiver would see them

@@ -172,27 +172,6 @@ class hk_abort_crc_case;
 
 endclass
 
-function hk_tb_burst hk_top_tests::late_crc_burst(hk_job_cfg cfg, bit payload[$], real ebn0_db);
-  hk_tb_burst burst;
-  int d0[$];
-  int d1[$];
-  int d2[$];
-  int w[$];
-  int bits[$];
-  int pos[$];
-  int lbl[$];
-  real variance;
-  env.model.code.encode(cfg, payload, d0, d1, d2);
-  env.model.code.circular(cfg, d0, d1, d2, w);
-  env.model.code.transmit(cfg, w, bits, pos);
-  env.model.code.labels(cfg, bits, lbl);
-  variance = hk_channel_model::sigma2(cfg, env.esn0_for(cfg, ebn0_db));
-  burst = new();
-  burst.nv = hk_channel_model::nv_from_sigma2(variance);
-  env.channel.burst(cfg, lbl, variance, burst.sym_i, burst.sym_q);
-  return burst;
-endfunction
-
 // a job on the given symbols with a tag and buffer of its own, expecting the given record
 function hk_tb_job hk_top_tests::late_crc_job(hk_job_cfg base, hk_tb_burst symbols, hk_cpl_rec rec,
                                               byte_q bytes);
@@ -314,7 +293,7 @@ task hk_top_tests::abort_crc_pass();
   found  = 1'b0;
   ebn0   = LATE_CRC_FIRST_EBN0;
   for (int n = 0; n < LATE_CRC_SEARCH && !found; n++) begin
-    late.first_burst = late_crc_burst(late.first_cfg, payload, ebn0);
+    late.first_burst = env.burst_of(late.first_cfg, payload, env.esn0_for(late.first_cfg, ebn0));
     if (!late.predict_first(search)) break;
     if (late.first_rec.crc_ok) passes = {passes, $sformatf(" %0d", late.first_rec.half_iters)};
     if (late.first_rec.status != ST_OK || !late.first_rec.crc_ok) ebn0 += LATE_CRC_EBN0_STEP;
@@ -337,7 +316,7 @@ task hk_top_tests::abort_crc_pass();
   found = 1'b0;
   ebn0  = LATE_CRC_RETX_EBN0;
   for (int n = 0; n < LATE_CRC_SEARCH && !found; n++) begin
-    late.retx_burst = late_crc_burst(late.retx_cfg, payload, ebn0);
+    late.retx_burst = env.burst_of(late.retx_cfg, payload, env.esn0_for(late.retx_cfg, ebn0));
     if (!late.predict_retx(search)) break;
     if (late.telling()) found = 1'b1;
     else if (late.zero_rec.crc_ok) ebn0 -= LATE_CRC_EBN0_STEP;

@@ -239,7 +239,6 @@ package hk_top_tests_pkg;
                               ref longint worst, output bit hung);
 
     // an abort against a late CRC pass
-    extern function hk_tb_burst late_crc_burst(hk_job_cfg cfg, bit payload[$], real ebn0_db);
     extern function hk_tb_job late_crc_job(hk_job_cfg base, hk_tb_burst symbols, hk_cpl_rec rec,
                                            byte_q bytes);
     extern task late_crc_abort(hk_abort_crc_watch watch, hk_tb_ring ring, longint unsigned cycle,
