@@ -743,6 +743,9 @@ module hk_sb_tb;
   task automatic close_job(int handle, int slot);
     int earlier;
     earlier = closes(handle);
+    // The load pass ends a slot long after its last combine read; a slot end in the cycle of a
+    // combine read or in the three after it breaks that rule (a_end_after_combine).
+    repeat (4) @(posedge clk);
     end_job(handle, slot);
     repeat (200) begin
       if (closes(handle) != earlier) break;
