@@ -42,9 +42,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and macros
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+
+# hk_softbuf_data is mostly macros. At a 2 um halo the macro placer left 4.6 um channels between
+# rows of macros, and detailed placement could not legalize the tie cells of the macro pins that
+# global placement had put in them. At 4 um a channel holds rows of its own.
+ifeq ($(SYN_DESIGN),hk_softbuf_data)
+export MACRO_PLACE_HALO = 4 4
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Hold repair runs on placement and global-route parasitics, and routed flop-to-macro paths came
 # out up to 10 ps short at the fast corner, where the macros' 50 ps hold time does not scale with
 # the cells. Repair therefore aims 25 ps past zero.
 export HOLD_SLACK_MARGIN = 25
+
+# hk_job_table's first layout closed setup in repair and lost 3.2 ps to the routed parasitics at
+# WC, so its setup repair aims 20 ps past zero.
+ifeq ($(SYN_DESIGN),hk_job_table)
+export SETUP_SLACK_MARGIN = 20
+endif
