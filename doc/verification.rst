@@ -1564,7 +1564,7 @@ is +291.9 ps for hk_ratematch, +311.9 for hk_crc_out, +364.2 for hk_demap,
 +449.0 for hk_enc, +452.4 for hk_iter, +481.1 for hk_dma, +538.3 for
 hk_softbuf, +675.6 for hk_map and +768.0 for hk_qpp. hk_regs_jobq, with the
 worst register-to-register slack above, keeps the 10 % routing margin
-(Layout, radix-4 engine) by 0.2 ps.
+(Radix-4 build) by 0.2 ps.
 
 ``make synth-unit UNIT=<module>`` synthesizes one unit alone, at the default
 parameters unless the row names others. These runs came before some of the
@@ -1577,8 +1577,7 @@ units gave at the default parameters the same figures as their rows in Layout
 at the layout build, and are left out of the table: hk_crc_out and hk_demap
 (earlier trees) the same cells, flops, macros and register-to-register slack,
 and hk_dma_wr (c933399 or earlier) the same cells, flops and macros, with
-+1,192.2 ps register to register. The radix-4 hk_map runs (commit 03235ad)
-are the table of the radix-4 engine in Layout.
++1,192.2 ps register to register. The radix-4 runs are in Radix-4 build.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -1658,47 +1657,135 @@ synthesized to 2,114,989 cells and 401,251 flops, 363,394 of them the bank
 RAMs that fall to flops in the wrapper at that size. Its timing run passed
 8 GB and was stopped, so it has no timing figure.
 
+Radix-4 build
+~~~~~~~~~~~~~
+
+At RADIX = 4 the recursions of hk_map must close one cycle at 480 MHz with
+10 % of the period (208.3 ps) left register to register at the slow corner,
+as a margin for routing.
+
+The full-size ``make synth RADIX=4`` has no result, because every run was
+stopped for memory. Two flat runs were stopped by the memory guard. The first
+(commit 03235ad) reached 6.7 GB in the Yosys optimisation passes beside two
+layouts, and the second (commit e4cbe7a, six cores, started alone) ran for
+2 h 5 min into ABC technology mapping and reached about 7 GB when the builds
+of a CI run started beside it. A run with the hierarchy kept
+(``SYNTH_HIERARCHICAL=1``) beside two layouts was stopped by the kernel at
+5.4 GB after 35 min.
+
+Each unit that RADIX changes at full size is synthesized alone with
+``make synth-unit UNIT=<unit> RADIX=4`` (work folder suffix ``_r4``) at the
+default NUM_MAP = 8, KMAX = 8,192 and LLR_W = 6. hk_crc_out is among them
+because its check lane is 16 bits wide there, against 8 at RADIX = 2. On tree
+216840a every one has positive setup slack over all paths at WC.
+
+.. list-table:: Radix-4 units alone at full size, tree 216840a
+   :header-rows: 1
+   :widths: 30 20 30
+
+   * - Unit
+     - Cells
+     - Setup, WC, all paths
+   * - hk_iter
+     - 210,034
+     - +188.5 ps
+   * - hk_map
+     - 86,060
+     - +471.1 ps
+   * - hk_crc_out
+     - 26,009
+     - +191.7 ps
+   * - hk_qpp
+     - 19,423
+     - +491.8 ps
+
+hk_iter has 23,532 flops, 128 macros and +812.2 ps register to register, and
+its run took 10 min with a peak of 1.6 GB. hk_map has +864.4 ps register to
+register, the same figures as on commit 03235ad below.
+
+The engine alone at LLR_W = 6 and 8 gave the figures below on commit 03235ad,
+after its modules were regrouped, at the default L_MAX = 1,024. hk_map is
+unchanged since. The figures come from the synthesis stage
+(``sta_synth.txt``), with the all-paths figure taken without ``rst_n``.
+
+.. list-table:: hk_map at RADIX = 4, commit 03235ad
+   :header-rows: 1
+   :widths: 10 10 12 10 10 18 18
+
+   * - LLR_W
+     - MET_W
+     - Cells
+     - Flops
+     - Macros
+     - Setup, WC, register to register (ps)
+     - Setup, WC, all paths (ps)
+   * - 6
+     - 11
+     - 86,060
+     - 9,641
+     - 11
+     - +864.4
+     - +471.1
+   * - 8
+     - 13
+     - 110,774
+     - 11,577
+     - 14
+     - +827.9
+     - +438.5
+
+At LLR_W = 6 the worst register-to-register path is the scaling product of
+an LLR lane, and the ACS paths keep more (+986.7 ps into the backward ACS in
+``make synth-unit UNIT=hk_map_recursion RADIX=4`` at the layout build). At
+LLR_W = 8 the worst path runs from the forward unit's step token through the
+radix-4 ACS into a metric register. On commit 9a9de6f the engine at
+RADIX = 2 and LLR_W = 6 gave 41,380 cells, 5,896 flops, 9 macros and
++1,063.9 ps register to register, so the radix-4 engine is about twice the
+radix-2 one in cells.
+
 Layout
 ------
 
 ``make pnr`` lays out the layout build (NUM_MAP = 2, KMAX = 2,048,
 LLR_W = 6) with the stock OpenROAD flow on ASAP7, from the one
 ``syn/config.mk`` and ``syn/constraint.sdc``. The whole hk_tdec at this build
-is far past 40,000 cells (474,853 cells in the netlist of ``make gate``, first
-described with commit 1c81a6d), so it is laid out
-unit by unit. Each unit is taken through its flat lint wrapper, as in
-``make synth-unit``. Detail routing of hk_crc_out (README, Layout) peaked at
-about 7.5 GB, so a layout
-of 60,000 cells is expected to need about 18 GB or more, and the two units
-past that size are laid out as their largest sub-modules:
+is far past 40,000 cells (520,620 in the netlist of ``make gate``), so it is
+laid out unit by unit, each unit through its flat lint wrapper as in
+``make synth-unit``. The logic of hk_rx and hk_regs_jobq outside their
+laid-out sub-modules, and the wiring between units, is not laid out.
+
+Modules
+~~~~~~~
+
+A unit past about 60,000 cells is not laid out whole, because the memory of
+a layout grows with its cells (Results) and the machine has 24 GB. Three units
+are laid out as their largest sub-modules:
 
 - hk_rx as hk_ratematch_cmb, hk_ratematch_load, hk_softbuf_ctrl and
-  hk_softbuf_data;
+  hk_softbuf_data
 - hk_regs_jobq as hk_job_table, hk_cpl_writer, hk_desc_check, hk_job_issue,
-  hk_job_sweep, hk_tag_cam and one hk_ring_ctrl.
+  hk_job_sweep, hk_tag_cam and one hk_ring_ctrl
+- hk_map at RADIX = 4 (about 86,000 cells) as its backward recursion
+  (hk_map_recursion, 18,358 cells) and its LLR unit (hk_map_llr, 37,895 cells)
 
-hk_job_end, the queue of job ends of hk_regs_jobq, is among the sub-modules
-that ``make synth-unit`` takes on their own (``SYN_JOBQ_PARTS`` in
-``syn/flow.mk``), but it is not in ``PNR_MODULES``, so ``make pnr`` does not
-lay it out.
+A sub-module taken as top gets the sizes that hk_tdec and its parent derive
+from NUM_MAP, KMAX and LLR_W (``SYN_UNIT_PARAMS_<module>`` in
+``syn/flow.mk``). hk_job_end, the queue of job ends of hk_regs_jobq, is
+synthesized alone (``SYN_JOBQ_PARTS``) but is not laid out.
 
-The cell counts at the layout build come from
+``PNR_MODULES`` in ``syn/flow.mk`` lists the 19 modules of the radix-2 build,
+smallest first. With ``RADIX=4``, ``make pnr`` lays out ``PNR_MODULES_R4``
+instead: hk_qpp, hk_map_recursion, hk_map_llr and hk_iter, the modules that
+RADIX changes at the layout build. The check lane of hk_crc_out stays at
+8 bits there, so it is the radix-2 module.
+
+The unit sizes below come from
 ``make synth-unit UNIT=<unit> NUM_MAP=2 KMAX=2048 LLR_W=6`` on the tree in the
-last column. Commit 1c81a6d has the RTL of commit 15a40bb, and a3cb623 is the
-release tree. The hk_regs_jobq row is from the restructured unit, whose flops
-and macros were not recorded in that run. Before the restructure, on commit
-1c81a6d, it was 132,292 cells, 15,960 flops and 12 macros. Since its run
-hk_regs_jobq has changed in the bound on ends per cycle of hk_job_end, in the
-ABORTED recording of design-review row R11 and in the cut-off of tag lookups at
-an abort. The
-files of hk_dma_rd and hk_enc are unchanged since their runs, and the other
-units have changed since. hk_iter was split into its read and write paths on commit 9105f11, a
-later tree, and then gave 53,148 cells, 5,925 flops and 28 macros, against
-55,976, 5,925 and 28 on commit e4cbe7a just before the split (the same
-command, run on both trees in one session). hk_map_lint takes neither NUM_MAP nor KMAX, so
-hk_map at one LLR_W and RADIX is the same design at every build.
+last column. Most units have changed since, so the table is a guide to size.
+hk_map_lint takes neither NUM_MAP nor KMAX, so hk_map at one LLR_W and RADIX
+is the same design at every build.
 
-.. list-table::
+.. list-table:: Unit sizes at the layout build
    :header-rows: 1
    :widths: 18 12 10 10 12
 
@@ -1743,10 +1830,10 @@ hk_map at one LLR_W and RADIX is the same design at every build.
      - 0
      - 1c81a6d
    * - hk_iter
-     - 56,483
+     - 53,148
      - 5,925
      - 28
-     - a3cb623
+     - 9105f11
    * - hk_rx
      - 91,271
      - 14,616
@@ -1758,24 +1845,56 @@ hk_map at one LLR_W and RADIX is the same design at every build.
      - not recorded
      - 9a9de6f
 
-The logic of hk_rx and hk_regs_jobq outside the named sub-modules, and the
-wiring between units, is not laid out. A sub-module taken as top gets the sizes that
-hk_tdec and its parent derive from NUM_MAP and KMAX as top parameters
-(``SYN_UNIT_PARAMS_<module>`` in ``syn/flow.mk``).
+Flow and constraints
+~~~~~~~~~~~~~~~~~~~~
 
-The modules are listed in ``PNR_MODULES`` in ``syn/flow.mk``, smallest first,
-and run one after another, each in its own work folder
-(``build/syn/{results,reports,logs}/asap7/<module>/map2_k2048_llr6``).
-``make pnr-<module>`` runs one of them, and ``make pnr-report`` prints the
-figures of the layouts that have finished without running the flow.
+Each module runs in its own work folder
+(``build/syn/{results,reports,logs}/asap7/<module>/map2_k2048_llr6``, with
+the suffix ``_r4`` at RADIX = 4). ``make pnr`` runs the modules one after
+another, ``make pnr-<module>`` runs one of them, and ``make pnr-report``
+prints the figures of the finished layouts without running the flow.
+``SYN_CORES`` sets the number of flow threads (2 by default).
 
 Every module runs through the finish stage of the flow. The SDC gives every
-port of the module the same clock and port delays as the top, so a path that
-crosses from one unit into the next is budgeted 30 % of the period on each
-side. ``syn/sta.tcl`` then loads ``6_final.odb`` with the extracted SPEF and
-writes ``sta_final.txt``, and ``scripts/pnr_report.py`` prints one line per
-module and corner from it. The report fails on any of the conditions below, on
-a missing report or figure, on a header line of ``sta_final.txt`` that it
+port of a module the same clock and port delays as the top. The maximum input
+and output delays are 30 % of the 2,083 ps period, so a path that crosses from
+one unit into the next is budgeted 30 % on each side. The minimum input delay
+is 5 % of the period and the minimum output delay is zero.
+
+A module laid out alone would see its inputs from the ideal clock while its
+flops see the insertion delay of the clock tree, so every flop fed from a port
+would need that delay again in hold buffers. In the whole block those inputs
+come from flops on the same tree. ``syn/constraint.sdc`` therefore counts the
+input delays from the clock's arrival at one of the module's own flops
+(``-reference_pin``), which is zero before the clock tree exists. OpenSTA
+keeps one reference per port and clock, so the setup budget takes the same
+reference, which is never looser than the ideal clock. hk_dma_wr, with 2,108
+flops fed from its ports, stopped at the hold buffer limit of the flow without
+it (4,721 hold buffers on commit 2400bca) and needed 1,577 with it. Output
+delays still count from the ideal clock, so a path from an input port straight
+to an output port loses the insertion delay from its budget. Layouts on trees
+before commit 0edf707 ran with input delays from the ideal clock.
+
+Hold repair works on placement and global-route parasitics, and routed paths
+from a flop to a macro came out up to 10 ps short at BC, where the macros'
+50 ps hold time does not scale with the cells (−10.0 ps into the read address
+pins of a fakeregfile_128x64 in the first layout of hk_enc, commit 65976cc).
+``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 25 ps.
+
+Two RTL changes came from layout. hk_softbuf_ctrl reads the spill location of
+a refill order a cycle ahead into registers, because its first layout
+(commit 665f7e2) left −96.0 ps setup at the ``fill_addr`` output port, where
+the location was read through a 64-way multiplexer after the order decision.
+hk_dma_wr_intake registers each taken beat and writes it into its macro one
+cycle later, to keep the macro's write pins off the input ports. A burst is
+read no sooner than three cycles after its last beat is taken, so the extra
+cycle is never seen, and ``a_read_after_write`` in hk_dma_intake_chk asserts
+that no beat is read in the cycle in which its delayed write lands.
+
+``syn/sta.tcl`` loads ``6_final.odb`` with the extracted SPEF and writes
+``sta_final.txt``, and ``scripts/pnr_report.py`` prints one line per module
+and corner from it. The report fails on any of the conditions below, on a
+missing report or figure, on a header line of ``sta_final.txt`` that it
 cannot parse, and on a report older than the layout it describes.
 
 .. list-table::
@@ -1799,207 +1918,150 @@ cannot parse, and on a report older than the layout it describes.
        including ports
      - either slack is negative at either corner
 
-The README gives the figures of every finished layout (``make pnr-report``)
-with the tree it was run on. Slack there is over all paths, ports included.
-Every one of those layouts routed every net, with no router DRC violation:
+Results
+~~~~~~~
 
-.. list-table::
+15 of the 19 modules of ``PNR_MODULES`` and three of the four of
+``PNR_MODULES_R4`` pass ``make pnr-report``. Every passing layout routed every
+net with no router DRC violation, and the README (Layout) gives its slacks.
+The layouts on tree d0be047 ran with ``make pnr-<module> SYN_CORES=6``, except
+hk_map_llr, which ran on two flow threads.
+
+.. list-table:: Layout of each module, layout build
    :header-rows: 1
-   :widths: 30 20
+   :widths: 26 12 34 12
 
    * - Module
-     - Routed nets
+     - Cells
+     - Result
+     - Tree
    * - hk_ring_ctrl
-     - 1,860
+     - 1,814
+     - passes
+     - 9a9de6f
    * - hk_qpp
-     - 4,646
-   * - hk_desc_check
-     - 9,792
-   * - hk_tag_cam
-     - 6,656
-   * - hk_job_issue
-     - 7,322
-   * - hk_job_sweep
-     - 9,681
-   * - hk_dma_rd
-     - 17,733
+     - 4,515
+     - passes
+     - c9037fe
    * - hk_ratematch_cmb
-     - 12,305
-   * - hk_ratematch_load
-     - 18,211
-   * - hk_crc_out
-     - 23,829
-   * - hk_map_recursion, RADIX = 4
-     - 18,591
+     - 11,856
+     - passes
+     - e4cbe7a
+   * - hk_tag_cam
+     - 6,580
+     - passes
+     - c933399
+   * - hk_job_sweep
+     - 9,265
+     - passes
+     - c933399
+   * - hk_job_issue
+     - 7,236
+     - passes
+     - a3cb623
+   * - hk_desc_check
+     - 9,616
+     - passes
+     - 9a9de6f
+   * - hk_dma_rd
+     - 17,395
+     - passes
+     - a3cb623
    * - hk_dma_wr
-     - 24,743
+     - 23,753
+     - passes
+     - 0edf707
+   * - hk_ratematch_load
+     - 18,033
+     - passes
+     - 03235ad
+   * - hk_crc_out
+     - 23,750
+     - passes
+     - 03235ad
+   * - hk_softbuf_ctrl
+     - 33,707
+     - passes
+     - d0be047
+   * - hk_softbuf_data
+     - none
+     - stopped in detailed placement
+     - d0be047
+   * - hk_enc
+     - 27,907
+     - −3.4 ps setup at WC
+     - d0be047
+   * - hk_cpl_writer
+     - 22,105
+     - passes
+     - d0be047
+   * - hk_job_table
+     - 29,774
+     - −3.2 ps setup at WC
+     - d0be047
    * - hk_map
-     - 42,526
+     - 42,087
+     - passes
+     - 0edf707
+   * - hk_demap
+     - 48,870
+     - passes
+     - d0be047
+   * - hk_iter
+     - none
+     - stopped in the final report step
+     - d0be047
+   * - hk_qpp, RADIX = 4
+     - 6,213
+     - passes
+     - d0be047
+   * - hk_map_recursion, RADIX = 4
+     - 18,355
+     - passes
+     - 1c6f526
+   * - hk_map_llr, RADIX = 4
+     - 36,817
+     - passes
+     - d0be047
+   * - hk_iter, RADIX = 4
+     - none
+     - not laid out
+     - none
 
-The files named after each module of the README table are unchanged since
-its layout. Files that a module shares with others (packages, interfaces,
-modules of ``rtl/common``) have changed since for most of them, as have other
-files in the folders of hk_ring_ctrl, hk_desc_check, hk_tag_cam, hk_job_issue,
+With six flow threads hk_map took 73 min with a peak of 15.0 GB in detail
+routing, hk_enc 50.6 min with a peak of 10.8 GB, and hk_dma_wr 42 min.
+hk_map_llr took 71 min on two flow threads beside another layout, with a peak
+of 11.4 GB.
+
+The files named after each passing module are unchanged since its layout.
+Files that a module shares with others (packages, interfaces, modules of
+``rtl/common``) have changed since for most of them, as have other files in
+the folders of hk_ring_ctrl, hk_desc_check, hk_tag_cam, hk_job_issue,
 hk_job_sweep, hk_dma_rd and hk_ratematch_load.
 
-The other modules of ``PNR_MODULES`` have no passing layout. hk_enc was laid
-out on commit 65976cc (32,400 cells, every net routed, no router DRC violation,
-setup +114.1 ps at WC and +504.2 ps at BC, hold +43.1 ps at WC) and fails
-``make pnr-report`` on −10.0 ps hold at BC, from a flop to the read address
-pins of a fakeregfile_128x64 macro, whose 50 ps hold time does not scale with
-the cells. Hold repair had found no violation on global-route parasitics, so
-``syn/config.mk`` now gives it a 25 ps margin. hk_enc has no finished layout
-since: its second layout (commit 02e5323) was stopped in global routing by the
-memory guard when the builds of a CI run started beside it, and its restart was
-stopped in detail routing to give that CI run the machine.
+Modules without a passing layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two layouts of hk_dma_wr did not close. Clock tree synthesis stopped at the
-hold buffer limit of the flow, first with −68.5 ps left at the write data pins
-of a fakeregfile_32x46 macro, which were then driven straight from the input
-ports, and then, once hk_dma_wr_intake registered each taken beat ahead of the
-macro, with −68.9 ps at the D pins of those input registers (commit 2400bca,
-4,721 hold buffers). The module has 2,108 flops fed from its ports. Their clock
-arrives through the tree's insertion delay, while the minimum input delay was
-counted from the ideal clock, so each such flop needed about 190 ps of hold
-buffers. In the whole block those inputs come from flops on the same tree.
-``syn/constraint.sdc`` now counts the input delays of a module from the
-clock's arrival at one of its own flops (``-reference_pin``), which is zero
-before the clock tree exists. OpenSTA keeps one reference per port and clock,
-so the setup budget takes it too, which is never looser than the ideal clock.
-With it hk_dma_wr (commit 0edf707) needed 1,577 hold buffers and passes, and
-hk_map, laid out on the same tree, needed 88. The earlier layouts in the
-README table ran with the ideal-clock input delays.
+hk_enc misses on the path from the input port ``kill[57]`` straight to the
+output port ``evt[19]``. The input delay of that path counts from the clock's
+arrival at a flop of the module, 257.4 ps after the ideal clock, while its
+output delay counts from the ideal clock. In the whole block both ends of the
+path are flops on the same tree. Giving the output delays the same reference
+pin would close the path but would loosen the budget of every output port, so
+the constraints are left as they are and the miss is listed.
 
-hk_dma_wr_intake writes each registered beat into the macro one cycle after
-it is taken. A burst is read no sooner than three cycles after its last beat
-is taken, so the extra cycle is never seen, and ``a_read_after_write`` in
-hk_dma_intake_chk asserts that no beat is read in the cycle in which its
-delayed write lands.
+The first layouts of hk_softbuf_data, hk_job_table and hk_iter, on tree
+d0be047, did not pass, and each is being laid out again.
+hk_softbuf_data stopped in detailed placement (DPL-0036). Global placement
+had put nine TIELO cells of macro pins in the 4.56 µm channels that the macro
+placer left between rows of macros at ``MACRO_PLACE_HALO`` 2 2, and they could
+not be legalized there. Its second layout runs with a halo of 4 4, set for
+that module alone in ``syn/config.mk``, so that a channel holds rows of its
+own. hk_job_table missed setup at WC after routing, and its second layout runs
+with ``SETUP_SLACK_MARGIN`` 20 for that module alone. hk_iter stopped in the
+flow's final report step.
 
-The first layout of hk_softbuf_ctrl (commit 665f7e2) left −96.0 ps setup at
-the ``fill_addr`` output port after clock tree synthesis, where the spill
-location of a refill order was read through a 64-way multiplexer after the
-order decision. The location is now read a cycle ahead into registers:
-``make synth-unit UNIT=hk_softbuf_ctrl NUM_MAP=2 KMAX=2048 LLR_W=6`` gives
-+440.5 ps at ``fill_addr`` on commit ee0ec74 against +176.9 ps before, with
-35,457 cells against 26,643, and the worst port path is now ``evt`` at
-+196.6 ps. The module has not been laid out again.
-
-hk_softbuf_data, hk_cpl_writer, hk_job_table, hk_demap and hk_iter have no
-finished layout for lack of machine time. hk_map (42,087 cells) took 73 min
-with six flow threads, peaking at 15.0 GB in detail routing, and hk_dma_wr
-42 min. At about 30,000 cells an
-hour on a machine with eight cores, and far less while other builds share it,
-their layouts did not fit in the time given to them: a layout of about
-20,000 cells took 80 min beside CI and another layout, and the layout of
-hk_cpl_writer on commit ee0ec74 was stopped in global routing to give a CI run
-the machine.
-
-The modules below were not laid out in the release runs of ``make pnr``, on
-commits c933399 and a3cb623. Their figures come from the synthesis stage of
-those runs at the layout build (``sta_synth.txt``), where the all-paths figure
-includes ``rst_n``. Which of the two commits each module ran on was not
-recorded. hk_enc is unchanged since, and the others have changed. hk_crc_out was laid out later, on commit 03235ad (README, Layout).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 12 18 18
-
-   * - Module
-     - Cells
-     - Setup, WC, register to register (ps)
-     - Setup, WC, all paths (ps)
-   * - hk_crc_out
-     - 24,681
-     - +1,173.6
-     - +110.4
-   * - hk_softbuf_data
-     - 27,026
-     - +1,185.1
-     - +429.2
-   * - hk_softbuf_ctrl
-     - 27,540
-     - +979.5
-     - +128.8
-   * - hk_enc
-     - 27,977
-     - +872.2
-     - +268.6
-   * - hk_cpl_writer
-     - 28,040
-     - +839.0
-     - +313.6
-   * - hk_job_table
-     - 53,137
-     - +922.7
-     - +282.1
-   * - hk_map
-     - 43,558
-     - +1,035.4
-     - +536.3
-   * - hk_demap
-     - 50,499
-     - +587.5
-     - +461.5
-   * - hk_iter
-     - 56,483
-     - +1,116.7
-     - +208.7
-
-The radix-4 engine is synthesized alone with
-``make synth-unit UNIT=hk_map RADIX=4`` (work folder suffix ``_r4``), at the
-default L_MAX = 1,024. Its recursions must close one cycle at 480 MHz with
-10 % of the period left (208.3 ps) register to register at the slow corner.
-The figures below come from the synthesis stage (``sta_synth.txt``) on commit
-03235ad, after the engine's modules were regrouped (hk_map is unchanged
-since), with the all-paths figure taken without ``rst_n``. At about 86,000
-cells the engine is past what a 24 GB machine lays out, so ``make pnr RADIX=4``
-lays out the units that RADIX changes (``PNR_MODULES_R4`` in ``syn/flow.mk``:
-hk_qpp, hk_map_recursion, hk_map_llr and hk_iter) with hk_map as its backward
-recursion (hk_map_recursion, 18,358 cells at the layout build) and its LLR
-unit (hk_map_llr, 37,895 cells). The recursion, hk_qpp and the LLR unit have
-finished layouts (README, Layout). hk_map_llr (36,817 cells after layout on
-commit d0be047) took 71 min on two flow threads beside another layout, with a
-peak of 11.4 GB. hk_iter at RADIX = 4 has not been laid out.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 10 12 10 10 18 18
-
-   * - LLR_W
-     - MET_W
-     - Cells
-     - Flops
-     - Macros
-     - Setup, WC, register to register (ps)
-     - Setup, WC, all paths (ps)
-   * - 6
-     - 11
-     - 86,060
-     - 9,641
-     - 11
-     - +864.4
-     - +471.1
-   * - 8
-     - 13
-     - 110,774
-     - 11,577
-     - 14
-     - +827.9
-     - +438.5
-
-At LLR_W = 6 the worst register-to-register path is the scaling product of
-an LLR lane, and the ACS paths keep more (+986.7 ps into the backward ACS in
-``make synth-unit UNIT=hk_map_recursion RADIX=4`` at the layout build). At
-LLR_W = 8 the worst path runs from the forward unit's step token through the
-radix-4 ACS into a metric register. On commit 9a9de6f, after the radix-4 work
-had moved the LLR unit into per-lane modules and before the regrouping, the
-same build at RADIX = 2 and LLR_W = 6 gave 41,380 cells, 5,896 flops, 9 macros
-and +1,063.9 ps register to register, so the radix-4 engine is about twice the
-radix-2 one in cells. The 43,558 cells in the tables above are the engine as released, before the
-radix-4 work. The regrouped radix-2 engine was laid out on commit 0edf707
-(42,087 cells, README, Layout), and ``make eqv-map-r2`` proves it equivalent to
-the released engine (Formal proofs).
+hk_iter at RADIX = 4 has not been laid out.
 
 Gate-level checks
 -----------------
