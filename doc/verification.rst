@@ -2247,11 +2247,12 @@ nothing beyond its README line.
    * - Item
      - Detail
    * - Layout (``make pnr``)
-     - The modules without a passing layout, with their attempts and figures,
-       are in Layout, which also names the logic that this method does not
-       lay out.
+     - Layout gives the result of every module, and each miss with its path or
+       the step where it stopped and the settings of the layout that follows
+       it (Modules without a passing layout). It also names the logic that this
+       method does not lay out.
    * - Size of hk_regs_jobq
-     - In the run that gave its cells in the unit table of Layout (commit
+     - In the run that gave its cells in the unit sizes of Layout (commit
        9a9de6f), its register-to-register slack was +488.9 ps. Those cells are
        down from about 130,600, against the 60,000 aimed at so that it can be
        laid out whole. Results now pass through the end order queue
@@ -2273,7 +2274,9 @@ nothing beyond its README line.
      - They hold HD buffers × KMAX bits, 24,576 flops at NUM_MAP = 16.
    * - hk_iter at NUM_MAP = 16
      - Each systematic channel RAM is then at most 4,096 bits, and the flops
-       that they fall to number up to about 49,000.
+       that they fall to number up to about 49,000. At RADIX = 4 and
+       KMAX = 8,192 they are 363,394 of the 401,251 flops of hk_iter
+       (Synthesis).
    * - One completion per job
      - The proofs, the record-time bound of ``jobq_live`` and its environment
        limits are in Formal proofs. That every accepted job ends is shown by
@@ -2295,15 +2298,12 @@ nothing beyond its README line.
      - The study and its figures are in Double-binary codes in the float
        model.
    * - Radix-4 closure
-     - ``make synth RADIX=4`` (full size) has no result after two runs. The
-       first (commit 03235ad) was stopped by the memory guard at 6.7 GB in its
-       Yosys optimisation passes beside two layouts. The second (commit
-       e4cbe7a, six cores, started alone) was stopped by the memory guard
-       after 2 h 5 min in ABC technology mapping at about 7 GB, when the
-       builds of a CI run started beside it. The radix-4 layouts are in
-       Layout, after the table of the radix-4 engine.
+     - The runs of the full-size ``make synth RADIX=4`` and the full-size
+       syntheses of the units that RADIX changes (tree 216840a) are in
+       Synthesis (Radix-4 build). The radix-4 layouts are in Layout, where
+       hk_qpp, hk_map_recursion and hk_map_llr pass at RADIX = 4.
    * - Check-lane read of the hard decisions
-     - No more.
+     - The synthesis of hk_iter_hd alone and its figures are in Synthesis.
    * - Prefetch order against a kill
      - It is the worst port path of the hk_rx unit synthesis at KMAX = 8,192
        (Synthesis, commit a62411d), ``kill`` to ``sb_evt_valid``, 621 ps
@@ -2311,7 +2311,8 @@ nothing beyond its README line.
        just past the 10 % routing margin. On commit 9a9de6f it had +329.1 ps,
        and the bind path to the event port was worse there at −19.9 ps.
    * - Kill during the rate matcher's context read at the top level
-     - The context port answers in the cycle after a request, and the job
+     - ``top_kill_ctx_read`` places kills 1 to 4 cycles after the context
+       request. The context port answers in the cycle after a request, and the job
        table lifts a kill only when it releases the job's slot, after the
        record is written (11 cycles or more after the rate matcher takes the
        kill in ``top_kill_ctx_read``). ``top_kill_ctx_read`` takes kills with
@@ -2336,6 +2337,11 @@ nothing beyond its README line.
      - No more.
    * - RING_STATUS.JOBS
      - No more.
+   * - Late CRC pass of an aborted job at the top level
+     - ``top_abort_crc_pass`` sweeps the abort over 121 cycles around the
+       output write. Each job is recorded ABORTED with its image kept, or OK
+       with its image released. The output write that was issued in the
+       abort cycle came 16 cycles early.
    * - ``top_stop_mirror``
      - No more.
    * - ``top_refill_window``
