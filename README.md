@@ -9,12 +9,14 @@ register port and a 128-bit AXI4 master.
 
 This is release 1.0 (the VERSION register at offset 0x01C reads 0x00000100,
 `HK_VERSION_RESET`). Radix-4 engines (RADIX = 4), the first feature after the
-release, are built and tested but not closed, because only part of their layout
-and none of their full-size synthesis have run; the default build stays at
-RADIX = 2. Specification: `doc/interface.rst`; microarchitecture:
-`doc/architecture.rst`; design review: `doc/design_review.rst`; tests, proofs,
-planted faults and the details behind every figure below:
-`doc/verification.rst`; software header: `sw/include/hk_tdec_regs.h`.
+release, are built and tested, and every unit that RADIX changes passes
+synthesis alone at full size. They are not closed, because the full-size
+synthesis at RADIX = 4 has no result and hk_iter at RADIX = 4 has not been laid
+out, so the default build stays at RADIX = 2. The specification is
+`doc/interface.rst`, the microarchitecture `doc/architecture.rst` and the
+design review `doc/design_review.rst`. `doc/verification.rst` describes the
+tests, proofs and planted faults and gives the details behind every figure
+below. Software uses the register header `sw/include/hk_tdec_regs.h`.
 
 ## Block diagram
 
