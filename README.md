@@ -146,9 +146,12 @@ target of their own are in `doc/verification.rst`.
 ## Layout
 
 `make pnr` lays out the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6)
-module by module. Every module below passes `make pnr-report` on the tree in
-its last column; the method, the routed nets, the unit sizes and the modules
-without a finished layout are in `doc/verification.rst` (Layout).
+unit by unit, because the whole block is far past 40,000 cells. hk_rx and
+hk_regs_jobq are laid out as their largest sub-modules, and so is hk_map at
+RADIX = 4. Every module below passes `make pnr-report` on the tree in its last
+column, with every net routed and no router DRC violation. Slack is over all
+paths, ports included. The method, the unit sizes and the modules without a
+passing layout are in `doc/verification.rst` (Layout).
 
 | Module | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -192,29 +195,29 @@ detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. hk_enc misses by −3.4 ps at WC on its second attempt, on the port-to-port path from `kill` to `evt`, whose input delay counts from the clock's arrival at a flop (257.4 ps of tree) while the output delay counts from the ideal clock. hk_job_table misses by −3.2 ps at WC on its first attempt. hk_softbuf_data stopped in detailed placement (nine tie cells between rows of macros) and hk_iter in the flow's final report step, each on its first attempt (tree d0be047) |
+| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. hk_enc (−3.4 ps, port to port) and hk_job_table (−3.2 ps) miss setup at WC, and hk_softbuf_data and hk_iter stopped in the flow (tree d0be047) |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
-| `rst_n` timed before placement | the reset fans out unbuffered until placement, so the synthesis figures leave it out; counted as a data input it has negative slack, and the layouts time it |
+| `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
 | Hard-decision buffers of hk_iter | kept in flops, because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
-| hk_iter at NUM_MAP = 16 | at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, each channel and extrinsic bank RAM is small enough to fall to flops in the wrapper (363,394 of 401,251 flops at RADIX = 4, KMAX = 8,192), so that build of hk_iter has not been timed |
-| One completion per job | proved: at most one record per job, no early slot reuse, a bounded record time; that every accepted job ends is shown in simulation only |
+| hk_iter at NUM_MAP = 16 | its bank RAMs fall to flops in the wrapper at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, so that build of hk_iter has not been timed |
+| One completion per job | at most one record per job, no early slot reuse and a bounded record time are proved, but that every accepted job ends is shown in simulation only |
 | Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
-| Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion; a write in reset does no harm there |
+| Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI wall time on eight cores | the half-hour aim has not been measured on this tree; CI was measured on two cores only |
-| W channel latency | hk_dma presents the first W beat three cycles after its address handshake; the specification allows four |
-| Double-binary codes | not built; in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`) |
-| Radix-4 closure | the full-size `make synth RADIX=4` has no result: two flat runs were stopped by the memory guard, and a hierarchical run beside two layouts was stopped by the kernel at 5.4 GB after 35 min. The units that RADIX changes pass alone at full size (tree 216840a: hk_map +471.1 ps, hk_iter at NUM_MAP = 8 +188.5 ps, hk_qpp +491.8 ps, hk_crc_out +191.7 ps, all paths at WC). hk_iter at RADIX = 4 has not been laid out |
-| Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop; synthesized in hk_iter_hd alone at NUM_MAP = 16 (+299.6 ps with port budgets), not in the whole hk_iter |
+| CI wall time on eight cores | the half-hour aim has not been measured on this tree, because CI was measured on two cores only |
+| W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
+| Double-binary codes | not built, because in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`) |
+| Radix-4 closure | the full-size `make synth RADIX=4` was stopped three times for memory, and hk_iter at RADIX = 4 has not been laid out, while every unit that RADIX changes passes synthesis alone at full size |
+| Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
-| Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, because the context port answers in the cycle after the request and a kill is held until the job's record is written; `top_kill_ctx_read` places kills 1 to 4 cycles after the context request, and the case itself is tested in the rx bench only |
-| Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros; read in the RTL and seen in the job queue bench only |
+| Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
+| Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros (read in the RTL and seen in the job queue bench only) |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
 | ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so its record can count fewer corrected words than the job met |
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
-| ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories; `a_ecc_from_memory_units` checks that no other unit reports one |
+| ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories, and `a_ecc_from_memory_units` checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
-| Late CRC pass of an aborted job at the top level | `top_abort_crc_pass` sweeps the abort over 121 cycles around the output write and sees ABORTED with the image kept, or OK with it released, never the release after an ABORTED record; at one offset an aborted job's output write was issued in the abort cycle, 16 cycles early, which the specification allows |
+| Late CRC pass of an aborted job at the top level | `top_abort_crc_pass` never sees the image released after an ABORTED record, and at one abort offset the output write was issued in the abort cycle, which the specification allows |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
-| `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle; `top_refill_expire` covers expiry |
+| `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
