@@ -2042,8 +2042,8 @@ hk_job_sweep, hk_dma_rd and hk_ratematch_load.
 Modules without a passing layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-hk_enc misses on the path from the input port ``kill[57]`` straight to the
-output port ``evt[19]``. The input delay of that path counts from the clock's
+hk_enc misses setup at WC on the path from the input port ``kill[57]``
+straight to the output port ``evt[19]``. The input delay of that path counts from the clock's
 arrival at a flop of the module, 257.4 ps after the ideal clock, while its
 output delay counts from the ideal clock. In the whole block both ends of the
 path are flops on the same tree. Giving the output delays the same reference
