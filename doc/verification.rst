@@ -2321,7 +2321,11 @@ nothing beyond its README line.
        hit in ``rx`` and ``rx_ctx_kill`` only.
    * - Late CRC pass of an aborted job
      - A decode job whose decoder reports a passing CRC after its ring's
-       abort write is recorded ABORTED with CRC_OK 0.
+       abort write is recorded ABORTED with CRC_OK 0. ``top_abort_crc_pass``
+       sweeps the abort over 121 cycles around the output write. Each job is
+       recorded ABORTED with its image kept, or OK with its image released.
+       The output write that was issued in the abort cycle came 16 cycles
+       early.
    * - Process table write of a dropped bind
      - A bind dropped by a kill writes the process table after its context
        answer. No job of the same process can be posted in that time.
@@ -2337,11 +2341,6 @@ nothing beyond its README line.
      - No more.
    * - RING_STATUS.JOBS
      - No more.
-   * - Late CRC pass of an aborted job at the top level
-     - ``top_abort_crc_pass`` sweeps the abort over 121 cycles around the
-       output write. Each job is recorded ABORTED with its image kept, or OK
-       with its image released. The output write that was issued in the
-       abort cycle came 16 cycles early.
    * - ``top_stop_mirror``
      - No more.
    * - ``top_refill_window``

@@ -212,12 +212,11 @@ detail).
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
-| Late CRC pass of an aborted job | recorded ABORTED as specified, but the pass has already released the process image, so a retransmission starts from zeros (read in the RTL and seen in the job queue bench only) |
+| Late CRC pass of an aborted job | read in the RTL and seen in the job queue bench, a CRC pass that lands after the kill releases the process image of a job recorded ABORTED, so its retransmission starts from zeros. `top_abort_crc_pass` sweeps the abort over 121 cycles around the output write and never sees it at the top level |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
 | ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so its record can count fewer corrected words than the job met |
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
 | ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories, and `a_ecc_from_memory_units` checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
-| Late CRC pass of an aborted job at the top level | `top_abort_crc_pass` never sees the image released after an ABORTED record, and at one abort offset the output write was issued in the abort cycle, which the specification allows |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
