@@ -56,7 +56,13 @@ if { $stage == "synth" } {
 set starts [concat [all_registers -clock_pins] $starts]
 set ends [concat [all_registers -data_pins] [all_outputs]]
 
-set setup [sta::worst_slack -max -corner WC]
+if { $stage == "synth" } {
+  set setup [get_property [lindex [find_timing_paths -from $starts -to $ends -corner WC -path_delay max] 0] slack]
+  set paths "all paths but rst_n"
+} else {
+  set setup [sta::worst_slack -max -corner WC]
+  set paths "all paths"
+}
 set hold [sta::worst_slack -min -corner BC]
 set fast_setup [sta::worst_slack -max -corner BC]
 set slow_hold [sta::worst_slack -min -corner WC]
@@ -81,7 +87,7 @@ if { $stage != "synth" } {
   puts $report "routed nets $routed"
   puts $report "unrouted nets $unrouted"
 }
-puts $report "worst setup slack at WC, all paths: [format %.1f $setup]"
+puts $report "worst setup slack at WC, $paths: [format %.1f $setup]"
 puts $report "worst setup slack at WC, register to register: [format %.1f $internal]"
 puts $report "worst hold slack at BC, all paths: [format %.1f $hold]"
 puts $report "worst setup slack at BC, all paths: [format %.1f $fast_setup]"
