@@ -373,8 +373,8 @@ class hk_tb_env;
   endfunction
 
   // the payload encoded, rate matched, mapped and sent through the channel, with the job's tag
-  function hk_tb_burst burst_of(hk_job_cfg cfg, bit payload[$], real esn0_db);
-    hk_tb_burst burst;
+  function hk_tb_burst burst_of(hk_job_cfg cfg, bit payload[$], real esn0_db,
+                                hk_channel_model noise = null);
     int d0[$];
     int d1[$];
     int d2[$];
@@ -382,29 +382,33 @@ class hk_tb_env;
     int bits[$];
     int pos[$];
     int lbl[$];
-    real variance;
     model.code.encode(cfg, payload, d0, d1, d2);
     model.code.circular(cfg, d0, d1, d2, w);
     model.code.transmit(cfg, w, bits, pos);
     model.code.labels(cfg, bits, lbl);
+    return labelled_burst(cfg, lbl, esn0_db, noise);
+  endfunction
+
+  // The labels go through the bench channel, or through noise where a test
+  // keeps a stream of its own.
+  function hk_tb_burst labelled_burst(hk_job_cfg cfg, int lbl[$], real esn0_db,
+                                      hk_channel_model noise = null);
+    hk_tb_burst burst;
+    real variance;
+    if (noise == null) noise = channel;
     variance = hk_channel_model::sigma2(cfg, esn0_db);
     burst = new();
     burst.tag = cfg.tag & 'hffff;
     burst.nv = hk_channel_model::nv_from_sigma2(variance);
-    channel.burst(cfg, lbl, variance, burst.sym_i, burst.sym_q);
+    noise.burst(cfg, lbl, variance, burst.sym_i, burst.sym_q);
     return burst;
   endfunction
 
   // decode job on the labels given, as a receiver would see them
   function hk_tb_job decode_labels(hk_job_cfg cfg, int lbl[$], real esn0_db);
     hk_tb_job job;
-    real variance;
     job = new(cfg);
-    variance = hk_channel_model::sigma2(cfg, esn0_db);
-    job.burst = new();
-    job.burst.tag = cfg.tag & 'hffff;
-    job.burst.nv = hk_channel_model::nv_from_sigma2(variance);
-    channel.burst(cfg, lbl, variance, job.burst.sym_i, job.burst.sym_q);
+    job.burst = labelled_burst(cfg, lbl, esn0_db);
     predict(job);
     return job;
   endfunction

@@ -81,22 +81,6 @@ function int hk_top_tests::fewest_engines(int k);
   return p;
 endfunction
 
-// a coded block sent as its labels, so that a retransmission can carry the same payload
-function hk_tb_job hk_top_tests::labelled_job(hk_job_cfg cfg, bit payload[$], real esn0_db);
-  int d0[$];
-  int d1[$];
-  int d2[$];
-  int w[$];
-  int bits[$];
-  int pos[$];
-  int lbl[$];
-  env.model.code.encode(cfg, payload, d0, d1, d2);
-  env.model.code.circular(cfg, d0, d1, d2, w);
-  env.model.code.transmit(cfg, w, bits, pos);
-  env.model.code.labels(cfg, bits, lbl);
-  return env.decode_labels(cfg, lbl, esn0_db);
-endfunction
-
 function hk_job_cfg hk_top_tests::retransmission(hk_job_cfg first);
   hk_job_cfg cfg;
   cfg = first.copy();
@@ -393,9 +377,8 @@ task hk_top_tests::saturate();
     cfgs[n].scale = 16;
     cfgs[n].frac = 3;
     env.place(cfgs[n]);
-    payload = {};
-    repeat (cfgs[n].k - cfgs[n].filler - cfgs[n].crc_len()) payload.push_back(1'($urandom));
-    job = labelled_job(cfgs[n], payload, 50.0);
+    random_payload(cfgs[n], payload);
+    job = env.decode_payload(cfgs[n], payload, 50.0);
 
     env.model.demap.burst(cfgs[n], job.burst.nv, job.burst.sym_i, job.burst.sym_q, llr);
     unsaturated = 0;
@@ -425,7 +408,7 @@ task hk_top_tests::saturate();
 
   // the last codeword again on its process, combining at the limit
   cfg = retransmission(cfgs[cfgs.size()-1]);
-  job = labelled_job(cfg, payload, 50.0);
+  job = env.decode_payload(cfg, payload, 50.0);
   check_metric_range(job);
   env.submit(job, 0);
   batch.push_back(job);

@@ -20,18 +20,7 @@ endfunction
 
 // decode job for a given payload, so that a retransmission can carry the same codeword
 function hk_tb_job hk_top_tests::coded_job(hk_job_cfg cfg, bit payload[$], real ebn0_db);
-  int d0[$];
-  int d1[$];
-  int d2[$];
-  int w[$];
-  int bits[$];
-  int pos[$];
-  int lbl[$];
-  env.model.code.encode(cfg, payload, d0, d1, d2);
-  env.model.code.circular(cfg, d0, d1, d2, w);
-  env.model.code.transmit(cfg, w, bits, pos);
-  env.model.code.labels(cfg, bits, lbl);
-  return env.decode_labels(cfg, lbl, env.esn0_for(cfg, ebn0_db));
+  return env.decode_payload(cfg, payload, env.esn0_for(cfg, ebn0_db));
 endfunction
 
 function void hk_top_tests::random_payload(hk_job_cfg cfg, output bit payload[$]);

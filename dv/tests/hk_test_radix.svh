@@ -29,26 +29,9 @@ endfunction
 
 // a noisy burst of a random payload, with no job and no prediction behind it
 function hk_tb_burst hk_top_tests::coded_burst(hk_job_cfg cfg, real ebn0_db);
-  hk_tb_burst burst;
   bit payload[$];
-  int d0[$];
-  int d1[$];
-  int d2[$];
-  int w[$];
-  int bits[$];
-  int pos[$];
-  int lbl[$];
-  real variance;
   random_payload(cfg, payload);
-  env.model.code.encode(cfg, payload, d0, d1, d2);
-  env.model.code.circular(cfg, d0, d1, d2, w);
-  env.model.code.transmit(cfg, w, bits, pos);
-  env.model.code.labels(cfg, bits, lbl);
-  variance = hk_channel_model::sigma2(cfg, env.esn0_for(cfg, ebn0_db));
-  burst = new();
-  burst.nv = hk_channel_model::nv_from_sigma2(variance);
-  env.channel.burst(cfg, lbl, variance, burst.sym_i, burst.sym_q);
-  return burst;
+  return env.burst_of(cfg, payload, env.esn0_for(cfg, ebn0_db));
 endfunction
 
 // a placed job on the symbols of a burst, predicted by the model

@@ -419,18 +419,7 @@ class hk_spill_bench;
 
   // the codeword sent with the rate matching of cfg
   function hk_tb_job transmission(hk_codeword word, hk_job_cfg cfg, real esn0_db);
-    int d0[$];
-    int d1[$];
-    int d2[$];
-    int w[$];
-    int bits[$];
-    int pos[$];
-    int lbl[$];
-    env.model.code.encode(cfg, word.payload, d0, d1, d2);
-    env.model.code.circular(cfg, d0, d1, d2, w);
-    env.model.code.transmit(cfg, w, bits, pos);
-    env.model.code.labels(cfg, bits, lbl);
-    return env.decode_labels(cfg, lbl, esn0_db);
+    return env.decode_payload(cfg, word.payload, esn0_db);
   endfunction
 
   // New data that the model does not decode, so that its image stays with the

@@ -262,7 +262,6 @@ package hk_top_tests_pkg;
     extern function int segment_limit();
     extern function int largest_segment(int parts);
     extern function int fewest_engines(int k);
-    extern function hk_tb_job labelled_job(hk_job_cfg cfg, bit payload[$], real esn0_db);
     extern function hk_job_cfg retransmission(hk_job_cfg first);
     extern function void check_metric_range(hk_tb_job job);
     extern task run_jobs(hk_job_cfg cfgs[$], real ebn0[$], int limit, string what);
