@@ -1,14 +1,10 @@
-module hk_ratematch_cmb_cov
-  import hk_pkg::*;
-(
-    input logic    clk,
-    input logic    rst_n,
-    input logic    request_taken,
-    input logic    answer,
-    input logic    setup,
-    input handle_t handle,
-    input logic    killed,
-    input logic    killed_held
+module hk_ratematch_cmb_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic answer,
+    input logic setup,
+    input logic killed,
+    input logic killed_held
 );
 
   logic answer_q;
@@ -43,10 +39,8 @@ endmodule
 bind hk_ratematch_cmb hk_ratematch_cmb_cov u_hk_ratematch_cmb_cov (
     .clk(clk),
     .rst_n(rst_n),
-    .request_taken(ctx_req_valid && ctx_req_ready),
     .answer(state_q == CMB_CTX_WAIT && ctx_rsp_valid),
     .setup(state_q == CMB_SETUP),
-    .handle(handle_q),
     .killed(killed),
     .killed_held(killed_q)
 );
