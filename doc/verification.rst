@@ -15,8 +15,9 @@ is missing or when a proof is left undecided.
    * - ``lint``
      - Verilator ``-Wall`` and slang on every lint configuration of the
        ``unit.mk`` files, each a unit or primitive at the sizes it is used
-       at, and hk_tdec at the eleven top-level builds and at the five
-       RADIX = 4 sizes of the decoder benches.
+       at, and hk_tdec at the eleven top-level builds and at the one
+       RADIX = 4 decoder-bench size that no top-level build has
+       (NUM_MAP = 4, KMAX = 4,096, LLR_W = 8).
    * - ``elab``
      - Yosys elaboration of the same configurations, failing on a latch, a
        combinational loop, or an undriven or multiply driven net.
@@ -645,6 +646,15 @@ their cases as three tests each.
        job's process against the model, and a failure unless every offset and
        both a kill taken with the context answer and one taken in the cycle
        after it were reached
+   * - ``top_abort_crc_pass``
+     - a decode job on two engines at K = 256 whose CRC passes after three to
+       five half-iterations, aborted once per offset in every cycle from 96
+       before its first output address (or from 32 after the end of its load
+       pass, if that is later) to 4 after its record address, with a bus that
+       answers in one cycle. Each run is followed by a retransmission of the
+       process that passes its CRC only in the first burst's image: an
+       ABORTED record must keep the image and an OK record release it, and
+       the test fails unless both statuses were seen
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
@@ -736,8 +746,11 @@ parameters.
        ``top_r4_map8_stop_rules``, ``top_r4_map8_stop_mirror``,
        ``top_r4_map8_ecc``, ``top_r4_map8_recover_ecc_ext``,
        ``top_r4_map8_reset``, ``top_r4_map8_crc_cost``,
-       ``top_r4_map8_radix_throughput``, ``top_r4_map8_rings`` (seeds 1 to 3
-       side by side), ``top_r4_map8_half_iter``, ``top_r4_map8_stop_limit``,
+       ``top_r4_map8_radix_throughput``, ``top_r4_map8_rings_1`` to ``_3``
+       (60 jobs on seed 1, 2 or 3, run side by side by
+       ``make run-top_r4_map8_rings``, with the 200-job
+       ``top_r4_map8_rings_full_1`` to ``_3`` in ``make regress``),
+       ``top_r4_map8_half_iter``, ``top_r4_map8_stop_limit``,
        ``top_r4_map8_qpp``, ``top_r4_map8_qpp_cases``
    * - r4_map4
      - NUM_MAP = 4, KMAX = 8,192, LLR_W = 6, RADIX = 4
