@@ -989,11 +989,11 @@ The cover points are ``cover property`` statements in the checkers of
 ``dv/coverage``, one folder per unit. Each checker binds to its module, and a
 build takes the checkers of every unit that its file lists name, so unit
 benches and the top-level bench count the same points. ``make coverage`` reads
-the list below from this document. Seven of the points in the list
-(``c_kill_while_writing``, ``c_closing``, ``c_closing_after_stall``,
-``c_overlap``, ``c_conflict``, ``c_two_windows_ahead`` and ``c_join``) sit in
-the bound checkers of ``dv/sva`` instead, beside the assertions on the same
-signals.
+the list below from this document. Eight of the points in the list
+(``c_two_ends``, ``c_kill_while_writing``, ``c_closing``,
+``c_closing_after_stall``, ``c_overlap``, ``c_conflict``,
+``c_two_windows_ahead`` and ``c_join``) sit in the bound checkers of
+``dv/sva`` instead, beside the assertions on the same signals.
 
 .. list-table::
    :header-rows: 1
@@ -1068,6 +1068,9 @@ signals.
    * - ``c_abort_enc``
      - hk_job_table
      - A ring abort kills a job held by hk_enc.
+   * - ``c_two_ends``
+     - hk_job_end
+     - Two or more job ends enter the end queue in the same cycle.
    * - ``c_mod_qpsk``
      - hk_demap
      - A QPSK burst starts.
@@ -1077,6 +1080,18 @@ signals.
    * - ``c_mod_16apsk``
      - hk_demap
      - A 16APSK burst starts.
+   * - ``c_ctx_kill_at_answer``
+     - hk_ratematch_cmb
+     - The combiner first takes a job's kill in the cycle of its context
+       answer.
+   * - ``c_ctx_kill_after_answer``
+     - hk_ratematch_cmb
+     - The combiner first takes a job's kill in the cycle after its context
+       answer.
+   * - ``c_ctx_kill_lifted``
+     - hk_ratematch_cmb
+     - The context answer or setup of a job comes after the job's kill was
+       taken and lifted.
    * - ``c_nu2_4_states``
      - hk_iter_sched
      - A half-iteration on the 4-state trellis (ν = 2) starts.
