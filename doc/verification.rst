@@ -452,7 +452,7 @@ their cases as three tests each.
      - hk_iter, hk_qpp, NUM_MAP hk_map and hk_crc_out bit-exact against the
        model: basic and random jobs, each stop rule, back-to-back jobs with
        the output lane held off, kills, extrinsic ECC, an interleaver
-       conflict, the largest block and the decode rate; ``dec_m8``,
+       conflict, the largest block and the decode rate. ``dec_m8``,
        ``dec_m12`` and ``dec_m16`` run half the jobs of their long forms
        ``dec_m8_full``, ``dec_m12_full`` and ``dec_m16_full``, which
        ``make regress`` runs
@@ -633,7 +633,7 @@ their cases as three tests each.
      - a valid job of the aborting ring posted in the cycle of the ABORT write
        or up to 3 cycles after it ends ABORTED, and a burst with its tag is
        dropped and counted while a later job of another ring with that tag
-       decodes; a descriptor of the ring that fails validation, ending from 3
+       decodes. A descriptor of the ring that fails validation, ending from 3
        cycles before to 3 after the write, keeps INVALID up to offset 0 and
        ends ABORTED from +1
    * - ``top_kill_ctx_read``
@@ -680,7 +680,7 @@ their cases as three tests each.
    * - ``top_rings_1``, ``top_rings_2``, ``top_rings_3``
      - eight rings at once with backpressure and gaps on every port, 60 jobs
        on seed 1, 2 or 3 (``make run-top_rings`` runs the three seeds side by
-       side); ``top_rings_full_1`` to ``_3`` in ``make regress`` run 200 jobs
+       side). ``top_rings_full_1`` to ``_3`` in ``make regress`` run 200 jobs
        on the same seeds
    * - ``top_reset_rings``, ``top_reset_spill``
      - reset while several rings decode and a block is sent, the second with
@@ -790,7 +790,7 @@ through the RTL against the bit-exact model (on the r4_map8 build with
 The README gives the measured figure of each target. The figures below come
 from the same CI run as the README's, unless a row names another tree. The
 recovery cases of target 3 count the cycles from the event to its error
-record; the worst case is given in the README.
+record, and the worst case is given in the README.
 
 .. list-table:: Recovery cases of target 3
    :header-rows: 1

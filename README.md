@@ -43,23 +43,23 @@ below. Software uses the register header `sw/include/hk_tdec_regs.h`.
 
 ## Features
 
-Every feature is built; "tested" means unit-tested and tested at the top level.
+Every feature is built. "Tested" means unit-tested and tested at the top level.
 
 | Feature | State |
 | --- | --- |
-| Eight job rings, descriptor fetch and validation, tag lookup, completions, interrupts, abort, posting limit to within 64 cycles | tested; one-completion and record-time proofs |
+| Eight job rings, descriptor fetch and validation, tag lookup, completions, interrupts, abort, posting limit to within 64 cycles | tested, with one-completion and record-time proofs |
 | AXI4 master, 16 reads and 8 writes live, 4 KB splits, time limits, errors charged to jobs | tested |
 | Demapper for QPSK, 8PSK and 4+12 16APSK with programmable labels and ring ratio | tested |
 | Rate recovery with programmable sub-block permutation, K0, filler and tails | tested |
 | Soft combining with saturation in four SECDED-protected slot banks, process table | tested |
 | Spill and refill of soft buffer images over DMA, two code words per beat (one at LLR_W = 8) | tested |
 | Validation of the QPP coefficients as a permutation (F1 coprime to K, F2 divisible by every prime factor of K) | tested |
-| QPP address generators for all engines, bank conflict check | unit-tested; bounded proofs at 2 and 4 engines |
+| QPP address generators for all engines, bank conflict check | unit-tested, with bounded proofs at 2 and 4 engines |
 | Max-log-MAP engine for 4, 8 or 16 states, windows of 32 to 64, NII seeds, termination | tested |
-| Half-iteration scheduler, extrinsic memories with SECDED, stop rules | tested; decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16 |
+| Half-iteration scheduler, extrinsic memories with SECDED, stop rules | tested, also in the decoder-core bench at NUM_MAP 1, 2, 4, 8, 12 and 16 |
 | CRC check lane of 8, 16 or 32 bits per cycle by build, output lane, output packing, per-ring statistics | tested at each check width |
-| Radix-4 engines (RADIX = 4): two trellis steps per engine and cycle, two QPP generators per engine, decoder memories split by position parity | tested bit-exact against the model at five builds; not closed (see Known issues) |
-| Forward-link encoder and label stream | tested; looped back through AWGN into the decoder |
+| Radix-4 engines (RADIX = 4): two trellis steps per engine and cycle, two QPP generators per engine, decoder memories split by position parity | tested bit-exact against the model at five builds, but not closed (see Known issues) |
+| Forward-link encoder and label stream | tested, and looped back through AWGN into the decoder |
 
 Parameters: NUM_MAP (1 to 16, default 8), KMAX (1,024 to 8,192, default
 8,192), LLR_W (5 to 8, default 6) and RADIX (2 or 4, default 2). A job decodes
@@ -91,12 +91,12 @@ with N the number of cores, at most eight, and M half of N.
 | Target | Runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on every lint configuration |
-| `test` | every unit test, the model self-tests and the top-level tests, with one PASS, FAIL or KNOWN FAIL line per test and a PASS or FAIL line per shared build, each simulation recording coverage; each test starts once its shared build is made |
+| `test` | every unit test, the model self-tests and the top-level tests, with one PASS, FAIL or KNOWN FAIL line per test and a PASS or FAIL line per shared build, each simulation recording coverage. Each test starts once its shared build is made |
 | `elab` | Yosys elaboration of every lint configuration, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
-| `ci` | the items of `lint`, `test`, `elab`, `mutants` and `formal` in one pool of `RUN_JOBS`, each test once its shared build is made and each mutant after the run of its test, and then `coverage`; each kind prints its own lines and summary and fails on its own failures |
+| `ci` | the items of `lint`, `test`, `elab`, `mutants` and `formal` in one pool of `RUN_JOBS`, each test once its shared build is made and each mutant after the run of its test, and then `coverage`. Each kind prints its own lines and summary and fails on its own failures |
 | `coverage` | merges the coverage of the counted builds (the default top-level build, every unit bench and the decoder benches dec_m8, dec_r4_m2 and the one-test decoder builds) and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
-| `regress` | everything that `ci` runs, and beside it the long forms of the tests that CI runs short (`REGRESS_TESTS`: the 200-job rings tests and the full decoder benches of 8, 12 and 16 engines), outside CI; passed on commit ebaf927 |
+| `regress` | everything that `ci` runs, and beside it the long forms of the tests that CI runs short (`REGRESS_TESTS`, the 200-job rings tests and the full decoder benches of 8, 12 and 16 engines), outside CI. It passed on commit ebaf927 |
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
 | `accuracy-rtl` | 200 frames of target 2 through the RTL against the bit-exact model, outside CI (`RADIX=4` on the r4_map8 build) |
@@ -129,13 +129,13 @@ target of their own are in `doc/verification.rst`.
 | Target | Figure | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput (target 1), default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
-| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.8 %); on the release tree a3cb623, and the bit-exact model's decoder is unchanged since, while the float model's code has been restructured without a new run | `model-target2` |
+| Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.2 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.8 %), on the release tree a3cb623. The bit-exact model's decoder is unchanged since, while the float model's code has been restructured without a new run | `model-target2` |
 | Target 2 through the RTL: 200 of its frames (0.70 dB) against the bit-exact model | every block and record equal | 0 mismatches, 10 frame errors in both, at RADIX = 2 and on r4_map8 at RADIX = 4, on commit 216840a | `accuracy-rtl`, `accuracy-rtl RADIX=4` |
-| Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | 560 at worst (extrinsic ECC); every case in `doc/verification.rst` | `test` (top_recover_* and others) |
+| Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | 560 at worst (extrinsic ECC), with every case in `doc/verification.rst` | `test` (top_recover_* and others) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 8 | ≥ 0.90 decoded bits per clock | 0.987 | `test` (top_r4_map8_radix_throughput) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 4 | ≥ 0.58 decoded bits per clock | 0.617 | `test` (top_r4_map4_radix_throughput) |
-| Radix-4 half-iteration at K = 6,144, P = 8, W = 64, against RADIX = 2 | ≤ 55 % | 51.7 % at the top level (decode-time difference of 4 and 12 half-iterations, 6,872 cycles over 8 half-iterations at RADIX = 2); 442 against 857 cycles (51.6 %) in the decoder-core bench | `test` (top_r4_map8_half_iter, dec_r4_m8_basic) |
-| Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 and 8 and in the backward recursion alone (commit 03235ad; slacks in `doc/verification.rst`, Layout) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
+| Radix-4 half-iteration at K = 6,144, P = 8, W = 64, against RADIX = 2 | ≤ 55 % | 51.7 % at the top level (decode-time difference of 4 and 12 half-iterations, 6,872 cycles over 8 half-iterations at RADIX = 2), and 442 against 857 cycles (51.6 %) in the decoder-core bench | `test` (top_r4_map8_half_iter, dec_r4_m8_basic) |
+| Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 and 8 and in the backward recursion alone (commit 03235ad, with the slacks in `doc/verification.rst`, Synthesis) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.0 % (3,208 of 3,240), branches 98.1 % (2,576 of 2,627), all 66 cover points hit, no exclusions | `coverage` |
 | hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8, 4 min 7 s with two jobs (commit 0574cc5) | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 36 rows: 30 killed (among them the six radix-4 rows), 4 proved equivalent, 2 waived | `mutants` |
@@ -190,8 +190,8 @@ and interleaver modules were regrouped (times and memory in `doc/verification.rs
 ## Known issues
 
 Each line is a missing feature, a failing test, an unmet target or a known
-weakness, with its reason; details in `doc/verification.rst` (Known issues in
-detail).
+weakness, with its reason. The details are in `doc/verification.rst` (Known
+issues in detail).
 
 | Item | Reason |
 | --- | --- |
