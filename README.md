@@ -86,7 +86,7 @@ Every command runs from the repository root. CI runs `.ci/run`, which calls
 
     make ci RUN_JOBS=N MUTANT_JOBS=N TOP_BUILD_JOBS=M
 
-with N the number of cores, at most eight, and M half of N.
+with N the number of cores, at most eight, and M half of N, rounded up.
 
 | Target | Runs |
 | --- | --- |
