@@ -978,9 +978,11 @@ no line or branch is excluded.
      - 1,957 of 2,013, 97.2 %
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
-on its own too. The later run of the README's measured results, on commit
-d88b0b5 with the radix-4 engines, gave the figures that the README states for
-the whole of ``rtl/``, with every unit above 93 % in both.
+on its own too. A later CI run, on commit d88b0b5 with the radix-4 engines,
+gave 3,208 of 3,240 lines and 2,573 of 2,627 branches over the whole of
+``rtl/``, with every unit above 93 % in both. The README's measured results
+come from the CI run on commit ebaf927, whose per-unit figures were not
+recorded.
 
 Test plan
 ---------
@@ -1680,10 +1682,11 @@ and 25,353 flops, register to register +924.7 ps, and +299.6 ps on the worst
 path, from the ``chk_buf`` port to ``chk_rd_data`` after the 30 % input
 budget. At RADIX = 2 (CHK_W = 16) it is 250,396 cells, +880.0 ps and
 +269.5 ps. The read takes 5,981 µm² of logic at CHK_W = 32 and 4,553 µm² at
-CHK_W = 16. The whole hk_iter at NUM_MAP = 16, KMAX = 8,192 and RADIX = 4
-synthesized to 2,114,989 cells and 401,251 flops, 363,394 of them the bank
-RAMs that fall to flops in the wrapper at that size. Its timing run passed
-8 GB and was stopped, so it has no timing figure.
+CHK_W = 16. The whole hk_iter, synthesized alone at NUM_MAP = 16,
+KMAX = 8,192 and RADIX = 4, gave 2,114,989 cells and 401,251 flops, 363,394
+of them the bank RAMs that fall to flops in the wrapper at that size. The
+LLR_W and the tree of that run were not recorded. Its timing run passed 8 GB
+and was stopped, so it has no timing figure.
 
 Radix-4 build
 ~~~~~~~~~~~~~
@@ -2070,8 +2073,9 @@ hk_job_sweep, hk_dma_rd and hk_ratematch_load.
 Modules without a passing layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-hk_enc misses setup at WC on the path from the input port ``kill[57]``
-straight to the output port ``evt[19]``. The input delay of that path counts from the clock's
+The layout of hk_enc on tree d0be047 misses setup at WC by 3.4 ps, on the
+path from the input port ``kill[57]`` straight to the output port
+``evt[19]``. The input delay of that path counts from the clock's
 arrival at a flop of the module, 257.4 ps after the ideal clock, while its
 output delay counts from the ideal clock. In the whole block both ends of the
 path are flops on the same tree. Giving the output delays the same reference

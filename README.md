@@ -195,7 +195,7 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. hk_enc (−3.4 ps, port to port) and hk_job_table (−3.2 ps) miss setup at WC, and hk_softbuf_data and hk_iter stopped in the flow (tree d0be047) |
+| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. In their layouts on tree d0be047, hk_enc (−3.4 ps, port to port) and hk_job_table (−3.2 ps) missed setup at WC, and hk_softbuf_data and hk_iter stopped in the flow |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
@@ -207,7 +207,7 @@ issues in detail).
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI wall time on eight cores | the half-hour aim has not been measured on this tree, because CI was measured on two cores only |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
-| Double-binary codes | not built, because in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`) |
+| Double-binary codes | not built, because in the float model bit-level extrinsic exchange loses 0.49 dB against symbol-level exchange at FER 1 %, more than the 0.3 dB margin of their accuracy target (`make model-db-exchange`, commit 76761d8) |
 | Radix-4 closure | the full-size `make synth RADIX=4` was stopped three times for memory, and hk_iter at RADIX = 4 has not been laid out, while every unit that RADIX changes passes synthesis alone at full size |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
