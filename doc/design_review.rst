@@ -319,7 +319,8 @@ fails is listed in the known issues of the README.
        level the kill cannot be lifted before the answer, because the context
        port answers in the cycle after the request and a kill is held until
        the job's record is written, so the case itself
-       (``c_ctx_kill_lifted``) is reached in rx and rx_ctx_kill only.
+       (``c_ctx_kill_lifted``) is reached in the rx bench only (rx,
+       rx_ctx_kill, rx_w5 and rx_w8).
    * - 13
      - K = 8,192, P = 16, W = 64, CRC stop on, a block that never passes. A
        radix-4 half-iteration takes about 313 cycles and an 8-bit check

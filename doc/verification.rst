@@ -2350,7 +2350,8 @@ nothing beyond its README line.
        kill in ``top_kill_ctx_read``). ``top_kill_ctx_read`` takes kills with
        the answer and in the cycle after it, and it also passes on the RTL
        without the fix of row R10. The cover point ``c_ctx_kill_lifted`` is
-       hit in ``rx`` and ``rx_ctx_kill`` only.
+       hit in the tests of the rx bench only (``rx``, ``rx_ctx_kill``,
+       ``rx_w5`` and ``rx_w8``).
    * - Late CRC pass of an aborted job
      - A decode job whose decoder reports a passing CRC after its ring's
        abort write is recorded ABORTED with CRC_OK 0. ``top_abort_crc_pass``
