@@ -126,7 +126,7 @@ class hk_tb_env;
     end
   endtask
 
-  // outputs held low in reset, as the specification lists them
+  // outputs held low in reset
   local task reset_outputs();
     forever begin
       @(posedge ctl.clk);

@@ -175,7 +175,7 @@ task hk_top_tests::enc_kill(int k, bit on_last, ref longint worst);
                    ));
 endtask
 
-// design review S5 at the top level
+// killed block framing at the top level
 task hk_top_tests::enc_abort();
   longint worst;
 

@@ -154,7 +154,7 @@ package hk_jobq_tb_pkg;
       return 0;
     endfunction
 
-    // first failing check in the order the specification gives, 0 when valid
+    // code of the first check that fails, 0 when valid
     static function automatic int check_code(desc_t d, int num_map, int kmax);
       bit decode;
       int qm;
