@@ -15,8 +15,9 @@ is missing or when a proof is left undecided.
    * - ``lint``
      - Verilator ``-Wall`` and slang on every lint configuration of the
        ``unit.mk`` files, each a unit or primitive at the sizes it is used
-       at, and hk_tdec at the eleven top-level builds and at the five
-       RADIX = 4 sizes of the decoder benches.
+       at, and hk_tdec at the eleven top-level builds and at the one
+       RADIX = 4 decoder-bench size that no top-level build has
+       (NUM_MAP = 4, KMAX = 4,096, LLR_W = 8).
    * - ``elab``
      - Yosys elaboration of the same configurations, failing on a latch, a
        combinational loop, or an undriven or multiply driven net.
@@ -451,7 +452,7 @@ their cases as three tests each.
      - hk_iter, hk_qpp, NUM_MAP hk_map and hk_crc_out bit-exact against the
        model: basic and random jobs, each stop rule, back-to-back jobs with
        the output lane held off, kills, extrinsic ECC, an interleaver
-       conflict, the largest block and the decode rate; ``dec_m8``,
+       conflict, the largest block and the decode rate. ``dec_m8``,
        ``dec_m12`` and ``dec_m16`` run half the jobs of their long forms
        ``dec_m8_full``, ``dec_m12_full`` and ``dec_m16_full``, which
        ``make regress`` runs
@@ -632,7 +633,7 @@ their cases as three tests each.
      - a valid job of the aborting ring posted in the cycle of the ABORT write
        or up to 3 cycles after it ends ABORTED, and a burst with its tag is
        dropped and counted while a later job of another ring with that tag
-       decodes; a descriptor of the ring that fails validation, ending from 3
+       decodes. A descriptor of the ring that fails validation, ending from 3
        cycles before to 3 after the write, keeps INVALID up to offset 0 and
        ends ABORTED from +1
    * - ``top_kill_ctx_read``
@@ -645,6 +646,15 @@ their cases as three tests each.
        job's process against the model, and a failure unless every offset and
        both a kill taken with the context answer and one taken in the cycle
        after it were reached
+   * - ``top_abort_crc_pass``
+     - a decode job on two engines at K = 256 whose CRC passes after three to
+       five half-iterations, aborted once per offset in every cycle from 96
+       before its first output address (or from 32 after the end of its load
+       pass, if that is later) to 4 after its record address, with a bus that
+       answers in one cycle. Each run is followed by a retransmission of the
+       process that passes its CRC only in the first burst's image: an
+       ABORTED record must keep the image and an OK record release it, and
+       the test fails unless both statuses were seen
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
@@ -670,7 +680,7 @@ their cases as three tests each.
    * - ``top_rings_1``, ``top_rings_2``, ``top_rings_3``
      - eight rings at once with backpressure and gaps on every port, 60 jobs
        on seed 1, 2 or 3 (``make run-top_rings`` runs the three seeds side by
-       side); ``top_rings_full_1`` to ``_3`` in ``make regress`` run 200 jobs
+       side). ``top_rings_full_1`` to ``_3`` in ``make regress`` run 200 jobs
        on the same seeds
    * - ``top_reset_rings``, ``top_reset_spill``
      - reset while several rings decode and a block is sent, the second with
@@ -736,8 +746,11 @@ parameters.
        ``top_r4_map8_stop_rules``, ``top_r4_map8_stop_mirror``,
        ``top_r4_map8_ecc``, ``top_r4_map8_recover_ecc_ext``,
        ``top_r4_map8_reset``, ``top_r4_map8_crc_cost``,
-       ``top_r4_map8_radix_throughput``, ``top_r4_map8_rings`` (seeds 1 to 3
-       side by side), ``top_r4_map8_half_iter``, ``top_r4_map8_stop_limit``,
+       ``top_r4_map8_radix_throughput``, ``top_r4_map8_rings_1`` to ``_3``
+       (60 jobs on seed 1, 2 or 3, run side by side by
+       ``make run-top_r4_map8_rings``, with the 200-job
+       ``top_r4_map8_rings_full_1`` to ``_3`` in ``make regress``),
+       ``top_r4_map8_half_iter``, ``top_r4_map8_stop_limit``,
        ``top_r4_map8_qpp``, ``top_r4_map8_qpp_cases``
    * - r4_map4
      - NUM_MAP = 4, KMAX = 8,192, LLR_W = 6, RADIX = 4
@@ -777,7 +790,7 @@ through the RTL against the bit-exact model (on the r4_map8 build with
 The README gives the measured figure of each target. The figures below come
 from the same CI run as the README's, unless a row names another tree. The
 recovery cases of target 3 count the cycles from the event to its error
-record; the worst case is given in the README.
+record, and the worst case is given in the README.
 
 .. list-table:: Recovery cases of target 3
    :header-rows: 1
@@ -965,9 +978,11 @@ no line or branch is excluded.
      - 1,957 of 2,013, 97.2 %
 
 The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
-on its own too. The later run of the README's measured results, on commit
-d88b0b5 with the radix-4 engines, gave the figures that the README states for
-the whole of ``rtl/``, with every unit above 93 % in both.
+on its own too. A later CI run, on commit d88b0b5 with the radix-4 engines,
+gave 3,208 of 3,240 lines and 2,573 of 2,627 branches over the whole of
+``rtl/``, with every unit above 93 % in both. The README's measured results
+come from the CI run on commit ebaf927, whose per-unit figures were not
+recorded.
 
 Test plan
 ---------
@@ -976,11 +991,11 @@ The cover points are ``cover property`` statements in the checkers of
 ``dv/coverage``, one folder per unit. Each checker binds to its module, and a
 build takes the checkers of every unit that its file lists name, so unit
 benches and the top-level bench count the same points. ``make coverage`` reads
-the list below from this document. Seven of the points in the list
-(``c_kill_while_writing``, ``c_closing``, ``c_closing_after_stall``,
-``c_overlap``, ``c_conflict``, ``c_two_windows_ahead`` and ``c_join``) sit in
-the bound checkers of ``dv/sva`` instead, beside the assertions on the same
-signals.
+the list below from this document. Eight of the points in the list
+(``c_two_ends``, ``c_kill_while_writing``, ``c_closing``,
+``c_closing_after_stall``, ``c_overlap``, ``c_conflict``,
+``c_two_windows_ahead`` and ``c_join``) sit in the bound checkers of
+``dv/sva`` instead, beside the assertions on the same signals.
 
 .. list-table::
    :header-rows: 1
@@ -1055,6 +1070,9 @@ signals.
    * - ``c_abort_enc``
      - hk_job_table
      - A ring abort kills a job held by hk_enc.
+   * - ``c_two_ends``
+     - hk_job_end
+     - Two or more job ends enter the end queue in the same cycle.
    * - ``c_mod_qpsk``
      - hk_demap
      - A QPSK burst starts.
@@ -1064,6 +1082,18 @@ signals.
    * - ``c_mod_16apsk``
      - hk_demap
      - A 16APSK burst starts.
+   * - ``c_ctx_kill_at_answer``
+     - hk_ratematch_cmb
+     - The combiner first takes a job's kill in the cycle of its context
+       answer.
+   * - ``c_ctx_kill_after_answer``
+     - hk_ratematch_cmb
+     - The combiner first takes a job's kill in the cycle after its context
+       answer.
+   * - ``c_ctx_kill_lifted``
+     - hk_ratematch_cmb
+     - The context answer or setup of a job comes after the job's kill was
+       taken and lifted.
    * - ``c_nu2_4_states``
      - hk_iter_sched
      - A half-iteration on the 4-state trellis (ν = 2) starts.
@@ -1652,10 +1682,11 @@ and 25,353 flops, register to register +924.7 ps, and +299.6 ps on the worst
 path, from the ``chk_buf`` port to ``chk_rd_data`` after the 30 % input
 budget. At RADIX = 2 (CHK_W = 16) it is 250,396 cells, +880.0 ps and
 +269.5 ps. The read takes 5,981 µm² of logic at CHK_W = 32 and 4,553 µm² at
-CHK_W = 16. The whole hk_iter at NUM_MAP = 16, KMAX = 8,192 and RADIX = 4
-synthesized to 2,114,989 cells and 401,251 flops, 363,394 of them the bank
-RAMs that fall to flops in the wrapper at that size. Its timing run passed
-8 GB and was stopped, so it has no timing figure.
+CHK_W = 16. The whole hk_iter, synthesized alone at NUM_MAP = 16,
+KMAX = 8,192 and RADIX = 4, gave 2,114,989 cells and 401,251 flops, 363,394
+of them the bank RAMs that fall to flops in the wrapper at that size. The
+LLR_W and the tree of that run were not recorded. Its timing run passed 8 GB
+and was stopped, so it has no timing figure.
 
 Radix-4 build
 ~~~~~~~~~~~~~
@@ -2042,8 +2073,9 @@ hk_job_sweep, hk_dma_rd and hk_ratematch_load.
 Modules without a passing layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-hk_enc misses setup at WC on the path from the input port ``kill[57]``
-straight to the output port ``evt[19]``. The input delay of that path counts from the clock's
+The layout of hk_enc on tree d0be047 misses setup at WC by 3.4 ps, on the
+path from the input port ``kill[57]`` straight to the output port
+``evt[19]``. The input delay of that path counts from the clock's
 arrival at a flop of the module, 257.4 ps after the ideal clock, while its
 output delay counts from the ideal clock. In the whole block both ends of the
 path are flops on the same tree. Giving the output delays the same reference
@@ -2318,7 +2350,8 @@ nothing beyond its README line.
        kill in ``top_kill_ctx_read``). ``top_kill_ctx_read`` takes kills with
        the answer and in the cycle after it, and it also passes on the RTL
        without the fix of row R10. The cover point ``c_ctx_kill_lifted`` is
-       hit in ``rx`` and ``rx_ctx_kill`` only.
+       hit in the tests of the rx bench only (``rx``, ``rx_ctx_kill``,
+       ``rx_w5`` and ``rx_w8``).
    * - Late CRC pass of an aborted job
      - A decode job whose decoder reports a passing CRC after its ring's
        abort write is recorded ABORTED with CRC_OK 0. ``top_abort_crc_pass``
