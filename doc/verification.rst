@@ -1708,7 +1708,10 @@ Each unit that RADIX changes at full size is synthesized alone with
 ``make synth-unit UNIT=<unit> RADIX=4`` (work folder suffix ``_r4``) at the
 default NUM_MAP = 8, KMAX = 8,192 and LLR_W = 6. hk_crc_out is among them
 because its check lane is 16 bits wide there, against 8 at RADIX = 2. On tree
-216840a every one has positive setup slack over all paths at WC.
+216840a every one has positive setup slack over all paths at WC. These
+figures count ``rst_n`` as a data input, because ``syn/sta.tcl`` took the
+worst slack over every path on that tree. The synthesis report has left
+``rst_n`` out of that figure since commit 04a394c, which can only raise it.
 
 .. list-table:: Radix-4 units alone at full size, tree 216840a
    :header-rows: 1
