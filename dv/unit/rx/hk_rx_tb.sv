@@ -162,6 +162,10 @@ module hk_rx_tb;
   bit count_overlap;
   int load_error_waits;
 
+  // the demapper offers no beat of a job whose kill is high
+  logic llr_offer;
+
+  assign llr_bus.valid = llr_offer && !kill_vec[llr_bus.handle];
   assign kill_bus.kill = kill_vec;
   assign rm_evt_bus.ready = 1'b1;
   assign sb_evt_bus.ready = 1'b1;
@@ -492,14 +496,22 @@ module hk_rx_tb;
         if (j == null) begin
           fail($sformatf("%s context read of free handle %0d", port, bus.req_handle));
         end else begin
+          bit reset_seen;
           delay = port == "rate matcher" && rm_ctx_delay > 0 ? rm_ctx_delay :
               rand_range(1, ctx_delay_max);
           @(negedge clk);
           bus.req_ready = 1'b0;
-          repeat (delay - 1) @(negedge clk);
-          bus.rsp_valid = 1'b1;
-          bus.rsp_ctx   = make_ctx(j.cfg);
-          if (port == "soft buffer") bus.rsp_ctx.ncb = K0_W'(8 * sb_words(j.cfg));
+          reset_seen = !rst_n;
+          repeat (delay - 1) begin
+            @(negedge clk);
+            if (!rst_n) reset_seen = 1;
+          end
+          // a read outstanding at a reset is never answered
+          if (!reset_seen) begin
+            bus.rsp_valid = 1'b1;
+            bus.rsp_ctx   = make_ctx(j.cfg);
+            if (port == "soft buffer") bus.rsp_ctx.ncb = K0_W'(8 * sb_words(j.cfg));
+          end
         end
       end
     end
@@ -908,11 +920,11 @@ module hk_rx_tb;
       while (chance(
           gap_pct
       )) begin
-        llr_bus.valid = 1'b0;
+        llr_offer = 1'b0;
         @(negedge clk);
       end
       if (killed_before(j) || !rst_n) break;
-      llr_bus.valid = 1'b1;
+      llr_offer = 1'b1;
       llr_bus.handle = handle_t'(j.handle);
       llr_bus.slot = SB_SLOT_W'(j.slot);
       llr_bus.count = 3'(qm);
@@ -935,20 +947,20 @@ module hk_rx_tb;
       j.symbols_sent++;
       if (j.symbols_sent == j.kill_at_symbol) begin
         @(negedge clk);
-        llr_bus.valid = 1'b0;
+        llr_offer = 1'b0;
         kill_job(j);
         break;
       end
     end
     @(negedge clk);
-    llr_bus.valid = 1'b0;
+    llr_offer = 1'b0;
     llr_busy = 0;
     j.demap_done = 1;
   endtask
 
   initial begin
     bind_bus.req_valid = 1'b0;
-    llr_bus.valid = 1'b0;
+    llr_offer = 1'b0;
     forever begin
       rx_job j;
       wait (burst_q.size() != 0);
