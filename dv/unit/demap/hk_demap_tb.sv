@@ -59,6 +59,7 @@ module hk_demap_tb;
   demap_job posted[int];
   demap_job jobs[$];
   logic [JOB_SLOTS-1:0] kill_vec;
+  logic [JOB_SLOTS-1:0] kill_seen;
   longint kill_at[JOB_SLOTS];
   longint free_at[JOB_SLOTS];
   bit handle_busy[JOB_SLOTS];
@@ -447,6 +448,7 @@ module hk_demap_tb;
 
   always @(negedge clk) begin
     // kills and freed handles
+    kill_seen = kill_vec;
     for (int h = 0; h < JOB_SLOTS; h++) begin
       if (kill_at[h] >= 0 && cycle >= kill_at[h]) begin
         kill_vec[h] = 1'b1;
@@ -482,10 +484,14 @@ module hk_demap_tb;
     if (ctx_wait >= 0) ctx_wait--;
     ctx_bus.req_ready = ctx_wait < 0 && chance(ctx_ready_pct);
 
-    // Slot binding. Every request is answered once. A killed job's request is mostly dropped,
-    // and sometimes bound, as when the kill reaches the soft buffer after its decision. The port
-    // is also ready while a request is open, because the demapper must not take the ready for
-    // the end of its request.
+    // Slot binding. Every request is answered once. The soft buffer takes a kill a cycle late, so
+    // it drops a request whose kill was already high and binds or fails one whose kill rises in
+    // the cycle of the answer. Such an answer is sometimes given at once, so that slots are also
+    // bound after the kill. The port is also ready while a request is open, because the
+    // demapper must not take the ready for the end of its request.
+    if (bind_wait > 0 && kill_vec[bind_handle] && !kill_seen[bind_handle] && chance(50)) begin
+      bind_wait = 0;
+    end
     bind_bus.ack_valid = 1'b0;
     bind_bus.ack_handle = handle_t'($urandom);
     bind_bus.ack_dropped = 1'($urandom_range(1));
@@ -495,7 +501,7 @@ module hk_demap_tb;
     if (bind_wait == 0) begin
       bind_bus.ack_valid   = 1'b1;
       bind_bus.ack_handle  = bind_handle;
-      bind_bus.ack_dropped = kill_vec[bind_handle] && chance(75);
+      bind_bus.ack_dropped = kill_seen[bind_handle];
       if (bind_bus.ack_dropped) begin
         bind_bus.ack_err = 1'b0;
       end else begin
