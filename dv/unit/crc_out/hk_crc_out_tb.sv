@@ -606,8 +606,11 @@ module hk_crc_out_tb #(
       repeat ($urandom_range(3)) @(negedge clk);
       offer_check();
       if ($urandom_range(7) == 0) begin
-        repeat ($urandom_range(check_block.k / 8)) @(negedge clk);
-        if (!check_done_seen) begin
+        repeat ($urandom_range(check_block.k / 8)) begin
+          if (traffic_stop) break;
+          @(negedge clk);
+        end
+        if (!check_done_seen && !traffic_stop) begin
           kill_q[check_handle] = 1'b1;
           kill.kill[check_handle] = 1'b1;
           check_killed = 1'b1;
@@ -683,7 +686,7 @@ module hk_crc_out_tb #(
 
     @(posedge clk);
     #1;
-    if (do_read) begin
+    if (do_read && rst_n) begin
       checks++;
       stat_reads++;
       if (longint'(stat.rd_data) != expected) begin
@@ -726,6 +729,8 @@ module hk_crc_out_tb #(
                  ) ? ring : $urandom_range(NUM_RINGS - 1), $urandom_range(2) == 0, $urandom_range(
                  NUM_RINGS - 1), $urandom_range(7));
     end
+    // the last update reaches the counters in the cycle after it, and the model with it
+    stat_cycle(1'b0, 0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, 1'b0, 0, 1'b0, 0, 0);
     stat_idle();
   endtask
 
@@ -842,15 +847,17 @@ module hk_crc_out_tb #(
     run_check_timing();
     run_traffic(OUT_JOBS, CHECKS, 20000);
 
-    // reset in the middle of traffic, then traffic from the first cycle after it
+    // Reset in the middle of traffic, then traffic from the first cycle after it. The reset
+    // comes with the stop, because the iteration unit withdraws an offer only in reset.
     fork
       run_traffic(OUT_JOBS, CHECKS, 100000);
       begin
         repeat (3000 + $urandom_range(2000)) @(negedge clk);
         traffic_stop = 1'b1;
+        rst_n = 1'b0;
+        idle_inputs();
       end
     join
-    rst_n = 1'b0;
     idle_inputs();
     @(negedge clk);
     @(negedge clk);
