@@ -638,15 +638,21 @@ module hk_dec_tb
       abort_at = job.abort_load ? pick(0, words.size() - 1) : -1;
 
       foreach (words[i]) begin
+        // no word is offered for a job whose kill has been seen, so idle cycles come first
+        while (chance(load_idle_percent)) drive_point();
         if (job.killed || i == abort_at) begin
-          if (i == abort_at) kill_job(job);
+          // The rate matcher abandons a pass only once it has seen the kill, a cycle after the
+          // kill rises. A kill raised here reaches the port at the next edge at the latest.
+          if (i == abort_at) begin
+            kill_job(job);
+            drive_point();
+          end
           drive_point();
           load.abort = 1'b1;
           drive_point();
           load.abort = 1'b0;
           break;
         end
-        while (chance(load_idle_percent)) drive_point();
         load.word_valid  = 1'b1;
         load.word_tail   = words[i].tail;
         load.word_stream = 2'(words[i].stream);
