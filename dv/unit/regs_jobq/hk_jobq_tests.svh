@@ -1455,7 +1455,7 @@ task automatic test_random();
   // the bench reads small queues slowly, so the bound is checked in the abort test only
   abort_limit = 30000;
   random_traffic(400, 1'b1, 1'b1);
-  wait_all_completed(200000);
+  wait_all_completed(200000, 1'b1);
   $display("records by status (OK INVALID FETCH_ERR DUP BURST_LEN AXI ECC BUF_LOST ILV ABORTED):");
   $display("  %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d lost, %0d bursts dropped",
            status_count[0], status_count[1], status_count[2], status_count[3], status_count[4],
@@ -1518,7 +1518,7 @@ task automatic test_reset();
   apb_write(REG_POST_TIMEOUT, 0);
   traffic_stop = 1'b0;
   random_traffic(40, 1'b0, 1'b0);
-  wait_all_completed(100000);
+  wait_all_completed(100000, 1'b1);
   check_idle();
   check_stats();
   cpl_err_clearing = 1'b0;

@@ -952,21 +952,19 @@ module hk_regs_jobq_tb;
       #1;
       if (!rst_n || !model_enable) begin
         evt_valid_tb = '0;
-        ctx_req_valid_tb = '0;
         model_lookup_valid = 1'b0;
         dropped_tb = 1'b0;
         job_if.ready = 1'b0;
         post_if.ready = 1'b0;
         wr_pending_tb = '0;
+        // stopped units still hold their context requests until they are taken or reset
+        if (rst_n) drive_ctx_requests(1'b0);
+        else ctx_req_valid_tb = '0;
       end else begin
         watch_kills();
         advance_jobs();
         drive_events();
-        // context requests
-        for (int u = 0; u < NUM_UNITS; u++) begin
-          ctx_req_valid_tb[u] = ctx_todo[u].size() > 0;
-          ctx_req_handle_tb[u] = ctx_todo[u].size() > 0 ? handle_t'(ctx_todo[u][0]) : handle_t'($urandom);
-        end
+        drive_ctx_requests(1'b1);
         // burst headers
         dropped_tb = drop_pulse;
         drop_pulse = 1'b0;
@@ -988,20 +986,23 @@ module hk_regs_jobq_tb;
       @(negedge clk);
       if (rst_n && model_enable) begin
         sample_units();
+      end else if (rst_n) begin
+        sample_ctx();
       end
     end
   end
 
-  function automatic void sample_units();
-    // a crc pass frees the process image once
-    if (post_if.rel_valid) begin
-      if (release_due.size() == 0) begin
-        fail($sformatf("process %0d released without a passing block", post_if.rel_proc));
-      end else begin
-        check(int'(post_if.rel_proc) == release_due.pop_front(), "released process");
-      end
+  // the handle of an idle port carries noise while the units run
+  function automatic void drive_ctx_requests(bit noise);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      ctx_req_valid_tb[u] = ctx_todo[u].size() > 0;
+      if (ctx_todo[u].size() > 0) ctx_req_handle_tb[u] = handle_t'(ctx_todo[u][0]);
+      else if (noise) ctx_req_handle_tb[u] = handle_t'($urandom);
     end
-    // context reads
+  endfunction
+
+  // context reads, taken and answered
+  function automatic void sample_ctx();
     for (int u = 0; u < NUM_UNITS; u++) begin
       if (ctx_rsp_valid_tb[u]) begin
         hk_jobq_tb_job job;
@@ -1019,6 +1020,18 @@ module hk_regs_jobq_tb;
         ctx_owed[u].push_back(ctx_todo_job[u].pop_front());
       end
     end
+  endfunction
+
+  function automatic void sample_units();
+    // a crc pass frees the process image once
+    if (post_if.rel_valid) begin
+      if (release_due.size() == 0) begin
+        fail($sformatf("process %0d released without a passing block", post_if.rel_proc));
+      end else begin
+        check(int'(post_if.rel_proc) == release_due.pop_front(), "released process");
+      end
+    end
+    sample_ctx();
     // lookup answer two cycles after the request
     if (lookup_busy) begin
       if (lookup_stage == 1) begin
@@ -1219,20 +1232,24 @@ module hk_regs_jobq_tb;
 
   // ------------------------------------------------------------------
   // common checks at the end of a test
-  task automatic wait_all_completed(longint limit);
+
+  // With every_job set, descriptors not yet fetched are waited for as well. A ring whose
+  // completion queue is full fetches nothing until software reads the queue, so its last
+  // descriptors can still be waiting when every fetched job has its record.
+  task automatic wait_all_completed(longint limit, bit every_job = 1'b0);
     longint start;
     start = cycle;
     forever begin
       bit done;
       done = 1'b1;
       foreach (all_jobs[i]) begin
-        if (all_jobs[i].fetched && !all_jobs[i].completed) done = 1'b0;
+        if ((all_jobs[i].fetched || every_job) && !all_jobs[i].completed) done = 1'b0;
       end
       if (done) break;
       if (cycle - start > limit) begin
         fail("jobs without a completion record");
         foreach (all_jobs[i]) begin
-          if (all_jobs[i].fetched && !all_jobs[i].completed) begin
+          if ((all_jobs[i].fetched || every_job) && !all_jobs[i].completed) begin
             $display("  job %0d ring %0d slot %0d handle %0d code %0d bound %0d end %0d",
                      all_jobs[i].id, all_jobs[i].ring, all_jobs[i].slot, all_jobs[i].handle,
                      all_jobs[i].code, all_jobs[i].bound, all_jobs[i].end_known);
