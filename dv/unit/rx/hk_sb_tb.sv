@@ -373,8 +373,10 @@ module hk_sb_tb;
     end
   end
 
-  // requests at every spacing, back to back included, mostly arming this memory
+  // Requests at every spacing, back to back included, mostly arming this memory. The caller may
+  // start at a rising edge, so the first request waits for a falling one.
   task automatic inject_traffic(int count);
+    @(negedge clk);
     for (int i = 0; i < count; i++) begin
       repeat ($urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3)) @(negedge clk);
       inject_write = 1'b1;
