@@ -155,16 +155,17 @@ module hk_map_chk
   // encoder shift register of the specification, register bit i holding a_{k-i}, which is state
   // bit nu - i
   function automatic int encoder_next(int state, bit u, int fb, int nu);
-    bit [MAX_NU:1] register;
+    /* verilator no_inline_task */
+    bit [MAX_NU:1] shift;
     bit            a;
     int            next;
-    for (int i = 1; i <= nu; i++) register[i] = 1'((state >> (nu - i)) & 1);
+    for (int i = 1; i <= nu; i++) shift[i] = 1'((state >> (nu - i)) & 1);
     a = u;
-    for (int i = 1; i <= nu; i++) a ^= 1'((fb >> (nu - i)) & 1) & register[i];
-    for (int i = nu; i > 1; i--) register[i] = register[i-1];
-    register[1] = a;
+    for (int i = 1; i <= nu; i++) a ^= 1'((fb >> (nu - i)) & 1) & shift[i];
+    for (int i = nu; i > 1; i--) shift[i] = shift[i-1];
+    shift[1] = a;
     next = 0;
-    for (int i = 1; i <= nu; i++) next |= int'(register[i]) << (nu - i);
+    for (int i = 1; i <= nu; i++) next |= int'(shift[i]) << (nu - i);
     return next;
   endfunction
 
@@ -172,6 +173,7 @@ module hk_map_chk
   // by the bit it shifts in (a_k), which is the candidate order of the branch metrics. The result
   // is -1 unless exactly one branch of the code fits.
   function automatic int trellis_step(bit backward, int state, bit branch, int fb, int nu);
+    /* verilator no_inline_task */
     int found;
     int count;
     found = -1;
@@ -196,6 +198,7 @@ module hk_map_chk
   // the top bit of a path names the branch next to the state
   function automatic int trellis_neighbour(bit backward, int state, int path, int distance, int fb,
                                            int nu);
+    /* verilator no_inline_task */
     int node;
     node = state;
     for (int k = distance - 1; k >= 0; k--) begin
