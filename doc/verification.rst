@@ -2019,8 +2019,8 @@ hk_map_llr, which ran on two flow threads.
      - d0be047
    * - hk_softbuf_data
      - none
-     - stopped in detailed placement
-     - d0be047
+     - stopped in detail routing for memory (second layout)
+     - 383a086
    * - hk_enc
      - 27,907
      - −3.4 ps setup at WC
@@ -2030,9 +2030,9 @@ hk_map_llr, which ran on two flow threads.
      - passes
      - d0be047
    * - hk_job_table
-     - 29,774
-     - −3.2 ps setup at WC
-     - d0be047
+     - 29,818
+     - −2.0 ps setup at WC
+     - 383a086
    * - hk_map
      - 42,087
      - passes
@@ -2043,8 +2043,8 @@ hk_map_llr, which ran on two flow threads.
      - d0be047
    * - hk_iter
      - none
-     - stopped in the final report step
-     - d0be047
+     - stopped in the final report step, then in detail routing
+     - d0be047, 383a086
    * - hk_qpp, RADIX = 4
      - 6,213
      - passes
@@ -2085,16 +2085,27 @@ path are flops on the same tree. Giving the output delays the same reference
 pin would close the path but would loosen the budget of every output port, so
 the constraints are left as they are and the miss is listed.
 
-The first layouts of hk_softbuf_data, hk_job_table and hk_iter, on tree
-d0be047, did not pass, and each is being laid out again.
-hk_softbuf_data stopped in detailed placement (DPL-0036). Global placement
-had put nine TIELO cells of macro pins in the 4.56 µm channels that the macro
-placer left between rows of macros at ``MACRO_PLACE_HALO`` 2 2, and they could
-not be legalized there. Its second layout runs with a halo of 4 4, set for
-that module alone in ``syn/config.mk``, so that a channel holds rows of its
-own. hk_job_table missed setup at WC after routing, and its second layout runs
-with ``SETUP_SLACK_MARGIN`` 20 for that module alone. hk_iter stopped in the
-flow's final report step.
+hk_job_table misses setup at WC on both of its layouts, by 3.2 ps on tree
+d0be047 and by 2.0 ps on tree 383a086, where its setup repair aimed 20 ps
+past zero (``SETUP_SLACK_MARGIN`` 20, set for that module alone in
+``syn/config.mk``). The second layout has 29,818 cells and its worst path
+runs from the input port ``result_handle[1]`` straight to the output port
+``result_ecc[14]``, the same port-to-port case as hk_enc. Register to
+register it keeps +696.7 ps. It took 2 h 10 min on four flow threads beside
+another layout, with a peak of 10.8 GB.
+
+hk_softbuf_data stopped in detailed placement on tree d0be047 (DPL-0036).
+Global placement had put nine TIELO cells of macro pins in the 4.56 µm
+channels that the macro placer left between rows of macros at
+``MACRO_PLACE_HALO`` 2 2, and they could not be legalized there. Its second
+layout (tree 383a086) ran with a halo of 4 4 for that module alone and
+passed placement, clock tree synthesis and global routing. Detail routing
+was stopped by the kernel for memory after 20 min, at 13.7 GB beside another
+layout, in its first pass with 4,596 violations at 80 %.
+
+hk_iter stopped in the flow's final report step on tree d0be047. Its second
+layout (tree 383a086) reached detail routing and was stopped there to give
+the machine to a CI run, so neither layout of hk_iter has a result.
 
 hk_iter at RADIX = 4 has not been laid out.
 

@@ -195,7 +195,7 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. In their layouts on tree d0be047, hk_enc (−3.4 ps, port to port) and hk_job_table (−3.2 ps) missed setup at WC, and hk_softbuf_data and hk_iter stopped in the flow |
+| Layout (`make pnr`) | 15 of the 19 modules of `PNR_MODULES` pass `make pnr-report`. After two layouts each, hk_enc (−3.4 ps) and hk_job_table (−2.0 ps) miss setup at WC on a port-to-port path, and hk_softbuf_data and hk_iter have no finished layout, stopped once in the flow and once for memory or machine time (trees d0be047 and 383a086) |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
