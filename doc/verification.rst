@@ -60,13 +60,26 @@ tests. The seeds of one test run side by side, except those of ``top_rings``
 and of ``top_r4_map8_rings``, which CI runs as one test per seed.
 
 CI keeps to 180 min of CPU time (user and system) for a whole ``.ci/run``, so
-that it ends within two hours on a machine of two cores. ``.ci/run`` on a clean
+that it ends in under 110 minutes on a machine of two cores. ``.ci/run`` on a clean
 clone of commit ebaf927 with an empty HOME, pinned to two cores
 (``taskset -c 0,1``, so that ``nproc`` gives two) on an otherwise idle
 machine, passed in 62 min 27 s with 117.0 min of user and 7.3 min of system
 time, 124.4 min in all, the package install and ``make coverage`` included.
 ``make ci`` writes every pool item's wall and CPU seconds to
 ``build/ci_cpu.tsv``, and the tables below come from that run.
+
+On this tree ``hk_map_chk`` checks its own trellis table against the package
+at time zero, over every memory, direction, state, path and feedback
+polynomial. With its trellis functions inlined, Verilator unrolled that check
+into every engine's checker, and the conversion step of a top-level build with
+16 engines took 1,187 s of its 1,466 s. The functions are now kept out of line
+(``no_inline_task``), and the same conversion takes 20 to 33 s. A later run
+of ``.ci/run`` on commit 7374f97, set up as above, was stopped at the end of
+its session after 45 min, with 45 items passed and none failed, every
+shared build among them, and the clone peaked at 2,217 MB on disk. Its 26 shared builds took 61.4 min of CPU time, against
+33.9 min on commit ebaf927 (``top`` 438 s against 270 s, ``top_r4_map8``
+402 s against 245 s). The figures of the whole run are not measured on this
+tree.
 
 .. list-table:: CI CPU time by kind, commit ebaf927, two cores
    :header-rows: 1

@@ -123,7 +123,7 @@ with an empty HOME on two cores, unless a row says otherwise. Later commits
 change documents, the layout of the float model's code (its self-tests and
 cross-check pass), one test's expected outcome in a case that the
 specification now gives (the test passes), the synthesis variables of one
-module, and the form of the decoder build rule (the same commands). Commits after d0be047 add the tests `top_kill_ctx_read`, `top_abort_crc_pass` and `rx_softbuf_cases`, three checker assertions and three cover points, and delete each build's objects after linking; each new test passed alone, but no full `.ci/run` has run on them. The recovery cases and the figures without a
+module, and the form of the decoder build rule (the same commands). Later commits add the tests `top_kill_ctx_read`, `top_abort_crc_pass` and `rx_softbuf_cases` (202 tests), three checker assertions and four cover points of the test plan, and fix six unit benches that broke an input rule of the unit they drive. Each changed test passed alone, and the 19 mutant rows whose tests they change gave the same results again. A `.ci/run` of this tree on two cores was stopped at the end of its session, with every shared build and the tests that had run passing, so its CPU and wall time are not measured (`doc/verification.rst`, CI run). The recovery cases and the figures without a
 target of their own are in `doc/verification.rst`.
 
 | Target | Figure | Measured | Make target |
