@@ -25,6 +25,8 @@ SLACKS = {
     "worst hold slack at WC, all paths": ("WC", "hold"),
 }
 UNIT_LINE = re.compile(r"unit \S+: (-?\d+\.\d from \S+ to \S+|no register-to-register path)")
+PORT_LINE = re.compile(r"worst setup slack at WC, (input to register|register to output|input to output): "
+                       r"(-?\d+\.\d|no path)")
 
 
 class ReportError(Exception):
@@ -47,7 +49,7 @@ def read_sta(path):
             if match and match.group(1) in SLACKS:
                 figures[SLACKS[match.group(1)]] = float(match.group(2))
                 continue
-            if UNIT_LINE.fullmatch(line):
+            if UNIT_LINE.fullmatch(line) or PORT_LINE.fullmatch(line):
                 continue
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
     missing = [key for key in list(COUNTS.values()) + list(SLACKS.values()) if key not in figures]

@@ -1,7 +1,11 @@
 set clk_period 2083
-set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
+
+# Port budgets of a unit laid out alone. A path from a flop of one unit to a flop of the next is
+# given half the period on each side, so the two layouts together never accept more than one
+# period. For hold an input assumes nothing that an output does not guarantee: both are zero.
+set input_max [expr {0.50 * $clk_period}]
+set input_min 0.0
+set output_max [expr {0.50 * $clk_period}]
 set output_min 0.0
 
 create_clock -name clk -period $clk_period [get_ports clk]

@@ -114,3 +114,18 @@ pnr:
 # figures of the finished layouts, without running the flow
 pnr-report:
 	$(PNR_REPORT)
+
+# The whole block at the layout build, from the hierarchical synthesis of make gate, placed but
+# not routed, and timed with placement parasitics, so that the paths between units are timed
+# whole. Global placement is neither timing- nor routability-driven, to bound its run time.
+PNR_BLOCK_VARIANT = $(PNR_VARIANT)_hier
+PNR_BLOCK_FLAGS = SYNTH_HIERARCHICAL=1 FLOW_VARIANT=$(PNR_BLOCK_VARIANT) GPL_TIMING_DRIVEN=0 \
+  GPL_ROUTABILITY_DRIVEN=0
+
+.PHONY: pnr-block
+pnr-block:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(call syn_flow,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),$(PNR_NUM_MAP),$(PNR_KMAX),$(PNR_LLR_W),place \
+	  $(PNR_BLOCK_FLAGS))
+	SYN_STAGE=place $(call syn_flow,hk_tdec,hk_tdec,rtl/hk_tdec.f,$(SYN_TOP_FILE),$(PNR_NUM_MAP),$(PNR_KMAX),$(PNR_LLR_W),run \
+	  $(PNR_BLOCK_FLAGS) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta_place)

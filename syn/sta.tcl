@@ -3,6 +3,9 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(SYN_STAGE)
 if { $stage == "synth" } {
   load_design 1_2_yosys.v 1_synth.sdc
+} elseif { $stage == "place" } {
+  load_design 3_place.odb 3_place.sdc
+  estimate_parasitics -placement
 } else {
   load_design 6_final.odb 6_final.sdc
   if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
@@ -32,7 +35,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 # routing census, counting only nets with two or more pins
 set routed 0
 set unrouted 0
-if { $stage != "synth" } {
+if { $stage == "final" } {
   foreach net [[ord::get_db_block] getNets] {
     if { [$net getSigType] in {POWER GROUND} || [$net isSpecial] } {
       continue
@@ -49,11 +52,11 @@ if { $stage != "synth" } {
 }
 
 # leave rst_n out of the synthesis figures because it fans out unbuffered until placement
-set starts [all_inputs -no_clocks]
+set inputs [all_inputs -no_clocks]
 if { $stage == "synth" } {
-  set starts [lsearch -all -inline -not $starts [get_ports -quiet rst_n]]
+  set inputs [lsearch -all -inline -not $inputs [get_ports -quiet rst_n]]
 }
-set starts [concat [all_registers -clock_pins] $starts]
+set starts [concat [all_registers -clock_pins] $inputs]
 set ends [concat [all_registers -data_pins] [all_outputs]]
 
 if { $stage == "synth" } {
@@ -69,6 +72,21 @@ set slow_hold [sta::worst_slack -min -corner WC]
 set registers [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
 set internal [get_property [lindex [find_timing_paths {*}$registers -corner WC -path_delay max] 0] slack]
 
+# port paths by kind, each within its own budget
+set port_kinds [list \
+  "input to register" $inputs [all_registers -data_pins] \
+  "register to output" [all_registers -clock_pins] [all_outputs] \
+  "input to output" $inputs [all_outputs]]
+set port_lines {}
+foreach {kind from to} $port_kinds {
+  set path [lindex [find_timing_paths -from $from -to $to -corner WC -path_delay max] 0]
+  if { $from == "" || $to == "" || $path == "" } {
+    lappend port_lines "worst setup slack at WC, $kind: no path"
+  } else {
+    lappend port_lines "worst setup slack at WC, $kind: [format %.1f [get_property $path slack]]"
+  }
+}
+
 # registers by the first unit instance (u_*) in their name; synthesis renames a few
 set unit_ends [dict create]
 foreach pin [all_registers -data_pins] {
@@ -83,7 +101,7 @@ set report [open $filename w]
 puts $report "cells $cells"
 puts $report "flops $flops"
 puts $report "macros $macros"
-if { $stage != "synth" } {
+if { $stage == "final" } {
   puts $report "routed nets $routed"
   puts $report "unrouted nets $unrouted"
 }
@@ -92,6 +110,9 @@ puts $report "worst setup slack at WC, register to register: [format %.1f $inter
 puts $report "worst hold slack at BC, all paths: [format %.1f $hold]"
 puts $report "worst setup slack at BC, all paths: [format %.1f $fast_setup]"
 puts $report "worst hold slack at WC, all paths: [format %.1f $slow_hold]"
+foreach line $port_lines {
+  puts $report $line
+}
 foreach unit [lsort [dict keys $unit_ends]] {
   set path [lindex [find_timing_paths -from [all_registers -clock_pins] \
     -to [dict get $unit_ends $unit] -corner WC -path_delay max] 0]
@@ -115,7 +136,7 @@ if { $stage != "synth" } {
 }
 
 puts [exec sed -n {/^Startpoint/q;p} $filename]
-if { $stage != "synth" && ($setup < 0 || $hold < 0 || $fast_setup < 0 || $slow_hold < 0 || $unrouted > 0) } {
+if { $stage == "final" && ($setup < 0 || $hold < 0 || $fast_setup < 0 || $slow_hold < 0 || $unrouted > 0) } {
   exit 1
 }
 exit 0

@@ -20,8 +20,8 @@ git archive "$release" rtl dv/unit/map | tar -x -C "$work/released"
 # top named by instance, so the miter feeds both sides the same macro read data and compares
 # what each side drives into the macros.
 read_side() {
-  local name=$1 source=$2
-  shift 2
+  local name=$1 source=$2 tie=$3
+  shift 3
   (
     cd "$source"
     "$yosys" -q -l "$work/$name.log" -p "
@@ -29,6 +29,7 @@ read_side() {
       read_slang --top hk_map_lint $* -f rtl/pkg/pkg.f -f rtl/if/if.f -f rtl/common/common.f \
         -f rtl/map/map.f -f dv/unit/map/lint.f
       hierarchy -check -top hk_map_lint
+      $tie
       proc
       flatten
       expose -evert t:fake*
@@ -39,8 +40,14 @@ read_side() {
   )
 }
 
-read_side gold "$work/released" -GLLR_W="$width"
-read_side gate "$root" -GLLR_W="$width" -GRADIX=2
+# The released engine has no double-binary ports. On the present one they stop being ports and,
+# left undriven, read as zero in the miter.
+db_ports=""
+for port in cfg_db cfg_fb2 cfg_fy cfg_fw step_la_third out_le_third; do
+  db_ports+=" hk_map_lint/w:$port"
+done
+read_side gold "$work/released" "" -GLLR_W="$width"
+read_side gate "$root" "delete -port$db_ports" -GLLR_W="$width" -GRADIX=2
 
 # write_aiger reports each input port bit as undriven, so those lines go to the log only
 cd "$work"

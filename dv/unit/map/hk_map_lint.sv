@@ -23,6 +23,10 @@ module hk_map_lint
     input  logic [   SCALE_W-1:0]            cfg_ext_scale,
     input  logic [    MAX_NU-1:0][LLR_W-1:0] cfg_tail_ls,
     input  logic [    MAX_NU-1:0][LLR_W-1:0] cfg_tail_lp,
+    input  logic                             cfg_db,
+    input  logic [           4:0]            cfg_fb2,
+    input  logic [           5:0]            cfg_fy,
+    input  logic [           5:0]            cfg_fw,
     input  logic                             hi_start,
     input  logic                             en,
     input  logic                             flush,
@@ -31,10 +35,12 @@ module hk_map_lint
     input  logic [     STEPS-1:0][LLR_W-1:0] step_ls,
     input  logic [     STEPS-1:0][EXT_W-1:0] step_la,
     input  logic [     STEPS-1:0][LLR_W-1:0] step_lp,
+    input  logic [         EXT_W-1:0]            step_la_third,
     output logic                             out_valid,
     output logic [       K_W-1:0]            out_step,
     output logic [     STEPS-1:0][EXT_W-1:0] out_le,
     output logic [     STEPS-1:0]            out_hd,
+    output logic [         EXT_W-1:0]            out_le_third,
     output logic                             hi_done,
     output logic [MAX_STATES-1:0][MET_W-1:0] alpha_out,
     output logic [MAX_STATES-1:0][MET_W-1:0] beta_out,
@@ -71,19 +77,17 @@ module hk_map_lint
   assign eng.alpha_in = alpha_in;
   assign eng.beta_in = beta_in;
 
-  // double-binary fields tied off, so the ports match the released engine of the equivalence proof
-  assign eng.cfg_db = 1'b0;
-  assign eng.cfg_fb2 = '0;
-  assign eng.cfg_fy = '0;
-  assign eng.cfg_fw = '0;
-  assign eng.step_la_third = '0;
+  assign eng.cfg_db = cfg_db;
+  assign eng.cfg_fb2 = cfg_fb2;
+  assign eng.cfg_fy = cfg_fy;
+  assign eng.cfg_fw = cfg_fw;
+  assign eng.step_la_third = step_la_third;
 
-  logic unused_le_third;
-  assign unused_le_third = ^eng.out_le_third;
   assign out_valid = eng.out_valid;
   assign out_step = eng.out_step;
   assign out_le = eng.out_le;
   assign out_hd = eng.out_hd;
+  assign out_le_third = eng.out_le_third;
   assign hi_done = eng.hi_done;
   assign alpha_out = eng.alpha_out;
   assign beta_out = eng.beta_out;
