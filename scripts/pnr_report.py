@@ -26,7 +26,7 @@ SLACKS = {
 }
 UNIT_LINE = re.compile(r"unit \S+: (-?\d+\.\d from \S+ to \S+|no register-to-register path)")
 PORT_LINE = re.compile(r"worst setup slack at WC, (input to register|register to output|input to output): "
-                       r"(-?\d+\.\d|no path)")
+                       r"(-?\d+\.\d|no timed path)")
 
 
 class ReportError(Exception):

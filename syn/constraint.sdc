@@ -3,6 +3,9 @@ set clk_period 2083
 # Port budgets of a unit laid out alone. A path from a flop of one unit to a flop of the next is
 # given half the period on each side, so the two layouts together never accept more than one
 # period. For hold an input assumes nothing that an output does not guarantee: both are zero.
+# A path from an input port straight to an output port is the middle of a path between two other
+# units, which no budget of this kind can share out, so it is timed whole in the placed block
+# (make pnr-block) and left out of a unit's layout below. The top keeps its own.
 set input_max [expr {0.50 * $clk_period}]
 set input_min 0.0
 set output_max [expr {0.50 * $clk_period}]
@@ -38,4 +41,9 @@ if { $hold_reference == "" } {
   set_input_delay -clock clk -min $input_min -reference_pin $hold_reference $data_inputs
   set_output_delay -clock clk -max $output_max -reference_pin $hold_reference [all_outputs]
   set_output_delay -clock clk -min $output_min -reference_pin $hold_reference [all_outputs]
+}
+
+# port to port inside a unit, timed in the placed block
+if { $::env(DESIGN_NAME) != "hk_tdec" } {
+  set_false_path -from $data_inputs -to [all_outputs]
 }

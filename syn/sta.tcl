@@ -81,7 +81,7 @@ set port_lines {}
 foreach {kind from to} $port_kinds {
   set path [lindex [find_timing_paths -from $from -to $to -corner WC -path_delay max] 0]
   if { $from == "" || $to == "" || $path == "" } {
-    lappend port_lines "worst setup slack at WC, $kind: no path"
+    lappend port_lines "worst setup slack at WC, $kind: no timed path"
   } else {
     lappend port_lines "worst setup slack at WC, $kind: [format %.1f [get_property $path slack]]"
   }
