@@ -760,20 +760,24 @@ The recorded status uses the same cut-off. A job of the ring whose status is
 recorded in cycle a or earlier keeps that status. Every other job of the ring
 ends ABORTED, also when validation or a unit ends it in cycle a + 1 or later,
 before the abort has reached it. A status is recorded in the cycle in which the
-job ends, which for a descriptor that fails validation, ends with DUP_TAG or
-PROC_BUSY, or whose read fails is the cycle in which it would otherwise have
-been posted.
+job ends. For a descriptor that fails validation or ends with DUP_TAG or
+PROC_BUSY this is the cycle in which it would otherwise have been posted. For a
+descriptor whose read fails it is 7 cycles before that cycle, a read that
+exceeds its time limit counting as if its last R beat came DMA_TIMEOUT cycles
+after its address handshake.
 
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job
-releases every resource within 200 cycles: its unissued DMA requests are
-dropped, its burst is drained, and the decoder abandons it. Its issued reads and
-writes end by response or time limit before its completion is written, so the
-record can come later than 200 cycles after the kill, by up to DMA_TIMEOUT
-cycles. With DMA_TIMEOUT at its reset value or lower and space in the completion
-queue, the record of a job that is aborted, fails an AXI transaction, meets a
-double-bit error or expires is written within 2,000 cycles of that event, and an
-abort sets ABORT_DONE within the same time.
+releases every resource within 200 cycles: its unissued DMA requests are dropped
+and the decoder abandons it. The rest of its burst is accepted and discarded up
+to the burst's last beat, however long the source takes, and neither the job's
+record nor its job slot waits for that beat. Its issued reads and writes end by
+response or time limit before its completion is written, so the record can come
+later than 200 cycles after the kill, by up to DMA_TIMEOUT cycles. With
+DMA_TIMEOUT at its reset value or lower and space in the completion queue, the
+record of a job that is aborted, fails an AXI transaction, meets a double-bit
+error or expires is written within 2,000 cycles of that event, and an abort sets
+ABORT_DONE within the same time.
 
 Descriptors
 -----------
