@@ -83,7 +83,8 @@ Clock and reset
 
 The block has one clock, ``clk`` (480 MHz target), and one synchronous
 active-low reset, ``rst_n``. Every port is synchronous to ``clk``. There is no
-other clock or reset domain.
+other clock or reset domain. A reset of one cycle (``rst_n`` low at one rising
+edge of ``clk``) is a full reset.
 
 While ``rst_n`` is low the block drives ``pready``, ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_tvalid`` and
@@ -481,11 +482,21 @@ RING_STATUS.JOBS counts the ring's jobs that hold a job slot. ACTIVE is high
 while JOBS is not zero or a descriptor read of the ring is outstanding. CQ_FULL
 is high while the completion queue is full.
 
-The ring's ``irq`` line is high while any bit of IRQ_STATUS & IRQ_ENABLE is one.
-IRQ_STATUS.CPL is set when a completion record of the ring is written,
-IRQ_STATUS.ERR when RING_STATUS.CPL_ERR is set, and IRQ_STATUS.ABORT_DONE when
+The ring's ``irq`` line is high while any bit of IRQ_STATUS & IRQ_ENABLE is one,
+from the first cycle in which the bit reads 1. IRQ_STATUS.CPL is set when a
+completion record of the ring is written, IRQ_STATUS.ERR when
+RING_STATUS.CPL_ERR is set, and IRQ_STATUS.ABORT_DONE when
 RING_STATUS.ABORT_DONE is set. A set event in the same cycle as a W1C write of
 the same bit leaves the bit set.
+
+Let b be the cycle of the B response of a completion write, or for a write that
+exceeds its time limit the last cycle in which its response would have been in
+time. The set event of IRQ_STATUS.CPL, or of CPL_ERR and IRQ_STATUS.ERR when the
+write fails, is in cycle b + 4, so the bits read 1 and CQ_TAIL reads its new
+value from cycle b + 5. When this record is the last one of an abort, ABORT_DONE
+and IRQ_STATUS.ABORT_DONE are set one cycle later and read 1 from cycle b + 6.
+When no record of the ring is still to be written, an ABORT write in cycle a
+sets them in cycle a + 1, so they read 1 from cycle a + 2.
 
 Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -603,9 +614,10 @@ block. While write data is owed for an issued address, ``m_axi_wvalid`` is low
 for at most four consecutive cycles, and the beats of one burst follow each
 other without gaps.
 
-One live read is kept for descriptor fetch and one live write for completion
-records, and completion writes go first when several writes are ready. One job
-has at most 8 reads and 4 writes live at a time.
+One of the 16 live reads is reserved for descriptor fetch and one of the 8 live
+writes for completion records, so other reads are at most 15 and other writes at
+most 7. Completion writes go first when several writes are ready. One job has at
+most 8 reads and 4 writes live at a time.
 
 Each transaction has a time limit of DMA_TIMEOUT cycles from its address
 handshake to its last response (the RLAST beat or the B response). A response
@@ -614,14 +626,24 @@ The limit is compared with the count of every outstanding transaction in every
 cycle, so a new DMA_TIMEOUT value also applies to transactions already
 outstanding. A transaction that exceeds the limit fails, stops counting against
 the live limits at once, and keeps its ID reserved until its late response
-arrives, which is then accepted and discarded. A response of SLVERR or DECERR
-also fails the transaction. When every read or every write ID is reserved,
-STATUS shows it and requests of that direction wait.
+arrives, which is then accepted and discarded. When several transactions of one
+direction exceed the limit in the same cycle, their failures take effect one per
+cycle in an order that is free, each counting as if its limit had ended one
+cycle after that of the one before. A response of SLVERR or DECERR also fails
+the transaction. When every read or every write ID is reserved, STATUS shows it
+and requests of that direction wait.
 
 A failed transaction ends the rest of the transfer it belongs to, so the
 remaining transactions of that transfer are not issued, and its remaining write
 data is taken and discarded. It also fails the job that owns it (see Status
-codes), and the job is then killed (see Abort).
+codes), and the job is then killed (see Abort). Let f be the cycle of the
+failing response (the last R beat of a read burst with an error response, or the
+B response), or for a time limit the last cycle in which the response would have
+been in time. A transaction of the same transfer can still be presented up to
+cycle f + 3, and it is then issued and ends as usual. Below LLR_W = 8 a refill
+read is requested in pieces of at most 16 beats, one piece at a time, so up to
+two pieces of a failed refill read can still be presented after cycle f + 3,
+once the live limits and the read IDs allow them.
 
 When a job is killed, its transfers that are not yet issued are dropped, except
 its completion write, so no transaction of the job is presented later than the
@@ -633,7 +655,9 @@ their job's 8 reads.
 
 Spill writes of the soft buffer belong to a combining process, not a job. They
 are not dropped by a job kill and are not counted as writes of a job, and their
-failure marks only that process lost.
+failure marks only that process lost. A spill that fails after a job of the
+process with NEW_DATA set has bound, or after a CRC pass has released the image,
+does not mark the process lost.
 
 Job rings and completion queues
 -------------------------------
@@ -669,6 +693,13 @@ ahead of its bursts however many of its jobs are in the decoder. Because the
 caps sum to at most 32 of the 64 job slots, and the units hold at most 16 jobs
 between them, a job slot is always free when a ring may fetch.
 
+The reserved counts of all rings follow the jobs one change per cycle. A change
+takes effect in the cycle after it occurs when no other change waits, and later
+otherwise, and the order in which waiting changes take effect is free. A ring is
+skipped by the round-robin while one of its own changes has not taken effect.
+For example, a ring held at its cap by a job whose completion write has its B
+response in cycle b can be picked from cycle b + 6 when no other change waits.
+
 Validation and posting
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -681,12 +712,13 @@ completion write has not yet had its response. A descriptor read that
 fails ends the job with FETCH_ERR. Otherwise a decode job is posted and an encode
 job is queued for the encoder, in fetch order.
 
-Descriptors are validated one at a time in fetch order. A decode job is
-posted 17 cycles after the last R beat of its descriptor read (the cycle in
-which ``m_axi_rvalid``, ``m_axi_rready`` and ``m_axi_rlast`` are high) when the
-descriptor fetched before it was posted or ended at least 9 cycles earlier, and
-later otherwise. A job posted in cycle P is found by a tag lookup, and by the
-DUP_TAG and PROC_BUSY checks of later descriptors, from cycle P + 1 on.
+Descriptors are validated one at a time in fetch order. A decode job is posted
+17 cycles after the last R beat of its descriptor read (the cycle in which
+``m_axi_rvalid``, ``m_axi_rready`` and ``m_axi_rlast`` are high), or 9 cycles
+after the descriptor fetched before it was posted, queued for the encoder or
+ended, whichever is later. An encode job is queued in the same cycle. A job
+posted in cycle P is found by a tag lookup, and by the DUP_TAG and PROC_BUSY
+checks of later descriptors, from cycle P + 1 on.
 
 A decode job that stays posted without a matching burst header ends with status
 NO_BURST. With P the cycle in which the job was posted and T the value of
@@ -778,6 +810,21 @@ DMA_TIMEOUT at its reset value or lower and space in the completion queue, the
 record of a job that is aborted, fails an AXI transaction, meets a double-bit
 error or expires is written within 2,000 cycles of that event, and an abort sets
 ABORT_DONE within the same time.
+
+The ring can still be picked for fetch in cycle a, the cycle of the ABORT write,
+and RING_HEAD can pass a descriptor after the write, but not after ABORT_DONE is
+set. The ring's jobs that have not ended, such a descriptor's job included, are
+killed one per cycle from cycle a + 1 (a cycle later for each job of another
+ring that expires meanwhile). A descriptor read can still be presented up to the
+cycle after its job is killed, that is by cycle a + 2 + n when n jobs of the
+ring are killed before it, and a job killed before its read is presented ends
+ABORTED without the descriptor being read. A descriptor published by a RING_TAIL
+write before the ABORT write is fetched only if the ring is picked by cycle a,
+which can happen from the cycle after the RING_TAIL write and is delayed by the
+posting cap and by fetches of other rings. It then ends ABORTED, read or not,
+and otherwise it is left for the next enable. Software therefore reads RING_HEAD
+after ABORT_DONE and matches the records by RING_SLOT before it rewrites the
+ring.
 
 Descriptors
 -----------
@@ -1080,11 +1127,11 @@ Completion record
    * - 0
      - 18
      - ENCODE
-     - the job is an encode job (0 when the descriptor could not be read)
+     - the job is an encode job (0 when the descriptor was not read)
    * - 1
      - 15:0
      - TAG
-     - descriptor tag (0 when the descriptor could not be read)
+     - descriptor tag (0 when the descriptor was not read)
    * - 1
      - 31:16
      - RING_SLOT
@@ -1103,7 +1150,10 @@ Completion record
      - queue pass phase
 
 Unnamed bits are zero. CRC_OK, NONCONV and HALF_ITERS are zero unless STATUS is
-OK and the job is a decode job.
+OK and the job is a decode job. A descriptor counts as not read when its read
+fails, or when its job is killed before the read address is presented. A read
+presented before the kill runs to its end and, when it ends without error, gives
+the job's TAG and ENCODE.
 
 Status codes
 ~~~~~~~~~~~~
@@ -1562,10 +1612,13 @@ process whose burst has bound, as the block needs room. A spilled image of Ncb
 positions occupies Ncb bytes from SPILL_ADDR, or 2·Ncb bytes at LLR_W = 8. A
 spill writes every byte of that range with all strobes set, and neither a spill
 nor a refill touches memory outside it. Software provides SPILL_MAX bytes at
-SPILL_ADDR for every process that may be spilled. Which image is spilled, and
-when, is left to the block (the soft buffer spills the least recently bound or
-closed image, as given in the architecture document, Soft buffer, Slot choice),
-so software and a model must accept a spill of any image that is not in use.
+SPILL_ADDR for every process that may be spilled. A spill can still write the
+spill area after the record of the job that released the image, so software
+keeps the SPILL_MAX bytes at each SPILL_ADDR of a process reserved while the
+process is in use. Which image is spilled, and when, is left to the block (the
+soft buffer spills the least recently bound or closed image, as given in the
+architecture document, Soft buffer, Slot choice), so software and a model must
+accept a spill of any image that is not in use.
 
 The layout of the image belongs to the block, except that bits 1:0 of every
 16-byte beat lie in one SECDED-protected word. A fault in memory that inverts
@@ -1869,7 +1922,10 @@ single-bit error uses the corrected value and counts one corrected word in
 ECC_SB_CORR or ECC_EXT_CORR and in the ECC_CORR field of the job that made the
 read. A read that finds a double-bit error counts one uncorrectable word in
 ECC_SB_UNCORR or ECC_EXT_UNCORR and ends the job with ECC_ERR. A double-bit
-error in the soft buffer also invalidates the process image.
+error in the soft buffer also invalidates the process image. A soft buffer word
+corrected on a read is written back corrected, and an extrinsic word is
+rewritten before it is read again, so each corrupted word is counted once, by
+the first read that finds it.
 
 ECC_INJECT corrupts one stored word for test. Writing ARM = 1 with MEM = 0
 (soft buffer), 1 (extrinsic A) or 2 (extrinsic B) and DOUBLE = 0 or 1 arms that
