@@ -135,7 +135,7 @@ The recovery cases and the figures without a target of their own are in
 
 | Target | Figure | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput (target 1), default build | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
+| Throughput (target 1), default build, W = 64 and a 24-bit CRC without STOP_CRC | ≥ 0.58 decoded bits per clock | 0.594, between the first and last of six completion records, DROPPED = 0 | `test` (top_throughput) |
 | Accuracy (target 2), bit-exact model against the float model | fixed-point FER at the 1 % point ≤ float FER 0.3 dB lower | 7.20 % at 0.70 dB against 14.5 % at 0.40 dB, 2,000 frames each, with the float model's 1 % point at 0.70 dB (0.80 %), on commit d623bc7. With every frame run to 16 half-iterations (`FER_ARGS="--stop-crc 0"`) 7.45 % against 14.55 % | `model-target2` |
 | Double-binary accuracy, bit-exact model against the float model with symbol-level exchange (QPSK, rate 1/3, K = 1,024, ν = 3, eight iterations) | fixed-point FER at the float model's 1 % point ≤ float FER 0.3 dB lower | 5.95 % at 0.80 dB against 8.30 % at 0.50 dB, 2,000 frames each, with the float model's 1 % point at 0.80 dB, SCALE 11 and a CRC stop within 16 half-iterations (6.75 % against 8.65 % with the limit only), commits be15d18 and b96cb43 | `model-db-target` |
 | Double-binary accuracy through the RTL: 200 of its frames (0.80 dB) on r4_map8 against the bit-exact model | every block and record equal | 0 mismatches, 12 frame errors in both, on commit c9a9d0d | `accuracy-rtl-db` |
