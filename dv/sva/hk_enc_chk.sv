@@ -36,6 +36,9 @@ module hk_enc_chk
     input logic     [           3:0] req_tag,
     input logic                      fill,
     input logic     [ DMA_OFS_W-1:0] fill_ofs,
+    input logic                      done_valid,
+    input handle_t                   done_handle,
+    input logic     [           3:0] done_tag,
 
     // internal state
     input logic    [            3:0] front_state,
@@ -72,28 +75,32 @@ module hk_enc_chk
   localparam logic [1:0] BACK_IDLE = 2'd0;
 
   // a kill is answered within this many cycles, well inside the 200 the job rules allow, not
-  // counting cycles spent waiting for an owed context answer
+  // counting cycles spent waiting for an owed context answer or for a payload read to end
   localparam int RELEASE_LIMIT = 2;
 
-  logic                 prev_valid_q;
-  logic                 prev_taken_q;
-  logic                 new_beat;
-  logic                 taken;
-  logic                 label_beat;
-  logic                 owned_q;
-  logic                 presented_q;
-  logic                 owed_q;
-  logic                 back_release;
-  logic                 front_release;
-  logic                 back_done;
-  logic                 owned_now;
-  logic [      E_W-1:0] taken_bits_q;
-  logic                 last_taken_q;
-  logic [DMA_LEN_W-1:0] fetch_beats_q;
-  logic                 back_killed_q;
-  int                   front_kill_age_q;
-  int                   back_kill_age_q;
-  logic [      K_W-1:0] positions_q;
+  logic                    prev_valid_q;
+  logic                    prev_taken_q;
+  logic                    new_beat;
+  logic                    taken;
+  logic                    label_beat;
+  logic                    owned_q;
+  logic                    presented_q;
+  logic                    owed_q;
+  logic                    back_release;
+  logic                    front_release;
+  logic                    back_done;
+  logic                    owned_now;
+  logic    [      E_W-1:0] taken_bits_q;
+  logic                    last_taken_q;
+  logic    [DMA_LEN_W-1:0] fetch_beats_q;
+  handle_t                 read_handle_q;
+  logic    [          3:0] read_tag_q;
+  logic                    read_open_q;
+  logic                    read_end;
+  logic                    back_killed_q;
+  int                      front_kill_age_q;
+  int                      back_kill_age_q;
+  logic    [      K_W-1:0] positions_q;
 
   assign taken = m_axis_tvalid && m_axis_tready;
   assign new_beat = m_axis_tvalid && (!prev_valid_q || prev_taken_q);
@@ -138,13 +145,34 @@ module hk_enc_chk
     end
   end
 
+  // payload read from its request to its done
+  assign read_end = read_open_q && done_valid && done_handle == read_handle_q
+      && done_tag == read_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open_q <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      read_open_q <= 1'b1;
+    end else if (read_end) begin
+      read_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) begin
+      read_handle_q <= req_handle;
+      read_tag_q <= req_tag;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       front_kill_age_q <= 0;
       back_kill_age_q  <= 0;
     end else begin
       if (front_state != FRONT_IDLE && kill[front_handle] && !front_release) begin
-        front_kill_age_q <= front_kill_age_q + int'(front_state != FRONT_CTX_WAIT);
+        front_kill_age_q <= front_kill_age_q + int'(front_state != FRONT_CTX_WAIT && !read_open_q);
       end else begin
         front_kill_age_q <= 0;
       end
@@ -241,6 +269,15 @@ module hk_enc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       back_done |-> back_state != BACK_IDLE && evt.handle == back_handle);
 
+  // the job of a payload read is held until the read has ended
+  a_release_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_open_q && evt_valid && evt.handle == read_handle_q |-> evt.kind == EVT_ERROR);
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_open_q |-> front_state != FRONT_IDLE && front_handle == read_handle_q);
+
   a_front_release_bound :
   assert property (@(posedge clk) disable iff (!rst_n) front_kill_age_q <= RELEASE_LIMIT);
 
@@ -253,7 +290,8 @@ module hk_enc_chk
 
   // job intake and context reads
   a_job_take :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> front_state == FRONT_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_ready |-> front_state == FRONT_IDLE && !read_open_q);
 
   a_ctx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,7 +334,7 @@ module hk_enc_chk
 
   a_fill_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill |-> front_state == FRONT_FETCH && 32'(fill_ofs) < 32'(fetch_beats_q));
+      fill |-> front_state == FRONT_FETCH && read_open_q && 32'(fill_ofs) < 32'(fetch_beats_q));
 
   // the two banks of the coded buffer are never shared
   a_bank_split :
@@ -336,6 +374,9 @@ module hk_enc_chk
   c_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) code_we && code_re);
 
+  c_kill_during_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_end && kill[read_handle_q]);
+
   logic unused_inputs;
   assign unused_inputs = ^{job_valid, job_handle};
 
@@ -370,6 +411,9 @@ bind hk_enc hk_enc_chk #(
     .req_tag(payload.req_tag),
     .fill(fill),
     .fill_ofs(payload.data_ofs),
+    .done_valid(payload.done_valid),
+    .done_handle(payload.done_handle),
+    .done_tag(payload.done_tag),
     .front_state(front_q),
     .front_handle(front_handle_q),
     .back_state(back_q),

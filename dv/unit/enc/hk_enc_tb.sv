@@ -85,7 +85,7 @@ module hk_enc_tb;
   int db_labels_checked;
   int db_closings_checked;
   int db_jobs_done;
-  int stale_beats;
+  int read_waits;
   int stalled_kills;
   int jobs_done;
   int jobs_released;
@@ -365,6 +365,9 @@ module hk_enc_tb;
       b.issue_cycle = issue;
       b.start_cycle = issue + rand_range(2, dma_delay_max);
       if (j != null && j.slow_dma) b.start_cycle = issue + rand_range(100, 400);
+      if (j != null && r.bursts.size() < j.answer_after.size()) begin
+        b.start_cycle = issue + j.answer_after[r.bursts.size()];
+      end
       b.gap_until = b.start_cycle;
       issue = issue + rand_range(0, 3);
       r.bursts.push_back(b);
@@ -372,13 +375,18 @@ module hk_enc_tb;
     end
     if (j != null && j.fault != FAULT_NONE) begin
       dma_burst b;
-      b = r.bursts[$urandom_range(r.bursts.size()-1)];
+      int index;
+      index = j.fault_burst;
+      if (index < 0) index = $urandom_range(r.bursts.size() - 1);
+      b = r.bursts[index];
+      b.slverr_first = j.slverr_first;
       if (j.fault == FAULT_SLVERR) b.slverr = 1;
       else b.timeout = 1;
     end
     r.open_bursts = r.bursts.size();
     requests.push_back(r);
     current_request = r;
+    if (j != null) j.request = r;
   endfunction
 
   // one beat and one done per cycle, bursts of different requests interleaved
@@ -447,11 +455,14 @@ module hk_enc_tb;
       rd_bus.data_ofs = DMA_OFS_W'(b.first_beat + b.sent);
       rd_bus.data_handle = handle_t'(b.handle);
       rd_bus.data_tag = 4'(b.tag);
-      rd_bus.data_err = b.slverr;
-      if (held[b.handle] != null && held[b.handle].id != b.job_id) stale_beats++;
+      rd_bus.data_err = b.slverr && (!b.slverr_first || b.sent == 0);
+      // the read's job must still be held, or the beat could reach a later job
+      check(held[b.handle] != null && held[b.handle].id == b.job_id, $sformatf(
+            "beat of a read of job %0d on handle %0d after its release", b.job_id, b.handle));
       if (b.slverr) begin
         foreach (requests[i]) if (requests[i].id == b.request) requests[i].failed = 1;
       end
+      foreach (requests[i]) if (requests[i].id == b.request) requests[i].last_beat_cycle = cycle;
       b.sent++;
       if (chance(dma_gap_pct)) b.gap_until = cycle + rand_range(1, 4);
       if (b.sent == b.beats) begin
@@ -472,6 +483,7 @@ module hk_enc_tb;
         rd_bus.done_handle = handle_t'(r.handle);
         rd_bus.done_tag = 4'(r.tag);
         rd_bus.done_err = r.failed;
+        r.done_cycle = cycle;
         requests.delete(i);
         break;
       end
@@ -579,6 +591,9 @@ module hk_enc_tb;
 
   task automatic monitor_intake();
     if (job_bus.valid && job_bus.ready) begin
+      check(requests.size() == 0, $sformatf(
+            "%s taken while a payload read of an earlier job is outstanding", presenting.describe()
+            ));
       presenting.taken = 1;
       presenting.taken_cycle = cycle;
       presenting = null;
@@ -725,8 +740,16 @@ module hk_enc_tb;
       EVT_RELEASED: begin
         check(j.killed && j.kill_cycle <= cycle, $sformatf(
               "release without a kill, %s", j.describe()));
-        // the deadline runs from the kill or, for a job killed while offered, from its take
+        check(j.request == null || (j.request.done_cycle >= 0 && j.request.done_cycle < cycle),
+              $sformatf("release while the payload read is outstanding, %s", j.describe()));
+        // The deadline runs from the kill, from the take of a job killed while offered, or from
+        // the end of a payload read that outlived the kill.
         held_from = j.kill_cycle > j.taken_cycle ? j.kill_cycle : j.taken_cycle;
+        if (j.request != null && j.request.done_cycle > held_from) begin
+          held_from = j.request.done_cycle;
+          read_waits++;
+        end
+        j.release_cycle = cycle;
         check(cycle - held_from <= RELEASE_LIMIT, $sformatf(
               "release %0d cycles after the kill, %s", cycle - held_from, j.describe()));
         j.closing_owed = j.presented > 0;
@@ -928,13 +951,13 @@ module hk_enc_tb;
              stalled_kills - stalled_before);
   endtask
 
-  // killed reads whose beats arrive late, while the next job fetches under the same handle
+  // killed reads whose beats arrive late, with the next job waiting to reuse the handle
   task automatic test_stale(int count);
-    int stale_before;
+    int waits_before;
     test_name = "stale";
     knobs(80, 0, 90, 1);
     reuse_pct = 100;
-    stale_before = stale_beats;
+    waits_before = read_waits;
     repeat (count) begin
       enc_job killed;
       enc_job j;
@@ -949,8 +972,69 @@ module hk_enc_tb;
       pending.push_back(j);
     end
     drain();
-    check(stale_beats > stale_before, "no stale beat reached a reused handle");
-    $display("hk_enc_tb: %0d stale beats under reused handles", stale_beats - stale_before);
+    check(read_waits > waits_before, "no release waited for a payload read");
+    $display("hk_enc_tb: %0d releases waited for the end of a payload read",
+             read_waits - waits_before);
+  endtask
+
+  // A read split at a 4 KB page whose first burst fails on beat 0 and whose second answers 100 to
+  // 400 cycles later, and a read that is killed 20 to 80 cycles after its bursts are issued and
+  // before they answer. Each release must follow the last beat of the read.
+  task automatic test_read_end(int count);
+    enc_job jobs[$];
+    int waited;
+    test_name = "read_end";
+    knobs(90, 10, 100, 1);
+    repeat (count) begin
+      enc_job j;
+      hk_job_cfg cfg;
+      int first;
+      cfg = random_cfg(64, KMAX);
+      cfg.k = 1024;
+      cfg.filler = 0;
+      cfg.data_addr = 4096 * rand_range(1, 1000) - 64;
+      reshape(cfg, rand_range(1, 3));
+      j = new_job(cfg);
+      j.fault = FAULT_SLVERR;
+      j.fault_burst = 0;
+      j.slverr_first = 1;
+      first = rand_range(2, 8);
+      j.answer_after = {first, first + rand_range(100, 400)};
+      pending.push_back(j);
+      jobs.push_back(j);
+
+      j = random_job(0, 0);
+      j.kill_mode = KILL_FETCH;
+      j.kill_after = 3 + rand_range(20, 80);
+      repeat (8) j.answer_after.push_back(j.kill_after + rand_range(20, 300));
+      pending.push_back(j);
+      jobs.push_back(j);
+    end
+    drain();
+    waited = 0;
+    foreach (jobs[i]) begin
+      enc_job j;
+      j = jobs[i];
+      check(j.request != null && j.release_cycle >= 0, $sformatf(
+            "no payload read or no release, %s", j.describe()));
+      if (j.request == null || j.release_cycle < 0) continue;
+      check(j.fault == FAULT_NONE || j.error_seen, $sformatf("no error event, %s", j.describe()));
+      if (j.fault != FAULT_NONE) begin
+        check(j.request.bursts.size() == 2, $sformatf(
+              "read of %0d bursts, %s", j.request.bursts.size(), j.describe()));
+      end
+      check(j.request.last_beat_cycle > j.kill_cycle && j.release_cycle > j.request.last_beat_cycle,
+            $sformatf(
+            "kill %0d, last beat %0d, release %0d, %s",
+            j.kill_cycle,
+            j.request.last_beat_cycle,
+            j.release_cycle,
+            j.describe()
+            ));
+      if (j.release_cycle > j.request.last_beat_cycle) waited++;
+    end
+    $display("hk_enc_tb: %0d of %0d releases after the last beat of a read that outlived its kill",
+             waited, jobs.size());
   endtask
 
   // reset in mid-block, then a job offered in the first cycle after reset
@@ -1119,7 +1203,7 @@ module hk_enc_tb;
     cycle = 0;
     job_ids = 0;
     request_ids = 0;
-    stale_beats = 0;
+    read_waits = 0;
     stalled_kills = 0;
     db_labels_checked = 0;
     db_closings_checked = 0;
@@ -1150,6 +1234,7 @@ module hk_enc_tb;
     if (tests == "all" || tests == "faults") test_faults(count / 2 + 1);
     if (tests == "all" || tests == "kill") test_kill(count);
     if (tests == "all" || tests == "stale") test_stale(count / 2 + 1);
+    if (tests == "all" || tests == "read_end") test_read_end(count / 8 + 2);
     if (tests == "all" || tests == "reset") test_reset(count / 8 + 1);
     if (tests == "all" || tests == "db") test_db(count);
 

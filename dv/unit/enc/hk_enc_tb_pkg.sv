@@ -15,6 +15,8 @@ package hk_enc_tb_pkg;
     FAULT_TIMEOUT
   } fault_e;
 
+  typedef class dma_request;
+
   // one encode job and what the bench has seen of it
   class enc_job;
     int id;
@@ -29,6 +31,10 @@ package hk_enc_tb_pkg;
     int error_delay;
     enc_job after;
     bit slow_dma;
+    int answer_after[$];
+    int fault_burst;
+    bit slverr_first;
+    dma_request request;
 
     longint present_cycle;
     longint taken_cycle;
@@ -37,6 +43,7 @@ package hk_enc_tb_pkg;
     longint error_cycle;
     longint first_beat_cycle;
     longint last_taken_cycle;
+    longint release_cycle;
     bit taken;
     bit killed;
     bit error_seen;
@@ -57,6 +64,9 @@ package hk_enc_tb_pkg;
       hold_ready = 0;
       error_delay = 0;
       slow_dma = 0;
+      fault_burst = -1;
+      slverr_first = 0;
+      request = null;
       after = null;
       present_cycle = -1;
       taken_cycle = -1;
@@ -64,6 +74,7 @@ package hk_enc_tb_pkg;
       first_beat_cycle = -1;
       kill_cycle = -1;
       error_cycle = -1;
+      release_cycle = -1;
     endfunction
 
     function string describe();
@@ -82,6 +93,7 @@ package hk_enc_tb_pkg;
     int beats;
     int sent;
     bit slverr;
+    bit slverr_first;
     bit timeout;
     longint issue_cycle;
     longint start_cycle;
@@ -97,6 +109,8 @@ package hk_enc_tb_pkg;
     int open_bursts;
     bit failed;
     bit closed;
+    longint last_beat_cycle = -1;
+    longint done_cycle = -1;
   endclass
 
 endpackage
