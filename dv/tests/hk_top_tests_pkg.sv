@@ -97,6 +97,7 @@ package hk_top_tests_pkg;
   typedef class hk_kill_watch;
   typedef class hk_abort_crc_watch;
   typedef class hk_abort_crc_case;
+  typedef class hk_read_kill_watch;
 
   class hk_top_tests;
 
@@ -188,6 +189,8 @@ package hk_top_tests_pkg;
         "db_throughput": db_throughput();
         "db_half_iter": db_half_iter();
         "db_accuracy": db_accuracy();
+        "enc_kill_read": enc_kill_read();
+        "ecc_corr_kill": ecc_corr_kill();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -397,6 +400,21 @@ package hk_top_tests_pkg;
     extern function hk_job_cfg db_accuracy_cfg();
     extern task db_accuracy();
 
+    // killed jobs against their open reads and queued corrections
+    extern task kill_jobs_poll(hk_read_kill_watch watch, hk_tb_ring ring);
+    extern function void kill_read_checks(hk_read_kill_watch watch, hk_tb_job job, string what);
+    extern function hk_tb_job kill_read_job(int k, longint unsigned addr, int status);
+    extern task kill_read_error(hk_read_kill_watch watch, int late_min, int late_max, int timeout,
+                                string what);
+    extern task kill_read_abort(hk_read_kill_watch watch, int offset, ref int port_delay,
+                                output int seen);
+    extern task enc_kill_read();
+    extern function hk_job_cfg ecc_kill_cfg();
+    extern task ecc_kill_run(hk_read_kill_watch watch, int mem, int proc, int offset,
+                             ref int port_delay, output int seen, output longint corrected);
+    extern task ecc_kill_sweep(hk_read_kill_watch watch, int mem, int first, int last);
+    extern task ecc_corr_kill();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -427,5 +445,6 @@ package hk_top_tests_pkg;
   `include "hk_test_db_decode.svh"
   `include "hk_test_db_corners.svh"
   `include "hk_test_db_targets.svh"
+  `include "hk_test_kill_reads.svh"
 
 endpackage

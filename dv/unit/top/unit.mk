@@ -29,6 +29,7 @@ TOP_DIRECTED += kill_ctx_read
 TOP_DIRECTED += abort_crc_pass
 TOP_DIRECTED += global_regs idle inject
 TOP_DIRECTED += db_encode db_invalid
+TOP_DIRECTED += enc_kill_read ecc_corr_kill
 TOP_RANDOM := random
 
 TOP_SMALL := directed random db_encode db_invalid
@@ -99,6 +100,14 @@ TOP_ARGS_expiry_burst_window := +WINDOW_STRIDE=2
 TOP_WINDOW_FULL := abort_burst_window abort_retx_window expiry_burst_window
 REGRESS_TESTS += $(addsuffix _full,$(addprefix top_,$(TOP_WINDOW_FULL)))
 $(foreach test,$(TOP_WINDOW_FULL),$(eval $(call top_test,top_$(test)_full,$(TOP_SIM),$(test),1)))
+
+# The killed-read sweeps run in CI the aborts every 15 cycles and the abort offsets around the
+# reads of the corrected words, and make regress runs every offset.
+TOP_ARGS_enc_kill_read := +OFFSET_STEP=15
+TOP_ARGS_ecc_corr_kill := +SB_FIRST=18 +SB_LAST=30 +EXT_FIRST=366 +EXT_LAST=380
+TOP_KILL_READ_FULL := enc_kill_read ecc_corr_kill
+REGRESS_TESTS += $(addsuffix _full,$(addprefix top_,$(TOP_KILL_READ_FULL)))
+$(foreach test,$(TOP_KILL_READ_FULL),$(eval $(call top_test,top_$(test)_full,$(TOP_SIM),$(test),1)))
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test) $(TOP_ARGS_$(test)),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))
