@@ -1355,6 +1355,32 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        process that passes its CRC only in the first burst's image: an
        ABORTED record must keep the image and an OK record release it, and
        the test fails unless both statuses were seen
+   * - ``top_enc_kill_read``
+     - an encode job at K = 1,024 whose payload lies 64 bytes below a 4 KB
+       boundary, read in two bursts that are both issued before the first
+       answers SLVERR, with the second answered 100 to 400 cycles later
+       (three runs) or past a DMA_TIMEOUT of 150 (one run), and an encode job
+       aborted 20 to 80 cycles after its payload read address while the read
+       is held for 150 to 300 cycles. Each record must be AXI_ERR or ABORTED
+       as the model gives it, its write address must follow the last beat or
+       the time limit of every payload read of the job, RING_STATUS.JOBS must
+       read nonzero and no descriptor of the ring may be read while such a
+       read is open, and the next encode job, posted when the record is seen
+       or right after the abort with ENABLE set again, must be sent whole.
+       CI aborts every 15 cycles (``+OFFSET_STEP=15``), and
+       ``top_enc_kill_read_full`` in ``make regress`` in every cycle
+   * - ``top_ecc_corr_kill``
+     - a NEW_DATA decode job at K = 192 on two engines with a single-bit error
+       armed in the soft buffer, and then in extrinsic B, aborted a set number
+       of cycles after the last beat of its burst, one job per offset. The
+       record's ECC_CORR must equal the corrected words that the job added to
+       ECC_SB_CORR and ECC_EXT_CORR, and no other ECC counter may move. The
+       interleaver is fixed (F1 = 23, F2 = 48), so that decoder 2 reads the
+       corrupted word of B at the same step in every run. CI aborts 18 to 30
+       cycles after the burst for the soft buffer and 366 to 380 for
+       extrinsic B, where the corrupted words are read, and
+       ``top_ecc_corr_kill_full`` in ``make regress`` aborts from 4 to 120
+       and from 4 to 700 cycles after it
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1
@@ -3858,3 +3884,13 @@ nothing beyond its README line.
      - No more.
    * - ``top_refill_window``
      - No more.
+   * - ``top_enc_kill_read``
+     - In every SLVERR run the record address comes 11 cycles after the first
+       error beat and in every abort run 9 cycles after the abort, while a
+       payload read of the job is open. The ring's next descriptor is then
+       read while the read is open, and RING_STATUS reads JOBS 0.
+   * - ``top_ecc_corr_kill``
+     - At the default build ECC_SB_CORR rises by one and the ABORTED record
+       has ECC_CORR 0 for aborts 22 to 25 cycles after the burst, and
+       ECC_EXT_CORR rises by one with ECC_CORR 0 for aborts 372 to 375
+       cycles after it.

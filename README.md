@@ -120,7 +120,8 @@ eqy, Python 3 with NumPy, gcc, ccache, Icarus Verilog and the OpenROAD flow for 
 
 A test that fails and is listed in `dv/known_failures.tsv` prints KNOWN FAIL
 and does not fail the run. Every such test is also listed under Known issues.
-The list is empty on this tree.
+On this tree it lists `top_enc_kill_read` and `top_ecc_corr_kill` with their
+long forms.
 
 ## Measured results
 
@@ -245,3 +246,5 @@ issues in detail).
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
+| `top_enc_kill_read` | fails, because the record of an encode job killed with a payload read open is written about 10 cycles after the kill, before the read has ended, and its job slot is freed with it |
+| `top_ecc_corr_kill` | fails, because a corrected word that is read a few cycles before the kill is counted in ECC_SB_CORR or ECC_EXT_CORR but not in the record's ECC_CORR |
