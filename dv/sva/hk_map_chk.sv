@@ -30,6 +30,7 @@ module hk_map_chk
     input logic [      4:0] cfg_ff,
     input logic [WIN_W-1:0] cfg_win,
     input logic [      4:0] cfg_flags,
+    input logic             cfg_db,
     input logic [     16:0] cfg_couple,
 
     // extrinsic outputs, and the couple mode of the half-iteration
@@ -145,13 +146,13 @@ module hk_map_chk
 
   a_settings_stable :
   assert property (@(posedge clk) disable iff (!rst_n) active_q && !hi_start |-> $stable(
-      {cfg_seg_len, cfg_nu, cfg_fb, cfg_ff, cfg_win, cfg_flags, cfg_couple}
+      {cfg_seg_len, cfg_nu, cfg_fb, cfg_ff, cfg_win, cfg_flags, cfg_db, cfg_couple}
   ));
 
   // double-binary steps run on the radix-4 engine alone
   if (RADIX == 2) begin : g_couple_radix
     a_couple_radix :
-    assert property (@(posedge clk) disable iff (!rst_n) !(hi_start && cfg_couple[16]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(hi_start && cfg_db));
   end
 
   // X(u) for u = 10, 01 and 11 with X(00) = 0 spread by at most EXT_MAX, so each lies within
@@ -436,7 +437,8 @@ bind hk_map hk_map_chk #(
     .cfg_ff(eng.cfg_ff),
     .cfg_win(eng.cfg_win),
     .cfg_flags({eng.cfg_dec, eng.cfg_uniform, eng.cfg_first, eng.cfg_last, eng.cfg_term}),
-    .cfg_couple({eng.cfg_db, eng.cfg_fb2, eng.cfg_fy, eng.cfg_fw}),
+    .cfg_db(eng.cfg_db),
+    .cfg_couple({eng.cfg_fb2, eng.cfg_fy, eng.cfg_fw}),
     .db(db_q),
     .out_le(eng.out_le),
     .out_le_third(eng.out_le_third),
