@@ -214,21 +214,22 @@ module hk_iter_chk #(
     end
   end
 
+  // the banks take no access in a reset cycle
   always @(posedge clk) begin
-    wr_valid_d1 <= ext_wr_valid & ~{MEMS{flush}};
+    wr_valid_d1 <= ext_wr_valid & ~{MEMS{flush || !rst_n}};
     wr_mem_d1 <= ext_wr_mem_b;
     wr_ofs_d1 <= ext_wr_ofs;
     wr_data_d1 <= ext_wr_data;
     wr_inject_d1 <= ext_inject_bank;
     for (int bank = 0; bank < MEMS; bank++) begin
-      if (wr_valid_d1[bank]) begin
+      if (rst_n && wr_valid_d1[bank]) begin
         shadow[wr_mem_d1][bank][wr_ofs_d1[bank]]  <= wr_data_d1[bank];
         written[wr_mem_d1][bank][wr_ofs_d1[bank]] <= 1'b1;
         corrupt[wr_mem_d1][bank][wr_ofs_d1[bank]] <= wr_inject_d1[bank];
       end
     end
-    rd_valid_d1 <= ext_rd_valid & ~{MEMS{flush}};
-    rd_valid_d2 <= rd_valid_d1 & ~{MEMS{flush}};
+    rd_valid_d1 <= ext_rd_valid & ~{MEMS{flush || !rst_n}};
+    rd_valid_d2 <= rd_valid_d1 & ~{MEMS{flush || !rst_n}};
     rd_mem_d1   <= ext_rd_mem_b;
     rd_mem_d2   <= rd_mem_d1;
     rd_ofs_d1   <= ext_rd_ofs;
