@@ -143,9 +143,11 @@ module hk_dma_chk
   a_aw_id_range :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid < AXI_ID_W'(AXI_WR_IDS));
 
-  // outstanding IDs seen on the bus, with their age for the live counts
+  // outstanding IDs seen on the bus, with their age and failure for the live counts
   logic [RD_IDS-1:0] rd_open_q;
   logic [RD_IDS-1:0] wr_open_q;
+  logic [RD_IDS-1:0] rd_late_q;
+  logic [RD_IDS-1:0] wr_late_q;
   int                rd_age_q  [RD_IDS];
   int                wr_age_q  [RD_IDS];
   int                rd_live;
@@ -155,37 +157,44 @@ module hk_dma_chk
     if (!rst_n) begin
       rd_open_q <= '0;
       wr_open_q <= '0;
+      rd_late_q <= '0;
+      wr_late_q <= '0;
     end else begin
       for (int i = 0; i < RD_IDS; i++) begin
         if (ar_fire && arid == AXI_ID_W'(i)) begin
           rd_open_q[i] <= 1'b1;
+          rd_late_q[i] <= 1'b0;
           rd_age_q[i]  <= 1;
         end else if (r_fire && rlast && rid == AXI_ID_W'(i)) begin
           rd_open_q[i] <= 1'b0;
         end else begin
           rd_age_q[i] <= rd_age_q[i] + 1;
+          if (rd_open_q[i] && rd_age_q[i] >= int'(limit)) rd_late_q[i] <= 1'b1;
         end
         if (aw_fire && awid == AXI_ID_W'(i)) begin
           wr_open_q[i] <= 1'b1;
+          wr_late_q[i] <= 1'b0;
           wr_age_q[i]  <= 1;
         end else if (b_fire && bid == AXI_ID_W'(i)) begin
           wr_open_q[i] <= 1'b0;
         end else begin
           wr_age_q[i] <= wr_age_q[i] + 1;
+          if (wr_open_q[i] && wr_age_q[i] >= int'(limit)) wr_late_q[i] <= 1'b1;
         end
       end
     end
   end
 
-  // a transaction past its limit has failed and no longer counts
+  // A transaction fails at the end of the cycle in which its age reaches the limit without its
+  // last response, as the block's timer does, and it stays failed when DMA_TIMEOUT is raised.
   always_comb begin
     rd_live = 0;
     wr_live = 0;
     for (int i = 0; i < RD_IDS; i++) begin
-      if (rd_open_q[i] && rd_age_q[i] <= int'(limit)) begin
+      if (rd_open_q[i] && !rd_late_q[i] && rd_age_q[i] <= int'(limit)) begin
         rd_live++;
       end
-      if (wr_open_q[i] && wr_age_q[i] <= int'(limit)) begin
+      if (wr_open_q[i] && !wr_late_q[i] && wr_age_q[i] <= int'(limit)) begin
         wr_live++;
       end
     end
