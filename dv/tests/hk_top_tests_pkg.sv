@@ -188,6 +188,9 @@ package hk_top_tests_pkg;
         "db_throughput": db_throughput();
         "db_half_iter": db_half_iter();
         "db_accuracy": db_accuracy();
+        "binary_couple": binary_couple();
+        "short_reset": short_reset();
+        "timeout_raise": timeout_raise();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -397,6 +400,12 @@ package hk_top_tests_pkg;
     extern function hk_job_cfg db_accuracy_cfg();
     extern task db_accuracy();
 
+    // legal input at the bound checkers
+    extern task binary_couple();
+    extern function hk_job_cfg fixed_decode_cfg();
+    extern task short_reset();
+    extern task timeout_raise();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -427,5 +436,6 @@ package hk_top_tests_pkg;
   `include "hk_test_db_decode.svh"
   `include "hk_test_db_corners.svh"
   `include "hk_test_db_targets.svh"
+  `include "hk_test_legal.svh"
 
 endpackage

@@ -29,6 +29,7 @@ TOP_DIRECTED += kill_ctx_read
 TOP_DIRECTED += abort_crc_pass
 TOP_DIRECTED += global_regs idle inject
 TOP_DIRECTED += db_encode db_invalid
+TOP_DIRECTED += binary_couple timeout_raise
 TOP_RANDOM := random
 
 TOP_SMALL := directed random db_encode db_invalid
@@ -223,3 +224,8 @@ $(eval $(call top_test,top_db_config,$(TOP_SIM),db_config,1))
 $(eval $(call top_test,top_small_db_config,$(TOP_SMALL_SIM),db_config,1))
 $(foreach build,$(TOP_BUILDS),\
   $(eval $(call top_test,top_$(build)_db_config,$(BUILD_DIR)/top_$(build)/obj/sim,db_config,1)))
+
+# resets of one and of two cycles, from power-up and in a decode
+TESTS += top_short_reset_1 top_short_reset_2
+$(foreach cycles,1 2,\
+  $(eval $(call top_test,top_short_reset_$(cycles),$(TOP_SIM),short_reset +RESET_CYCLES=$(cycles),1)))
