@@ -1178,6 +1178,11 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_reset``
      - reset twice in mid-traffic, an APB access and a burst header in the
        first cycle after reset, then a clean job
+   * - ``top_short_reset_1``, ``top_short_reset_2``
+     - a reset of one or two cycles from random power-up state, then another
+       halfway through a decode of eight fixed half-iterations on one engine,
+       each followed by an APB read and a burst header in the first cycle
+       after reset and by a job checked against the model
    * - ``top_regs``
      - reset values, the registers of every ring, offsets outside the map and
        unaligned ones, read-only registers, DROPPED and the ECC injection arm
@@ -1190,6 +1195,11 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_idle``
      - STATUS.IDLE polled while a timed-out descriptor read and held spill
        write responses are outstanding with no job slot in use
+   * - ``top_timeout_raise``
+     - 18 descriptor reads on two rings answered 2,000 to 2,400 cycles late
+       at DMA_TIMEOUT = 16, so their jobs end with FETCH_ERR, then DMA_TIMEOUT
+       raised to 4,000 before the late responses arrive, then four decode
+       jobs. The failed reads must stay out of the live counts
    * - ``top_inject``
      - ECC_INJECT re-armed as soon as ARM reads 0, double-bit arms after a
        taken single-bit arm at a sweep of delays, each arm one corrupted word
@@ -1256,6 +1266,10 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        K = 256 on one engine, which must end INVALID with code 19. Its burst
        is not sent, because a refused job is never posted. The test runs at
        every RADIX = 2 build
+   * - ``top_binary_couple``
+     - binary decode jobs at ν = 3 and 4 with SWAP = 1, FB2 = 0x1F and random
+       nonzero FY and FW, which a binary job ignores, decoded against the
+       model
    * - ``top_ecc``
      - single-bit and double-bit errors in the soft buffer and both
        extrinsic memories
