@@ -1182,7 +1182,9 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
      - a reset of one or two cycles from random power-up state, then another
        halfway through a decode of eight fixed half-iterations on one engine,
        each followed by an APB read and a burst header in the first cycle
-       after reset and by a job checked against the model
+       after reset and by a job checked against the model, on seed 5, whose
+       random power-up state holds reads in the extrinsic read pipeline of
+       hk_iter_chk
    * - ``top_regs``
      - reset values, the registers of every ring, offsets outside the map and
        unaligned ones, read-only registers, DROPPED and the ECC injection arm
@@ -1269,7 +1271,7 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_binary_couple``
      - binary decode jobs at ν = 3 and 4 with SWAP = 1, FB2 = 0x1F and random
        nonzero FY and FW, which a binary job ignores, decoded against the
-       model
+       model (also at the r4_map8 build)
    * - ``top_ecc``
      - single-bit and double-bit errors in the soft buffer and both
        extrinsic memories

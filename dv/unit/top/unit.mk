@@ -225,7 +225,13 @@ $(eval $(call top_test,top_small_db_config,$(TOP_SMALL_SIM),db_config,1))
 $(foreach build,$(TOP_BUILDS),\
   $(eval $(call top_test,top_$(build)_db_config,$(BUILD_DIR)/top_$(build)/obj/sim,db_config,1)))
 
-# resets of one and of two cycles, from power-up and in a decode
+# Resets of one and of two cycles, from power-up and in a decode. They run on seed 5, whose random
+# power-up state puts reads in the extrinsic read pipeline of hk_iter_chk.
 TESTS += top_short_reset_1 top_short_reset_2
 $(foreach cycles,1 2,\
-  $(eval $(call top_test,top_short_reset_$(cycles),$(TOP_SIM),short_reset +RESET_CYCLES=$(cycles),1)))
+  $(eval $(call top_test,top_short_reset_$(cycles),$(TOP_SIM),short_reset +RESET_CYCLES=$(cycles),5)))
+
+# a binary job with the double-binary fields set, also at the eight-engine radix-4 build
+TESTS += top_r4_map8_binary_couple
+UNCOUNTED_TESTS += top_r4_map8_binary_couple
+$(eval $(call top_test,top_r4_map8_binary_couple,$(BUILD_DIR)/top_r4_map8/obj/sim,binary_couple +RADIX=4,1))
