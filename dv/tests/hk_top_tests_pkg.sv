@@ -191,6 +191,9 @@ package hk_top_tests_pkg;
         "db_accuracy": db_accuracy();
         "enc_kill_read": enc_kill_read();
         "ecc_corr_kill": ecc_corr_kill();
+        "binary_couple": binary_couple();
+        "short_reset": short_reset();
+        "timeout_raise": timeout_raise();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -414,6 +417,11 @@ package hk_top_tests_pkg;
                              ref int port_delay, output int seen, output longint corrected);
     extern task ecc_kill_sweep(hk_read_kill_watch watch, int mem, int first, int last);
     extern task ecc_corr_kill();
+    // legal input at the bound checkers
+    extern task binary_couple();
+    extern function hk_job_cfg fixed_decode_cfg();
+    extern task short_reset();
+    extern task timeout_raise();
 
   endclass
 
@@ -446,5 +454,6 @@ package hk_top_tests_pkg;
   `include "hk_test_db_corners.svh"
   `include "hk_test_db_targets.svh"
   `include "hk_test_kill_reads.svh"
+  `include "hk_test_legal.svh"
 
 endpackage
