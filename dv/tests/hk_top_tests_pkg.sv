@@ -97,6 +97,7 @@ package hk_top_tests_pkg;
   typedef class hk_kill_watch;
   typedef class hk_abort_crc_watch;
   typedef class hk_abort_crc_case;
+  typedef class hk_enc_watch;
 
   class hk_top_tests;
 
@@ -159,6 +160,8 @@ package hk_top_tests_pkg;
         "abort_post_window": abort_post_window();
         "kill_ctx_read": kill_ctx_read();
         "abort_crc_pass": abort_crc_pass();
+        "enc_kill_slots": enc_kill_slots();
+        "enc_kill_take": enc_kill_take();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -264,6 +267,21 @@ package hk_top_tests_pkg;
     extern task late_crc_abort(hk_abort_crc_watch watch, hk_tb_ring ring, longint unsigned cycle,
                                int port_delay);
     extern task abort_crc_pass();
+
+    // killed encode jobs and their slots
+    extern function hk_tb_job slot_job(int k, int e);
+    extern function hk_tb_job killed_slot_job(int k, int e);
+    extern task abort_at_cycle(hk_enc_watch watch, hk_tb_ring ring, longint unsigned cycle,
+                               int port_delay);
+    extern task slots_released(hk_enc_watch watch, hk_tb_ring ring, string what,
+                               bit follow = 1'b1);
+    extern task enc_kill_queued(hk_enc_watch watch);
+    extern task enc_kill_fill(hk_enc_watch watch);
+    extern task enc_kill_slots();
+    extern task take_pass(hk_enc_watch watch, bit own_ring, bit fast_bus, int first, int last,
+                          ref int port_delay, ref int release_lead, ref longint worst,
+                          output bit hung);
+    extern task enc_kill_take();
 
     extern task rings();
     extern task reset_rings();
@@ -427,5 +445,6 @@ package hk_top_tests_pkg;
   `include "hk_test_db_decode.svh"
   `include "hk_test_db_corners.svh"
   `include "hk_test_db_targets.svh"
+  `include "hk_test_enc_kill.svh"
 
 endpackage

@@ -27,6 +27,7 @@ TOP_DIRECTED += abort_burst_window abort_retx_window expiry_burst_window
 TOP_DIRECTED += abort_dup_window abort_post_window
 TOP_DIRECTED += kill_ctx_read
 TOP_DIRECTED += abort_crc_pass
+TOP_DIRECTED += enc_kill_slots enc_kill_take
 TOP_DIRECTED += global_regs idle inject
 TOP_DIRECTED += db_encode db_invalid
 TOP_RANDOM := random
@@ -99,6 +100,12 @@ TOP_ARGS_expiry_burst_window := +WINDOW_STRIDE=2
 TOP_WINDOW_FULL := abort_burst_window abort_retx_window expiry_burst_window
 REGRESS_TESTS += $(addsuffix _full,$(addprefix top_,$(TOP_WINDOW_FULL)))
 $(foreach test,$(TOP_WINDOW_FULL),$(eval $(call top_test,top_$(test)_full,$(TOP_SIM),$(test),1)))
+
+# The take sweep runs in CI with the default bus only and aborts from 8 cycles before to 12
+# after the last label, and make regress also runs the fast bus and 30 before to 20 after.
+TOP_ARGS_enc_kill_take := +TAKE_PASSES=5 +TAKE_FIRST=-8 +TAKE_LAST=12
+REGRESS_TESTS += top_enc_kill_take_full
+$(eval $(call top_test,top_enc_kill_take_full,$(TOP_SIM),enc_kill_take,1))
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test) $(TOP_ARGS_$(test)),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))

@@ -1,0 +1,633 @@
+// a killed job gives up its slot within this many cycles (Abort)
+localparam int SLOT_RELEASE_LIMIT = 200;
+
+// a ring that keeps its slots is followed this long for the log
+localparam int SLOT_FOLLOW_LIMIT = 5000;
+
+// jobs that fill every slot behind an encoder that waits for its payload
+localparam int JOB_SLOTS = 64;
+localparam int FILL_ROUNDS_MAX = 8;
+localparam int FILL_DMA_TIMEOUT = 10000;
+
+// queued encode job held behind a payload read answered inside its time limit
+localparam int QUEUED_DMA_TIMEOUT = 4000;
+localparam int QUEUED_PAYLOAD_DELAY = 3000;
+localparam int QUEUED_POST_AFTER = 300;
+localparam int QUEUED_ABORT_AFTER = 1500;
+
+// abort offsets against the last label handshake of the block ahead
+localparam int TAKE_FIRST = -30;
+localparam int TAKE_LAST = 20;
+localparam int TAKE_TRIES = 3;
+localparam int TAKE_E = 64;
+localparam int TAKE_QUEUE_LEAD = 40;
+localparam int TAKE_RELEASE_LEAD = 24;
+
+// bus events, label handshakes and register accesses, counted in one process
+class hk_enc_watch;
+
+  hk_tb_env env;
+  longint unsigned base;
+  longint unsigned now;
+  longint unsigned read_at[longint unsigned];
+  longint unsigned read_end[longint unsigned];
+  longint unsigned block_ends[$];
+  longint unsigned abort_at[int];
+  longint unsigned status_at[int];
+  bit [31:0] status_seen[int];
+  longint unsigned block_end;
+
+  local longint unsigned addr_of[int];
+
+  function new(hk_tb_env env);
+    this.env = env;
+  endfunction
+
+  task start();
+    @(negedge env.ctl.clk);
+    base = hk_tb_log::cycle;
+    now  = 0;
+    fork
+      run();
+    join_none
+  endtask
+
+  function longint unsigned bench(longint unsigned cycle);
+    return base + cycle;
+  endfunction
+
+  local task run();
+    forever begin
+      @(posedge env.ctl.clk);
+      now++;
+      if (!env.ctl.rst_n) continue;
+      if (env.bus.arvalid && env.bus.arready && !read_at.exists(longint'(env.bus.araddr))) begin
+        read_at[longint'(env.bus.araddr)] = now;
+      end
+      if (env.bus.arvalid && env.bus.arready) addr_of[int'(env.bus.arid)] = longint'(env.bus.araddr);
+      if (env.bus.rvalid && env.bus.rready && env.bus.rlast && addr_of.exists(int'(env.bus.rid)) &&
+          !read_end.exists(addr_of[int'(env.bus.rid)])) begin
+        read_end[addr_of[int'(env.bus.rid)]] = now;
+      end
+      if (env.lbl_vif.tvalid && env.lbl_vif.tready && env.lbl_vif.tlast && !env.lbl_vif.tuser) begin
+        block_end = now;
+        block_ends.push_back(now);
+      end
+      if (env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready) register(
+          int'(env.apb_vif.paddr));
+    end
+  endtask
+
+  local function void register(int addr);
+    int ring;
+    int offset;
+    if (addr < int'(RING_REGS_BASE) || addr >= int'(RING_REGS_BASE) + NUM_RINGS * RING_REGS_STRIDE)
+      return;
+    ring   = (addr - int'(RING_REGS_BASE)) / RING_REGS_STRIDE;
+    offset = (addr - int'(RING_REGS_BASE)) % RING_REGS_STRIDE;
+    if (env.apb_vif.pwrite && offset == RING_CTRL && env.apb_vif.pwdata[1]) abort_at[ring] = now;
+    if (!env.apb_vif.pwrite && offset == RING_STATUS) begin
+      status_at[ring]   = now;
+      status_seen[ring] = env.apb_vif.prdata;
+    end
+  endfunction
+
+  function longint unsigned read_of(longint unsigned addr);
+    return read_at.exists(addr) ? read_at[addr] : 0;
+  endfunction
+
+endclass
+
+// an encode job in QPSK with NU = 2, its labels from the model
+function hk_tb_job hk_top_tests::slot_job(int k, int e);
+  hk_job_cfg cfg;
+  hk_tb_job job;
+  byte unsigned payload[$];
+  cfg = env.decode_cfg(k, 1, 2, 0, 1.0 / 3.0);
+  cfg.job_type = JOB_ENCODE;
+  cfg.e = e;
+  env.place(cfg);
+  repeat ((cfg.k - cfg.filler) / 8) payload.push_back(8'($urandom));
+  job = env.encode_job(cfg, payload);
+  hk_tb_log::check(job.expected.status == ST_OK, $sformatf(
+                   "bench: encode job K %0d E %0d is invalid", k, e));
+  return job;
+endfunction
+
+function hk_tb_job hk_top_tests::killed_slot_job(int k, int e);
+  hk_tb_job job;
+  job = slot_job(k, e);
+  job.expected = env.model.record(job.cfg, 0, ST_ABORTED);
+  job.expect_labels = 1'b0;
+  return job;
+endfunction
+
+// The ABORT write of the ring is placed in the given cycle when port_delay is right.
+task hk_top_tests::abort_at_cycle(hk_enc_watch watch, hk_tb_ring ring, longint unsigned cycle,
+                                  int port_delay);
+  @(negedge env.ctl.clk);
+  while (watch.now + longint'(port_delay) < cycle) @(negedge env.ctl.clk);
+  env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
+endtask
+
+// RING_STATUS polled from the ring's last ABORT write until a read falls 200 cycles or more after
+// it. That read must show no job holding a slot and ACTIVE low, because every descriptor read of
+// the ring has ended. Record polling stops meanwhile, so that the deciding read is not held up
+// on the register port. With follow set, a ring that fails is polled on, so that the log shows
+// when it let go.
+task hk_top_tests::slots_released(hk_enc_watch watch, hk_tb_ring ring, string what,
+                                  bit follow = 1'b1);
+  longint unsigned aborted_at;
+  longint elapsed;
+  longint first_free;
+  bit [31:0] value;
+  bit held[NUM_RINGS];
+
+  foreach (env.rings[r]) begin
+    held[r] = env.rings[r].hold_cq;
+    env.rings[r].hold_cq = 1'b1;
+  end
+  aborted_at = watch.abort_at[ring.index];
+  first_free = -1;
+  do begin
+    if (longint'(watch.now) + 16 < longint'(aborted_at) + SLOT_RELEASE_LIMIT) env.wait_cycles(8);
+    env.apb.read(ring.reg_addr(RING_STATUS), value);
+    @(negedge env.ctl.clk);
+    value = watch.status_seen[ring.index];
+    elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
+    if (first_free < 0 && value[14:8] == 0 && !value[3]) first_free = elapsed;
+  end while (elapsed < SLOT_RELEASE_LIMIT);
+  foreach (env.rings[r]) env.rings[r].hold_cq = held[r];
+
+  hk_tb_log::check(value[14:8] == 0 && !value[3], $sformatf(
+                   "%s: ring %0d RING_STATUS reads %08h (JOBS %0d, ACTIVE %0d) %0d cycles after the abort",
+                   what,
+                   ring.index,
+                   value,
+                   value[14:8],
+                   value[3],
+                   elapsed
+                   ));
+  while (follow && first_free < 0 && elapsed < SLOT_FOLLOW_LIMIT) begin
+    env.wait_cycles(32);
+    env.apb.read(ring.reg_addr(RING_STATUS), value);
+    @(negedge env.ctl.clk);
+    value = watch.status_seen[ring.index];
+    elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
+    if (value[14:8] == 0 && !value[3]) first_free = elapsed;
+  end
+  hk_tb_log::note($sformatf(
+                  "%s: ring %0d JOBS 0 and ACTIVE 0 %0d cycles after the abort%s",
+                  what,
+                  ring.index,
+                  first_free,
+                  first_free < 0 ? " (not seen)" : ""
+                  ));
+endtask
+
+// Ring 0's encode job waits in the encoder for a payload read that the slave answers inside the
+// time limit, and ring 1 queues three encode jobs behind it and is aborted. Ring 1's jobs must
+// end ABORTED and give up their slots within 200 cycles of the abort, while ring 0's job
+// runs to the end.
+task hk_top_tests::enc_kill_queued(hk_enc_watch watch);
+  hk_tb_ring first;
+  hk_tb_ring aborted;
+  hk_tb_job held;
+  hk_tb_job batch[$];
+  hk_axi_region late;
+  longint unsigned payload_read;
+  longint unsigned posted;
+  longint unsigned abort_cycle;
+  longint limit;
+  int ks[3] = '{128, 256, 384};
+  bit [31:0] value;
+
+  env.apb.write(REG_DMA_TIMEOUT, QUEUED_DMA_TIMEOUT);
+  env.setup_ring(0, 4, 4, 4);
+  env.setup_ring(1, 4, 4, 4);
+  first   = env.rings[0];
+  aborted = env.rings[1];
+
+  held = slot_job(128, 200);
+  late = new(longint'(held.cfg.data_addr), 16, REGION_LATE, QUEUED_PAYLOAD_DELAY,
+             QUEUED_PAYLOAD_DELAY);
+  env.slave.add_region(late);
+  env.submit(held, 0);
+  while (watch.read_of(longint'(held.cfg.data_addr)) == 0 && watch.now < KILL_JOB_LIMIT) begin
+    env.wait_cycles(1);
+  end
+  payload_read = watch.read_of(longint'(held.cfg.data_addr));
+  hk_tb_log::check(payload_read != 0, "ring 0's payload read was not seen");
+
+  while (watch.now < payload_read + QUEUED_POST_AFTER) env.wait_cycles(1);
+  posted = watch.now;
+  foreach (ks[n]) begin
+    hk_tb_job job;
+    job = killed_slot_job(ks[n], 200);
+    env.submit(job, 1);
+    batch.push_back(job);
+  end
+
+  // the three jobs hold their slots while queued
+  while (watch.now + 8 < posted + QUEUED_ABORT_AFTER) env.wait_cycles(1);
+  foreach (batch[n]) begin
+    hk_tb_log::check(batch[n].fetched, $sformatf("%s: not fetched before the abort", batch[n].name(
+                     )));
+  end
+  env.apb.read(aborted.reg_addr(RING_STATUS), value);
+  hk_tb_log::check(value[14:8] == 3, $sformatf(
+                   "ring 1 RING_STATUS reads %08h before the abort, JOBS 3 expected", value));
+
+  while (watch.now + 3 < posted + QUEUED_ABORT_AFTER) @(negedge env.ctl.clk);
+  env.apb.write(aborted.reg_addr(RING_CTRL), 32'((aborted.cap << 8) | 2));
+  @(negedge env.ctl.clk);
+  abort_cycle = watch.abort_at[1];
+  hk_tb_log::check(payload_read + QUEUED_PAYLOAD_DELAY > abort_cycle + SLOT_RELEASE_LIMIT,
+                   "bench: ring 0's payload answers before the release limit");
+  slots_released(watch, aborted, "queued behind an answered payload read");
+
+  // The records may wait for issued transactions, by up to the time limit beyond the usual bound.
+  env.wait_jobs(batch, RECOVERY_LIMIT + QUEUED_DMA_TIMEOUT, "killed queued encode jobs");
+  limit = longint'(RECOVERY_LIMIT + QUEUED_DMA_TIMEOUT - DMA_TIMEOUT_DEFAULT);
+  foreach (batch[n]) begin
+    longint cycles;
+    cycles = longint'(batch[n].done_cycle) - longint'(watch.bench(abort_cycle));
+    hk_tb_log::check(batch[n].done && cycles <= limit, $sformatf(
+                     "%s: ABORTED record %0d cycles after the abort, limit %0d",
+                     batch[n].name(),
+                     cycles,
+                     limit
+                     ));
+  end
+  abort_reenable(aborted, "queued behind an answered payload read");
+
+  // configuration registers open again
+  env.apb.write_expect(aborted.reg_addr(RING_CQ_BASE_LO), aborted.cq_base[31:0], 1'b0);
+
+  batch = {held};
+  env.wait_jobs(batch, QUEUED_DMA_TIMEOUT + 4000, "ring 0's encode job");
+  hk_tb_log::check(held.labels_done && !held.labels_closed, $sformatf(
+                   "%s: block %s", held.name(), held.labels_done ? "closed early" : "not sent"));
+endtask
+
+// Ring 0's encode job waits in the encoder for a payload read that never answers, while rings 1
+// to 6 queue encode jobs behind it and are aborted, round after round, until the killed jobs
+// would hold every other slot. A decode job of ring 7, which is never aborted, must then be
+// fetched and decoded as usual. The time limit is lowered at the end, so that ring 0's job ends
+// AXI_ERR at once.
+task hk_top_tests::enc_kill_fill(hk_enc_watch watch);
+  hk_tb_job stuck;
+  hk_tb_job side;
+  hk_tb_job batch[$];
+  hk_axi_region never;
+  hk_job_cfg cfg;
+  longint unsigned limit;
+  longint worst;
+  int remaining;
+  int killed;
+  int round;
+  bit in_time;
+
+  env.apb.write(REG_DMA_TIMEOUT, FILL_DMA_TIMEOUT);
+  env.check_idle = 1'b0;
+  for (int r = 2; r < NUM_RINGS; r++) env.setup_ring(r, 8, 8, 4);
+
+  stuck = slot_job(128, 200);
+  stuck.expected = env.model.record(stuck.cfg, 0, ST_AXI_ERR);
+  stuck.expect_labels = 1'b0;
+  never = new(longint'(stuck.cfg.data_addr), 16, REGION_SILENT);
+  env.slave.add_region(never);
+  env.submit(stuck, 0);
+  while (watch.read_of(longint'(stuck.cfg.data_addr)) == 0 && !stuck.done &&
+         watch.now < KILL_JOB_LIMIT) begin
+    env.wait_cycles(1);
+  end
+  hk_tb_log::check(watch.read_of(longint'(stuck.cfg.data_addr)) != 0,
+                   "ring 0's payload read was not seen");
+
+  // every slot but the stuck job's, filled with jobs that are killed while queued
+  remaining = JOB_SLOTS - 1;
+  killed = 0;
+  round = 0;
+  while (remaining > 0 && round < FILL_ROUNDS_MAX) begin
+    hk_tb_job jobs[$];
+    int rings[$];
+    string what;
+    int queued;
+
+    what = $sformatf("fill round %0d", round);
+    for (int r = 1; r < NUM_RINGS - 1; r++) begin
+      int count;
+      count = env.rings[r].cap < env.rings[r].size - 1 ? env.rings[r].cap : env.rings[r].size - 1;
+      if (count > remaining) count = remaining;
+      if (count == 0) continue;
+      rings.push_back(r);
+      remaining -= count;
+      repeat (count) begin
+        hk_tb_job job;
+        job = killed_slot_job(128, 200);
+        env.submit(job, r);
+        jobs.push_back(job);
+      end
+    end
+
+    // validation takes the descriptors one at a time
+    limit = watch.now + KILL_JOB_LIMIT;
+    queued = 0;
+    while (queued < jobs.size() && watch.now < limit) begin
+      env.wait_cycles(1);
+      queued = 0;
+      foreach (jobs[n]) queued += int'(jobs[n].fetched);
+    end
+    foreach (jobs[n]) begin
+      hk_tb_log::check(jobs[n].fetched, $sformatf("%s: %s: not fetched", what, jobs[n].name()));
+    end
+    env.wait_cycles(POST_DELAY + 9 * jobs.size());
+
+    foreach (rings[i]) begin
+      env.apb.write(env.rings[rings[i]].reg_addr(RING_CTRL), 32'((env.rings[rings[i]].cap << 8) | 2
+                    ));
+    end
+    foreach (rings[i]) slots_released(watch, env.rings[rings[i]], what, 1'b0);
+    env.wait_jobs(jobs, KILL_JOB_LIMIT, what);
+    foreach (rings[i]) abort_reenable(env.rings[rings[i]], what);
+    killed += jobs.size();
+    round++;
+  end
+  hk_tb_log::note($sformatf(
+                  "%0d encode jobs killed in %0d rounds, %0d cycles after the payload read",
+                  killed,
+                  round,
+                  watch.now - watch.read_of(longint'(stuck.cfg.data_addr))
+                  ));
+
+  // The fetch is given the recovery time of the requirements.
+  cfg = env.decode_cfg(KILL_K, engines(), 3, 0, 0.5);
+  side = env.decode_job(cfg, env.esn0_for(cfg, 3.0));
+  env.submit(side, NUM_RINGS - 1);
+  limit = watch.now + RECOVERY_LIMIT;
+  while (!side.fetch_issued && watch.now < limit) env.wait_cycles(1);
+  in_time = side.fetch_issued;
+  batch = {side};
+  env.wait_jobs(batch, KILL_JOB_LIMIT, "ring 7's decode job");
+  hk_tb_log::note($sformatf(
+                  "%s: descriptor read %0d cycles after RING_TAIL was written",
+                  side.name(),
+                  longint'(watch.bench(watch.read_of(env.rings[NUM_RINGS - 1].base))) -
+                      longint'(side.post_cycle)
+                  ));
+  hk_tb_log::check(in_time, $sformatf(
+                   "%s: descriptor not read in %0d cycles after %0d killed encode jobs",
+                   side.name(),
+                   RECOVERY_LIMIT,
+                   killed
+                   ));
+  hk_tb_log::check(!stuck.done, "bench: ring 0's payload read timed out before ring 7's job ended");
+
+  // a lower limit applies to the outstanding read at once
+  env.apb.write(REG_DMA_TIMEOUT, DMA_TIMEOUT_DEFAULT);
+  limit = hk_tb_log::cycle;
+  batch = {stuck};
+  env.wait_jobs(batch, RECOVERY_LIMIT + 2000, "ring 0's job after the lowered limit");
+  worst = -1;
+  recovery_measure("payload read past a lowered time limit", limit, stuck, worst);
+endtask
+
+task hk_top_tests::enc_kill_slots();
+  hk_enc_watch watch;
+  env.power_up();
+  watch = new(env);
+  watch.start();
+  enc_kill_queued(watch);
+  enc_kill_fill(watch);
+  env.finish();
+endtask
+
+// One pass of the take sweep. The encoder holds two encode jobs, the first with its last label
+// held by the sink, so ring 1's next encode job is offered at the head of the queue while the
+// encoder is busy, and a further one waits behind it. The sink takes the last label, which
+// frees the encoder, and ring 1 is aborted the offset's cycles later, one run per offset. The two
+// jobs in the encoder are ring 0's, or with own_ring set ring 1's, so that an abort before the
+// last label empties the encoder. Ring 0's blocks must be whole with OK records, and ring 1's
+// jobs must end with one record each and give up their slots within 200 cycles. A killed job
+// sends no label, or the labels it presented and a closing beat.
+task hk_top_tests::take_pass(hk_enc_watch watch, bit own_ring, bit fast_bus, int first, int last,
+                             ref int port_delay, ref int release_lead, ref longint worst,
+                             output bit hung);
+  hk_tb_ring ring;
+  bit covered[int];
+  int total;
+  int runs;
+  int lead;
+
+  ring = env.rings[1];
+  total = last - first + 1;
+  runs = 0;
+  hung = 1'b0;
+  lead = TAKE_RELEASE_LEAD > 8 - first ? TAKE_RELEASE_LEAD : 8 - first;
+  if (fast_bus) begin
+    env.slave_cfg.latency_min  = 1;
+    env.slave_cfg.latency_max  = 1;
+    env.slave_cfg.ar_ready_pct = 100;
+    env.slave_cfg.aw_ready_pct = 100;
+    env.slave_cfg.w_ready_pct  = 100;
+    env.slave_cfg.r_valid_pct  = 100;
+    env.slave_cfg.b_valid_pct  = 100;
+  end
+
+  while (covered.size() < total && runs < TAKE_TRIES * total && !hung) begin
+    hk_tb_job sending;
+    hk_tb_job encoded;
+    hk_tb_job head;
+    hk_tb_job behind;
+    hk_tb_job batch[$];
+    hk_tb_job killed[$];
+    longint unsigned block_before;
+    longint unsigned end_target;
+    longint unsigned abort_target;
+    longint unsigned aborted_at;
+    longint unsigned taken;
+    longint unsigned released;
+    longint unsigned limit;
+    int offset;
+    int seen;
+    string what;
+
+    offset = first;
+    while (covered.exists(offset)) offset++;
+
+    sending = slot_job(128, TAKE_E);
+    encoded = slot_job(128, TAKE_E);
+    head = killed_slot_job(128, TAKE_E);
+    behind = killed_slot_job(128, TAKE_E);
+    env.sink.hold_at = sending.labels.size() - 1;
+    env.submit(sending, own_ring ? 1 : 0);
+    env.submit(encoded, own_ring ? 1 : 0);
+    batch = {sending, encoded};
+    limit = watch.now + KILL_JOB_LIMIT;
+    while (!(sending.fetched && encoded.fetched) && watch.now < limit) env.wait_cycles(1);
+    env.submit(head, 1);
+    env.submit(behind, 1);
+
+    // the last label waits, the second job has its payload and ring 1's jobs are queued
+    while (!(env.sink.holding && env.lbl_vif.tvalid && env.lbl_vif.tlast &&
+             watch.read_end.exists(longint'(encoded.cfg.data_addr)) && head.fetched &&
+             behind.fetched && hk_tb_log::cycle >= head.fetch_cycle + TAKE_QUEUE_LEAD &&
+             hk_tb_log::cycle >= behind.fetch_cycle + TAKE_QUEUE_LEAD) && watch.now < limit) begin
+      env.wait_cycles(1);
+    end
+    if (watch.now >= limit) begin
+      hk_tb_log::error($sformatf("run %0d: the last label or ring 1's jobs did not arrive", runs));
+      hung = 1'b1;
+      break;
+    end
+    if (watch.read_of(longint'(head.cfg.data_addr)) != 0) begin
+      hk_tb_log::note($sformatf("run %0d: %s read its payload before the release", runs, head.name(
+                      )));
+    end
+
+    // no record polling until the expectations are set
+    foreach (env.rings[r]) env.rings[r].hold_cq = 1'b1;
+    env.wait_cycles(8);
+    block_before = watch.block_end;
+    end_target = watch.now + longint'(lead);
+    abort_target = longint'(longint'(end_target) + offset);
+    fork
+      begin
+        @(negedge env.ctl.clk);
+        while (watch.now + longint'(release_lead) < end_target) @(negedge env.ctl.clk);
+        env.sink.holding = 1'b0;
+      end
+      abort_at_cycle(watch, ring, abort_target, port_delay);
+    join
+    limit = watch.now + 64;
+    while (watch.block_end == block_before && watch.now < limit) @(negedge env.ctl.clk);
+    released = 0;
+    foreach (watch.block_ends[n]) begin
+      if (released == 0 && watch.block_ends[n] > block_before) released = watch.block_ends[n];
+    end
+    if (released == 0) begin
+      hk_tb_log::error($sformatf("run %0d: the held last label was not taken", runs));
+      hung = 1'b1;
+      break;
+    end
+    aborted_at = watch.abort_at[ring.index];
+    seen = int'(longint'(aborted_at) - longint'(released));
+    port_delay += int'(longint'(aborted_at) - longint'(abort_target));
+    release_lead += int'(longint'(released) - longint'(end_target));
+    if (port_delay < 1) port_delay = 1;
+    if (release_lead < 1) release_lead = 1;
+    what = $sformatf("run %0d: abort %0d cycles after the last label", runs, seen);
+
+    // An abort before the last label is taken kills the job, whose block then gets a closing
+    // beat. After it the job may already have ended, and the specification does not give the
+    // cycle in which an encode job's status is recorded, so either record is taken.
+    killed = {head, behind};
+    if (own_ring) begin
+      encoded.expected = env.model.record(encoded.cfg, encoded.slot, ST_ABORTED);
+      killed.push_back(encoded);
+      if (seen < 0) begin
+        sending.expected = env.model.record(sending.cfg, sending.slot, ST_ABORTED);
+        killed.push_back(sending);
+      end else sending.alternatives = {ST_ABORTED};
+    end
+    slots_released(watch, ring, what);
+    foreach (env.rings[r]) env.rings[r].hold_cq = 1'b0;
+
+    batch = {sending, encoded, head, behind};
+    env.wait_jobs(batch, KILL_JOB_LIMIT, what);
+    if (!env.all_done(batch)) begin
+      hung = 1'b1;
+      break;
+    end
+    foreach (killed[n]) recovery_measure(what, watch.bench(aborted_at), killed[n], worst);
+    env.wait_cycles(TAKE_QUEUE_LEAD);
+    for (int n = 0; n < 2; n++) begin
+      hk_tb_job job;
+      job = n == 0 ? sending : encoded;
+      if (job.seen.status == ST_OK) begin
+        hk_tb_log::check(job.labels_done && !job.labels_closed, $sformatf(
+                         "%s: %s: OK block %s",
+                         what,
+                         job.name(),
+                         job.labels_done ? "closed by a tuser beat" : "not sent"
+                         ));
+      end else if (job.labels_done) begin
+        hk_tb_log::check(job.labels_closed, $sformatf(
+                         "%s: %s: killed block without a closing beat", what, job.name()));
+      end else if (env.sink.current.size() == 0) begin
+        // a killed block that presented no label sends nothing
+        foreach (env.sink.expected[k]) begin
+          if (env.sink.expected[k] == job) begin
+            env.sink.expected.delete(k);
+            job.expect_labels = 1'b0;
+            break;
+          end
+        end
+      end
+    end
+    taken = watch.read_of(longint'(head.cfg.data_addr));
+    hk_tb_log::note($sformatf(
+                    "%s: statuses %0d and %0d, labels %0d (closed %0d) and %0d (closed %0d)",
+                    what,
+                    sending.seen.status,
+                    encoded.seen.status,
+                    sending.labels_seen.size(),
+                    sending.labels_closed,
+                    encoded.labels_seen.size(),
+                    encoded.labels_closed
+                    ));
+    if (taken != 0) begin
+      hk_tb_log::note($sformatf(
+                      "%s: head job's payload read %0d cycles after the abort",
+                      what,
+                      longint'(taken) - longint'(aborted_at)
+                      ));
+    end
+    abort_reenable(ring, what);
+
+    if (seen >= first && seen <= last) covered[seen] = 1'b1;
+    runs++;
+  end
+
+  hk_tb_log::check(covered.size() == total, $sformatf(
+                   "aborts hit %0d of the %0d offsets in %0d runs", covered.size(), total, runs));
+endtask
+
+// A killed encode job at the head of the encoder queue against the encoder's take of it. The
+// default bus runs first, then one that answers in one cycle.
+task hk_top_tests::enc_kill_take();
+  hk_enc_watch watch;
+  int first;
+  int last;
+  int passes;
+  int port_delay;
+  int release_lead;
+  longint worst;
+  bit hung;
+
+  if (!$value$plusargs("TAKE_FIRST=%d", first)) first = TAKE_FIRST;
+  if (!$value$plusargs("TAKE_LAST=%d", last)) last = TAKE_LAST;
+  if (!$value$plusargs("TAKE_PASSES=%d", passes)) passes = 'b1111;
+  env.power_up();
+  watch = new(env);
+  watch.start();
+  env.setup_ring(0, 8, 8);
+  env.setup_ring(1, 8, 8);
+  env.sink.ready_pct = 100;
+  port_delay = 3;
+  release_lead = 2;
+  worst = -1;
+  hung = 1'b0;
+  for (int pass = 0; pass < 4 && !hung; pass++) begin
+    if (passes[pass]) begin
+      take_pass(watch, pass >= 2, pass % 2 == 1, first, last, port_delay, release_lead, worst, hung
+                );
+    end
+  end
+
+  // a second record of any job would arrive by now
+  env.wait_cycles(SLOT_RELEASE_LIMIT);
+  $display("RECOVERY enc_kill_take %0d", worst);
+  env.finish();
+endtask
