@@ -1229,6 +1229,25 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_enc_abort``
      - aborts while the modulator holds a label in mid-block and on the tlast
        beat
+   * - ``top_enc_kill_slots``
+     - three encode jobs of ring 1 queued behind ring 0's encode job, whose
+       payload read is answered after 3,000 cycles (DMA_TIMEOUT 4,000), and
+       ring 1 aborted: RING_STATUS.JOBS and ACTIVE read 0 200 cycles after the
+       abort, three ABORTED records and ABORT_DONE, the ring's configuration
+       writable again and ring 0's block as the model gives it. Then 63 encode
+       jobs of rings 1 to 6 killed in three abort rounds behind a payload read
+       that never answers, each round's rings at JOBS 0 200 cycles after
+       their abort, and a decode job of ring 7 fetched within 2,000 cycles and
+       decoded. A lowered DMA_TIMEOUT then ends ring 0's job with AXI_ERR
+   * - ``top_enc_kill_take``
+     - an encode job of ring 1 offered while the encoder holds two jobs, the
+       first with its last label held by the sink, and ring 1 aborted in
+       every cycle from 8 before to 12 after the sink takes that label, with
+       the two jobs from ring 0 and from ring 1: one record per job, ABORTED
+       for every killed job, JOBS 0 200 cycles after the abort, whole blocks
+       for ring 0 and a closing beat after every killed block that presented
+       a label. ``top_enc_kill_take_full`` in ``make regress`` sweeps from 30
+       before to 20 after, also with a bus that answers in one cycle
    * - ``top_db_encode``
      - double-binary encode jobs at ν = 2, 3 and 4, with and without TERM and
        SWAP, in QPSK, 8PSK and 16APSK, at K = 64, K = KMAX and drawn sizes
@@ -3858,3 +3877,20 @@ nothing beyond its README line.
      - No more.
    * - ``top_refill_window``
      - No more.
+   * - ``top_enc_kill_slots``
+     - Ring 1's three killed jobs read JOBS 3 and ACTIVE 1 202 cycles after
+       the abort and JOBS 0 only after 1,392 cycles, when ring 0's payload
+       read is answered, and a configuration write is refused meanwhile.
+       Ring 7's descriptor is read 7,265 cycles after it was posted, once
+       ring 0's payload read has timed out.
+   * - ``top_enc_kill_take``, ``top_enc_kill_take_full``
+     - The specification does not give the cycle in which an encode job's
+       status is recorded against the handshake of its tlast beat, so the
+       test takes OK or ABORTED for an abort in that cycle or later and
+       checks the closing beat against the recorded status. With the abort in
+       the cycle of the handshake the job ends ABORTED and no closing beat
+       follows, on both buses. The slot held for 237 cycles was seen with the
+       aborted ring's jobs in the encoder, the default bus and an abort 4
+       cycles after the tlast handshake (``+TAKE_PASSES=4 +TAKE_FIRST=-30
+       +TAKE_LAST=20``, seed 1). The sweep never made ``a_cpl_when_released``
+       fire.

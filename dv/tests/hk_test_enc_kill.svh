@@ -1,4 +1,4 @@
-// a killed job gives up its slot within this many cycles (Abort)
+// a killed job gives up its slot within this many cycles
 localparam int SLOT_RELEASE_LIMIT = 200;
 
 // a ring that keeps its slots is followed this long for the log
@@ -176,13 +176,14 @@ task hk_top_tests::slots_released(hk_enc_watch watch, hk_tb_ring ring, string wh
     elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
     if (value[14:8] == 0 && !value[3]) first_free = elapsed;
   end
-  hk_tb_log::note($sformatf(
-                  "%s: ring %0d JOBS 0 and ACTIVE 0 %0d cycles after the abort%s",
-                  what,
-                  ring.index,
-                  first_free,
-                  first_free < 0 ? " (not seen)" : ""
-                  ));
+  if (first_free < 0) hk_tb_log::note($sformatf("%s: ring %0d kept its slots", what, ring.index));
+  else
+    hk_tb_log::note($sformatf(
+                    "%s: ring %0d JOBS 0 and ACTIVE 0 %0d cycles after the abort",
+                    what,
+                    ring.index,
+                    first_free
+                    ));
 endtask
 
 // Ring 0's encode job waits in the encoder for a payload read that the slave answers inside the

@@ -120,7 +120,6 @@ eqy, Python 3 with NumPy, gcc, ccache, Icarus Verilog and the OpenROAD flow for 
 
 A test that fails and is listed in `dv/known_failures.tsv` prints KNOWN FAIL
 and does not fail the run. Every such test is also listed under Known issues.
-The list is empty on this tree.
 
 ## Measured results
 
@@ -245,3 +244,5 @@ issues in detail).
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
+| `top_enc_kill_slots` | fails: encode jobs killed while queued behind a busy encoder keep their job slots, and RING_STATUS.JOBS and ACTIVE, until the encoder reaches them, past the 200 cycles of the specification, and 63 such jobs stop another ring from fetching |
+| `top_enc_kill_take`, `top_enc_kill_take_full` | fail: an encode job aborted in the cycle in which its tlast beat is taken ends ABORTED without a closing beat, and in the full sweep a killed job held its slot for 237 cycles |
