@@ -27,6 +27,7 @@ TOP_DIRECTED += abort_burst_window abort_retx_window expiry_burst_window
 TOP_DIRECTED += abort_dup_window abort_post_window
 TOP_DIRECTED += kill_ctx_read
 TOP_DIRECTED += abort_crc_pass
+TOP_DIRECTED += enc_kill_slots enc_kill_take
 TOP_DIRECTED += global_regs idle inject
 TOP_DIRECTED += db_encode db_invalid
 TOP_DIRECTED += enc_kill_read ecc_corr_kill
@@ -109,6 +110,11 @@ TOP_ARGS_ecc_corr_kill := +SB_FIRST=18 +SB_LAST=30 +EXT_FIRST=366 +EXT_LAST=380
 TOP_KILL_READ_FULL := enc_kill_read ecc_corr_kill
 REGRESS_TESTS += $(addsuffix _full,$(addprefix top_,$(TOP_KILL_READ_FULL)))
 $(foreach test,$(TOP_KILL_READ_FULL),$(eval $(call top_test,top_$(test)_full,$(TOP_SIM),$(test),1)))
+# The take sweep runs in CI with the default bus only and aborts from 8 cycles before to 12
+# after the last label, and make regress also runs the fast bus and 30 before to 20 after.
+TOP_ARGS_enc_kill_take := +TAKE_PASSES=5 +TAKE_FIRST=-8 +TAKE_LAST=12
+REGRESS_TESTS += top_enc_kill_take_full
+$(eval $(call top_test,top_enc_kill_take_full,$(TOP_SIM),enc_kill_take,1))
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test) $(TOP_ARGS_$(test)),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))

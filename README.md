@@ -248,3 +248,5 @@ issues in detail).
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
 | `top_enc_kill_read` | fails, because the record of an encode job killed with a payload read open is written about 10 cycles after the kill, before the read has ended, and its job slot is freed with it |
 | `top_ecc_corr_kill` | fails, because a corrected word that is read a few cycles before the kill is counted in ECC_SB_CORR or ECC_EXT_CORR but not in the record's ECC_CORR |
+| `top_enc_kill_slots` | fails: encode jobs killed while queued behind a busy encoder keep their job slots, and RING_STATUS.JOBS and ACTIVE, until the encoder reaches them, past the 200 cycles of the specification, and 63 such jobs stop another ring from fetching |
+| `top_enc_kill_take`, `top_enc_kill_take_full` | fail: an encode job aborted in the cycle in which its tlast beat is taken ends ABORTED without a closing beat, and in the full sweep a killed job held its slot for 237 cycles |
