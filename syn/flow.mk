@@ -117,10 +117,11 @@ pnr-report:
 
 # The whole block at the layout build, from the hierarchical synthesis of make gate, placed but
 # not routed, and timed with placement parasitics, so that the paths between units are timed
-# whole. Global placement is neither timing- nor routability-driven, to bound its run time.
+# whole. Global placement is neither timing- nor routability-driven, to bound its run time. The
+# floorplan skips its setup repair, which spent its time on the reset net before that is buffered.
 PNR_BLOCK_VARIANT = $(PNR_VARIANT)_hier
 PNR_BLOCK_FLAGS = SYNTH_HIERARCHICAL=1 FLOW_VARIANT=$(PNR_BLOCK_VARIANT) GPL_TIMING_DRIVEN=0 \
-  GPL_ROUTABILITY_DRIVEN=0
+  GPL_ROUTABILITY_DRIVEN=0 REMOVE_ABC_BUFFERS=1
 
 .PHONY: pnr-block
 pnr-block:
