@@ -1,7 +1,8 @@
 interface hk_post_if;
   import hk_pkg::*;
 
-  // a decode job was posted
+  // A decode job was posted. The notice holds until taken, except that it ends when the
+  // job's kill rises.
   logic    valid;
   logic    ready;
   handle_t handle;

@@ -6,6 +6,7 @@ module hk_job_issue
     input  logic                     rst_n,
     input  logic     [JOB_SLOTS-1:0] posted,
     input  logic     [JOB_SLOTS-1:0] queued,
+    input  logic     [JOB_SLOTS-1:0] kill,
     // validated jobs
     input  logic                     final_valid,
     input  handle_t                  final_handle,
@@ -30,87 +31,63 @@ module hk_job_issue
 );
 
   typedef struct packed {
-    handle_t handle;
-    proc_t   proc;
-    logic    new_data;
+    proc_t proc;
+    logic  new_data;
   } notice_t;
 
-  localparam int COUNT_W = $clog2(JOB_SLOTS + 1);
+  notice_t notice_q[JOB_SLOTS];
+  notice_t notice;
 
-  logic                  enc_head_valid;
-  handle_t               enc_head;
-  logic                  enc_pop;
-  logic                  enc_presenting_q;
-  logic                  notice_head_valid;
-  notice_t               notice_head;
-  notice_t               notice_push;
-  logic                  notice_pop;
-  logic                  notice_presenting_q;
-  logic                  unused_enc_ready;
-  logic                  unused_notice_ready;
-  logic    [COUNT_W-1:0] unused_enc_count;
-  logic    [COUNT_W-1:0] unused_notice_count;
-
-  // a slot is queued at most once, so neither queue can overflow
-  hk_fifo #(
-      .WIDTH(HANDLE_W),
-      .DEPTH(JOB_SLOTS)
-  ) u_enc_fifo (
+  // A killed job leaves either list wherever it stands, so it never waits for a busy unit to
+  // take the job ahead of it. An offer of a killed job ends in the first cycle of the kill.
+  hk_job_list #(
+      .SLOTS(JOB_SLOTS)
+  ) u_enc_list (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(final_valid && final_outcome == OUTCOME_QUEUE),
-      .in_ready(unused_enc_ready),
-      .in_data(final_handle),
-      .out_valid(enc_head_valid),
-      .out_ready(enc_pop),
-      .out_data(enc_head),
-      .count(unused_enc_count)
+      .live(queued),
+      .kill(kill),
+      .push_valid(final_valid && final_outcome == OUTCOME_QUEUE),
+      .push_handle(final_handle),
+      .head_valid(job_valid),
+      .head_ready(job_ready),
+      .head_handle(job_handle),
+      .leave_valid(enc_pop_valid),
+      .leave_handle(enc_pop_handle)
   );
 
-  // a killed job is skipped unless it was already offered
-  assign job_valid = enc_head_valid && (queued[enc_head] || enc_presenting_q);
-  assign job_handle = enc_head;
   assign dispatch_valid = job_valid && job_ready;
-  assign enc_pop = dispatch_valid || (enc_head_valid && !job_valid);
-  assign enc_pop_valid = enc_pop;
-  assign enc_pop_handle = enc_head;
 
+  // A notice of a job that bound before the soft buffer took it stays offered, and one that
+  // bound before it was offered is dropped.
+  hk_job_list #(
+      .SLOTS(JOB_SLOTS)
+  ) u_post_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(posted),
+      .kill(kill),
+      .push_valid(final_valid && final_outcome == OUTCOME_POST),
+      .push_handle(final_handle),
+      .head_valid(post_valid),
+      .head_ready(post_ready),
+      .head_handle(post_handle),
+      .leave_valid(post_pop_valid),
+      .leave_handle(post_pop_handle)
+  );
+
+  // notice fields by slot, since a slot is listed at most once
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enc_presenting_q <= 1'b0;
-      notice_presenting_q <= 1'b0;
-    end else begin
-      enc_presenting_q <= job_valid && !job_ready;
-      notice_presenting_q <= post_valid && !post_ready;
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      if (final_valid && final_outcome == OUTCOME_POST && final_handle == HANDLE_W'(h)) begin
+        notice_q[h].proc <= final_proc;
+        notice_q[h].new_data <= final_new_data;
+      end
     end
   end
 
-  assign notice_push.handle = final_handle;
-  assign notice_push.proc = final_proc;
-  assign notice_push.new_data = final_new_data;
-
-  hk_fifo #(
-      .WIDTH($bits(notice_t)),
-      .DEPTH(JOB_SLOTS)
-  ) u_notice_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(final_valid && final_outcome == OUTCOME_POST),
-      .in_ready(unused_notice_ready),
-      .in_data(notice_push),
-      .out_valid(notice_head_valid),
-      .out_ready(notice_pop),
-      .out_data(notice_head),
-      .count(unused_notice_count)
-  );
-
-  // a notice of a job that is no longer posted is dropped
-  assign post_valid = notice_head_valid && (posted[notice_head.handle] || notice_presenting_q);
-  assign post_handle = notice_head.handle;
-  assign post_proc = notice_head.proc;
-  assign post_new_data = notice_head.new_data;
-  assign notice_pop = (post_valid && post_ready) || (notice_head_valid && !post_valid);
-  assign post_pop_valid = notice_pop;
-  assign post_pop_handle = notice_head.handle;
+  assign notice = notice_q[post_handle];
+  assign post_proc = notice.proc;
+  assign post_new_data = notice.new_data;
 
 endmodule

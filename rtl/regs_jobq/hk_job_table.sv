@@ -176,7 +176,8 @@ module hk_job_table
     end
   end
 
-  // slot state
+  // A take needs the posted or queued phase or a holder in its own cycle, and a completable job
+  // has neither, so it can never be taken again while its record is written.
   always_comb begin
     for (int h = 0; h < SLOTS; h++) begin
       held[h] = hold_q[h] != '0;
@@ -249,7 +250,7 @@ module hk_job_table
           phase_q[h] <= PHASE_NONE;
         end
 
-        // stale queue entries hold the handle until they leave
+        // hand-over list members hold the handle until they leave
         if (final_hit[h] && final_outcome == OUTCOME_QUEUE) begin
           enc_queued_q[h] <= 1'b1;
         end else if (enc_pop_hit[h]) begin

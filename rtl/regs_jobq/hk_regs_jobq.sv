@@ -503,6 +503,7 @@ module hk_regs_jobq
       .rst_n(rst_n),
       .posted(posted),
       .queued(queued),
+      .kill(killed),
       .final_valid(final_valid),
       .final_handle(final_handle),
       .final_outcome(final_outcome),

@@ -9,6 +9,7 @@ rtl/regs_jobq/hk_tag_cam.sv
 rtl/regs_jobq/hk_job_table.sv
 rtl/regs_jobq/hk_job_end.sv
 rtl/regs_jobq/hk_job_sweep.sv
+rtl/regs_jobq/hk_job_list.sv
 rtl/regs_jobq/hk_job_issue.sv
 rtl/regs_jobq/hk_ctx_port.sv
 rtl/regs_jobq/hk_cpl_writer.sv
