@@ -96,7 +96,8 @@ module hk_regs_jobq_chk
     input logic      [    JOBS_W-1:0] ring_jobs      [NUM_RINGS],
     input logic      [    JOBS_W-1:0] ring_reserved  [NUM_RINGS],
     input logic      [ NUM_RINGS-1:0] ring_settled,
-    input logic      [ JOB_SLOTS-1:0] reserved
+    input logic      [ JOB_SLOTS-1:0] reserved,
+    input logic      [ JOB_SLOTS-1:0] completable
 );
 
   // a posted job expires 1 to 64 cycles after its limit, and a new limit reaches every posted
@@ -273,6 +274,15 @@ module hk_regs_jobq_chk
     a_evt_for_live_job :
     assert property (@(posedge clk) disable iff (!rst_n) evt_valid[u] |-> busy[evt_handle[u]]);
 
+    a_take_has_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evt_valid[u] && evt_kind[u] == EVT_TAKE
+        |-> phase[evt_handle[u]] != PHASE_NONE || hold[evt_handle[u]] != '0);
+
+    a_no_unit_take_at_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req_valid && evt_valid[u] |-> !(evt_kind[u] == EVT_TAKE && evt_handle[u] == wr_req_handle));
+
     a_released_only_when_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         evt_valid[u] && evt_kind[u] == EVT_RELEASED |-> shadow_hold[evt_handle[u]][u]);
@@ -426,22 +436,47 @@ module hk_regs_jobq_chk
   a_check_words_held :
   assert property (@(posedge clk) disable iff (!rst_n) check_parsed |-> !check_capture && !check_pop);
 
-  // hand-over streams
+  // hand-over streams, whose offers hold until taken unless the job is killed
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
+      job_valid && !job_ready |=> (job_valid && $stable(
       job_handle
-  ));
+  )) || killed[$past(
+      job_handle
+  )]);
 
   a_post_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      post_valid && !post_ready |=> post_valid && $stable(
+      post_valid && !post_ready |=> (post_valid && $stable(
       post_handle
   ) && $stable(
       post_proc
   ) && $stable(
       post_new_data
-  ));
+  )) || killed[$past(
+      post_handle
+  )]);
+
+  a_job_offer_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> phase[job_handle] == PHASE_QUEUED && !killed[job_handle]);
+
+  a_post_offer_live :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid |-> !killed[post_handle]);
+
+  // Every take finds the job posted, queued or held, which a job whose record may be written
+  // never is, so no unit takes a job in or after the cycle in which its record is picked.
+  a_bind_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_valid |-> phase[bind_handle] == PHASE_POSTED);
+
+  a_job_offer_not_completable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !completable[job_handle]);
+
+  a_no_take_at_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid |-> !(job_valid && job_handle == wr_req_handle)
+      && !(bind_valid && bind_handle == wr_req_handle));
 
   // a process image is released only after a record ended
   a_release_after_record :
@@ -704,5 +739,6 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .ring_jobs(ring_jobs),
     .ring_reserved(ring_reserved),
     .ring_settled(ring_settled),
-    .reserved(u_job_table.reserved)
+    .reserved(u_job_table.reserved),
+    .completable(completable)
 );

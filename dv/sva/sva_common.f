@@ -5,3 +5,4 @@ dv/sva/hk_skid_chk.sv
 dv/sva/hk_secded_chk.sv
 dv/sva/hk_desc_qpp_chk.sv
 dv/sva/hk_job_end_chk.sv
+dv/sva/hk_job_list_chk.sv

@@ -1941,6 +1941,211 @@ task automatic test_ecc_arm();
   check(ecc_writes == count_before, "request without a full ECC_INJECT write");
 endtask
 
+// ------------------------------------------------------------------
+// killed jobs leave the hand-over queues while the encoder and the soft buffer are busy
+
+// until the job is offered to the encoder, or its notice to the soft buffer
+task automatic wait_offered(hk_jobq_tb_job job, bit notice, int limit);
+  longint start;
+  bit seen;
+  start = cycle;
+  seen  = 1'b0;
+  while (!seen && cycle - start < limit) begin
+    @(negedge clk);
+    if (job.handle >= 0) begin
+      seen = notice ? post_if.valid && int'(post_if.handle) == job.handle
+          : job_if.valid && int'(job_if.handle) == job.handle;
+    end
+  end
+  check(seen, $sformatf("job %0d was never offered", job.id));
+endtask
+
+// until every job is fetched and validated, or the limit has passed
+task automatic wait_validated(hk_jobq_tb_job jobs[$], int limit);
+  longint start;
+  bit all;
+  start = cycle;
+  forever begin
+    all = 1'b1;
+    foreach (jobs[i]) begin
+      if (!jobs[i].fetched || final_cycle_of[jobs[i].handle] < jobs[i].fetched_at) all = 1'b0;
+    end
+    if (all || cycle - start > limit) break;
+    @(posedge clk);
+  end
+  check(all, "jobs not validated in time");
+endtask
+
+// RING_STATUS.JOBS of the ring after its abort write
+task automatic wait_ring_empty(int ring, int limit, output longint took);
+  logic [31:0] status;
+  forever begin
+    apb_read(ring_reg(ring, RING_STATUS), status);
+    took = cycle - abort_at[ring];
+    if (status[14:8] == '0 || took > limit + 2000) break;
+  end
+  check(status[14:8] == '0 && took <= limit, $sformatf(
+        "ring %0d holds %0d jobs %0d cycles after its abort", ring, status[14:8], took));
+endtask
+
+task automatic test_kill_release();
+  hk_jobq_tb_job held;
+  hk_jobq_tb_job waiting;
+  hk_jobq_tb_job notice;
+  hk_jobq_tb_job late;
+  hk_jobq_tb_job killed[$];
+  longint took;
+  fresh_start();
+  apb_write(REG_POST_TIMEOUT, 0);
+  rd_ready_pct = 100;
+  for (int r = 0; r < NUM_RINGS; r++) setup_ring(r, 8, 16, 4);
+
+  // the encoder holds one job of ring 0 and takes nothing more, and the next one waits offered
+  job_ready_pct = 100;
+  post_ready_pct = 0;
+  held = make_job(0, 1'b0, 'h800, 0);
+  held.hold_stage = ENC_STAGE;
+  submit(held);
+  while (!held.dispatched) @(posedge clk);
+  job_ready_pct = 0;
+  waiting = make_job(0, 1'b0, 'h801, 1);
+  submit(waiting);
+  wait_offered(waiting, 1'b0, 2000);
+
+  // encode jobs of ring 1 queued behind the offered one
+  for (int i = 0; i < 3; i++) begin
+    hk_jobq_tb_job job;
+    job = make_job(1, 1'b0, 'h810 + i, 10 + i);
+    killed.push_back(job);
+    submit(job);
+  end
+  wait_validated(killed, 2000);
+  wait_cycles(50);
+  abort_ring(1);
+  wait_ring_empty(1, RELEASE_LIMIT, took);
+  $display("ring 1 of queued encode jobs empty %0d cycles after its abort", took);
+  foreach (killed[i]) check(killed[i].completed, "record of a queued encode job");
+  check(!waiting.dispatched && !waiting.completed, "offered encode job of ring 0 left");
+  reenable_after_abort(1);
+
+  // decode jobs of ring 1 posted behind a notice that the soft buffer does not take
+  notice = make_job(0, 1'b1, 'h820, 20);
+  notice.burst = 1'b0;
+  submit(notice);
+  wait_offered(notice, 1'b1, 2000);
+  killed.delete();
+  for (int i = 0; i < 3; i++) begin
+    hk_jobq_tb_job job;
+    job = make_job(1, 1'b1, 'h830 + i, 30 + i);
+    job.burst = 1'b0;
+    killed.push_back(job);
+    submit(job);
+  end
+  wait_validated(killed, 2000);
+  wait_cycles(50);
+  abort_ring(1);
+  wait_ring_empty(1, RELEASE_LIMIT, took);
+  $display("ring 1 of posted decode jobs empty %0d cycles after its abort", took);
+  foreach (killed[i]) check(killed[i].completed, "record of a posted decode job");
+  reenable_after_abort(1);
+
+  // Rings 1 to 6 fetch four encode jobs each and are aborted, three times over, which is more
+  // killed jobs than there are slots. Ring 7 must still fetch.
+  for (int round = 0; round < 3; round++) begin
+    killed.delete();
+    for (int r = 1; r <= 6; r++) begin
+      for (int i = 0; i < 4; i++) begin
+        hk_jobq_tb_job job;
+        job = make_job(r, 1'b0, 'h900 + 32 * round + 4 * r + i, 0);
+        killed.push_back(job);
+        submit(job);
+      end
+    end
+    wait_validated(killed, 3000);
+    for (int r = 1; r <= 6; r++) abort_ring(r);
+    // the records of all six rings are written one at a time
+    for (int r = 1; r <= 6; r++) wait_ring_empty(r, abort_limit, took);
+    $display("round %0d: rings 1 to 6 empty %0d cycles after the abort of ring 6", round, took);
+    for (int r = 1; r <= 6; r++) wait_abort_done(r, abort_limit, took);
+    for (int r = 1; r <= 6; r++) begin
+      apb_write(ring_reg(r, RING_STATUS), 32'h1);
+      apb_write(ring_reg(r, RING_IRQ_STATUS), 32'h7);
+      apb_write(ring_reg(r, RING_CTRL), 32'h401);
+    end
+  end
+  late = make_job(7, 1'b1, 'hA00, 40);
+  submit(late);
+  begin
+    longint start;
+    start = cycle;
+    while (!late.fetched && cycle - start < 2000) @(posedge clk);
+  end
+  check(late.fetched, "ring 7 fetches nothing while the killed jobs wait");
+  $display("ring 7 fetched %0d cycles after its descriptor was written",
+           late.fetched_at - late.written_at);
+
+  // the units take up their work again
+  job_ready_pct = 60;
+  notice.burst = 1'b1;
+  post_ready_pct = 60;
+  held.hold_stage = -1;
+  wait_all_completed(40000);
+  check(waiting.completed && waiting.record_status == ST_OK, "offered encode job of ring 0");
+  check(notice.completed, "posted decode job of ring 0");
+  check_idle();
+  check_stats();
+endtask
+
+// the encoder becomes ready in cycle at
+task automatic encoder_ready_in_cycle(longint at);
+  until_cycle(at - 1);
+  @(negedge clk);
+  job_ready_pct = 100;
+endtask
+
+// An encode job offered to a busy encoder is aborted, and the encoder becomes ready 0 to 15
+// cycles after the abort write, across the cycles in which its record is picked and requested.
+// A take before the kill reaches the offer is allowed, and the bench fails any later one.
+task automatic test_kill_take();
+  hk_jobq_tb_job jobs[$];
+  int withdrawn;
+  withdrawn = 0;
+  fresh_start();
+  apb_write(REG_POST_TIMEOUT, 0);
+  rd_ready_pct = 100;
+  wr_req_ready_pct = 100;
+  wr_data_ready_pct = 100;
+  setup_ring(1, 8, 16, 4);
+  for (int offset = 0; offset < 16; offset++) begin
+    hk_jobq_tb_job job;
+    logic [31:0] ctrl;
+    longint at;
+    job_ready_pct = 0;
+    job = make_job(1, 1'b0, 'hB00 + offset, 0);
+    jobs.push_back(job);
+    submit(job);
+    wait_offered(job, 1'b0, 2000);
+    apb_read(ring_reg(1, RING_CTRL), ctrl);
+    apb.claim();
+    at = cycle + 10;
+    fork
+      abort_in_cycle(1, ctrl, at);
+      encoder_ready_in_cycle(at + offset);
+    join
+    wait_completed(job, 2000);
+    check(job.record_status == ST_ABORTED, $sformatf(
+          "encoder ready %0d cycles after the abort: status %0d", offset, job.record_status));
+    if (!job.dispatched) withdrawn++;
+    reenable_after_abort(1);
+  end
+  $display("%0d of 16 aborted offers withdrawn before the encoder was ready", withdrawn);
+  check(withdrawn > 0, "every aborted offer was taken");
+  job_ready_pct = 60;
+  wait_all_completed(20000);
+  check_idle();
+  check_stats();
+endtask
+
 // each test runs in its own process, which keeps the generated code of one process small
 string test_names[$] = '{
     "smoke",
@@ -1961,7 +2166,9 @@ string test_names[$] = '{
     "reset",
     "counters",
     "idle",
-    "ecc_arm"
+    "ecc_arm",
+    "kill_release",
+    "kill_take"
 };
 bit test_start;
 bit test_done;
@@ -2114,6 +2321,22 @@ initial begin
   wait (test_start);
   if (test_name == "ecc_arm") begin
     test_ecc_arm();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_start);
+  if (test_name == "kill_release") begin
+    test_kill_release();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_start);
+  if (test_name == "kill_take") begin
+    test_kill_take();
     test_done = 1'b1;
   end
 end

@@ -1069,12 +1069,16 @@ module hk_regs_jobq_tb;
       int h;
       h   = int'(job_if.handle);
       job = job_of_handle[h];
-      // a job killed while it was offered may reach the encoder after its record
-      if (job == null && kill_if.kill[h] && last_job_of_handle[h] != null) begin
-        job = last_job_of_handle[h];
-        take_over(h, UNIT_ENC, job);
-        um_killed[h] = 1'b1;
-        um_killed_at[h] = cycle;
+      // the offer of a killed job ends with its kill, so the encoder never gets it
+      if (kill_if.kill[h]) begin
+        fail($sformatf("encoder got killed handle %0d", h));
+        if (job == null) job = last_job_of_handle[h];
+        if (job != null) begin
+          job.dispatched = 1'b1;
+          take_over(h, UNIT_ENC, job);
+          um_killed[h] = 1'b1;
+          um_killed_at[h] = cycle;
+        end
       end else if (job == null || job.decode || job.code != 0) begin
         fail($sformatf("encoder got handle %0d that is no valid encode job", h));
       end else begin
@@ -1082,10 +1086,6 @@ module hk_regs_jobq_tb;
         last_dispatch_seq = job.fetch_seq;
         job.dispatched = 1'b1;
         take_over(h, UNIT_ENC, job);
-        if (kill_if.kill[h]) begin
-          um_killed[h] = 1'b1;
-          um_killed_at[h] = cycle;
-        end
       end
     end
     // posting notices
@@ -1094,7 +1094,9 @@ module hk_regs_jobq_tb;
       int h;
       h   = int'(post_if.handle);
       job = job_of_handle[h];
-      if (job == null || !job.decode || job.code != 0) begin
+      if (kill_if.kill[h]) begin
+        fail($sformatf("posting notice taken for killed handle %0d", h));
+      end else if (job == null || !job.decode || job.code != 0) begin
         fail($sformatf("posting notice for handle %0d that is no posted decode job", h));
       end else begin
         check(!job.notice_seen, $sformatf("second notice for job %0d", job.id));

@@ -3,7 +3,7 @@ JOBQ_LISTS := rtl/pkg/pkg.f rtl/if/if.f rtl/common/common.f rtl/regs_jobq/regs_j
 JOBQ_SOURCES := dv/sva/hk_regs_jobq_chk.sv $(JOBQ_TB)/hk_jobq_tb_apb_if.sv $(JOBQ_TB)/hk_jobq_tb_pkg.sv \
   $(JOBQ_TB)/hk_regs_jobq_tb.sv
 JOBQ_DIRECTED := regs invalid dup_proc cap expiry abort abort_end crc_abort cq_full cpl_err irq_phase \
-  set_clear review_fill counters reset idle ecc_arm
+  set_clear review_fill counters reset idle ecc_arm kill_release kill_take
 JOBQ_SEEDS ?= 1 2 3 4 5
 JOBQ_SIM := $(BUILD_DIR)/jobq/obj/sim
 
