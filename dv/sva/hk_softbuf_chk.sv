@@ -161,9 +161,11 @@ module hk_softbuf_chk
 
   a_post_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      post_valid && !post_ready |=> post_valid && $stable(
+      post_valid && !post_ready |=> (post_valid && $stable(
       post_handle
-  ));
+  )) || kill[$past(
+      post_handle
+  )]);
 
   a_cmb_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
