@@ -75,10 +75,11 @@ module hk_job_list #(
   assign leave_valid = pop || unlink;
   assign leave_handle = pop ? head_q : pick_q;
 
-  // Members picked for the next cycle. The head is left out while it is offered, and the
-  // member unlinked in this cycle is left out too.
+  // Next member to unlink. The head is left out while it is offered, and the pick of this cycle
+  // is left out and kept while its unlink waits, so that the unit's ready reaches only the
+  // select of the pick register.
   always_comb begin
-    stale = listed_q & ~live & ~decode(unlink, pick_q) & ~decode(head_valid, head_q);
+    stale = listed_q & ~live & ~decode(pick_valid_q, pick_q) & ~decode(head_valid, head_q);
     stale_pick = lowest(stale);
     stale_handle = '0;
     for (int h = 0; h < SLOTS; h++) begin
@@ -97,8 +98,10 @@ module hk_job_list #(
     end else begin
       listed_q <= (listed_q & ~decode(leave_valid, leave_handle)) | decode(push_valid, push_handle);
       presenting_q <= head_valid && !head_ready;
-      pick_valid_q <= stale != '0;
-      pick_q <= stale_handle;
+      if (!pick_valid_q || unlink) begin
+        pick_valid_q <= stale != '0;
+        pick_q <= stale_handle;
+      end
 
       // ends of the list
       if (push_valid) begin
