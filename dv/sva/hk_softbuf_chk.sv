@@ -44,6 +44,12 @@ module hk_softbuf_chk
     input logic                     inject_double,
     input logic                     inject_armed,
 
+    // ecc findings of the datapath
+    input logic              cmb_corr,
+    input logic [SLOT_W-1:0] cmb_ecc_slot,
+    input logic              ld_corr,
+    input logic [SLOT_W-1:0] ld_ecc_slot,
+
     // internal state
     input slot_state_e [   SLOTS-1:0]                    slot_state_q,
     input proc_t       [   SLOTS-1:0]                    slot_proc_q,
@@ -267,10 +273,49 @@ module hk_softbuf_chk
       bind_ack_handle
   ));
 
-  // no event for a killed job but its release
+  // no event for a killed job but its corrected words and its release
   a_evt_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_valid && kill_seen[evt.handle] |-> evt.kind == EVT_RELEASED);
+      evt_valid && kill_seen[evt.handle] |-> evt.kind inside {EVT_RELEASED, EVT_ECC_CORR});
+
+  // Corrected words found in each slot and not yet reported for its job. Every one is reported
+  // while the job is held, and before the slot closes.
+  logic [SLOTS-1:0][15:0] corr_owed_q;
+
+  function automatic logic corr_event_for(input int s);
+    return evt_valid && evt.kind == EVT_ECC_CORR && evt.handle == slot_handle_q[s]
+        && slot_state_q[s] inside {SLOT_BOUND, SLOT_CLOSE};
+  endfunction
+
+  function automatic logic corr_owner_owed();
+    for (int s = 0; s < SLOTS; s++) begin
+      if (corr_event_for(s) && corr_owed_q[s] != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [15:0] owed;
+      owed = corr_owed_q[s];
+      if (cmb_corr && cmb_ecc_slot == SLOT_W'(s)) owed += 1;
+      if (ld_corr && ld_ecc_slot == SLOT_W'(s)) owed += 1;
+      if (corr_event_for(s)) owed -= 1;
+      corr_owed_q[s] <= rst_n ? owed : '0;
+    end
+  end
+
+  a_cmb_corr_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmb_corr |-> slot_state_q[cmb_ecc_slot] inside {SLOT_BOUND, SLOT_CLOSE});
+
+  a_ld_corr_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_corr |-> slot_state_q[ld_ecc_slot] inside {SLOT_BOUND, SLOT_CLOSE});
+
+  a_corr_event_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && evt.kind == EVT_ECC_CORR |-> corr_owner_owed() && held[evt.handle]);
 
   // a refill takes its job in the cycle of the order, and a prefetch is ordered only for a job
   // whose kill is low in that cycle
@@ -432,6 +477,15 @@ module hk_softbuf_chk
     ) == ($past(
         slot_killed_q[s]
     ) ? EVT_RELEASED : EVT_PASS));
+
+    a_close_reported :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        slot_state_q[s]
+    ) == SLOT_CLOSE && slot_state_q[s] != SLOT_CLOSE && $past(
+        rst_n
+    ) |-> $past(
+        corr_owed_q[s]
+    ) == '0);
 
     a_image_resident :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -747,6 +801,10 @@ bind hk_softbuf hk_softbuf_chk #(
     .inject_arm(inject_arm),
     .inject_double(csr.ecc_inject_double),
     .inject_armed(csr.sb_ecc_armed),
+    .cmb_corr(cmb_corr),
+    .cmb_ecc_slot(cmb_ecc_slot),
+    .ld_corr(ld_corr),
+    .ld_ecc_slot(ld_ecc_slot),
     .slot_state_q(u_ctrl.slot_state_q),
     .slot_proc_q(u_ctrl.slot_proc_q),
     .slot_handle_q(u_ctrl.slot_handle_q),

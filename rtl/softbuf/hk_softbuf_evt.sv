@@ -67,13 +67,14 @@ module hk_softbuf_evt
   logic [CORR_COUNT_W-1:0] corr_owed_q;
   logic [CORR_COUNT_W-1:0] uncorr_owed_q;
 
-  // a slot closes once its accesses have drained, after its corrected-word events
+  // A slot closes once its accesses have drained and its corrected words have been reported,
+  // also when its job was killed, because the job's record counts them.
   always_comb begin
     close_any  = 1'b0;
     close_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      close_ready[s] = is_close[s] && !slot_busy[s]
-          && (slot_killed_q[s] || (!slot_kill[s] && slot_corr_q[s] == '0));
+      close_ready[s] = is_close[s] && !slot_busy[s] && slot_corr_q[s] == '0
+          && (slot_killed_q[s] || !slot_kill[s]);
       if (close_ready[s]) begin
         close_any  = 1'b1;
         close_slot = slot_t'(s);
@@ -81,14 +82,13 @@ module hk_softbuf_evt
     end
   end
 
-  // error and corrected-word events of bound jobs
+  // error events of bound jobs, corrected-word events of every job that holds a slot
   always_comb begin
     err_slot  = '0;
     corr_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      err_ready[s] = is_bound[s] && slot_err_q[s] && !slot_kill[s];
-      corr_ready[s] = (is_bound[s] || is_close[s]) && !slot_killed_q[s] && slot_corr_q[s] != '0
-          && !slot_kill[s];
+      err_ready[s]  = is_bound[s] && slot_err_q[s] && !slot_kill[s];
+      corr_ready[s] = (is_bound[s] || is_close[s]) && slot_corr_q[s] != '0;
       if (err_ready[s]) err_slot = slot_t'(s);
       if (corr_ready[s]) corr_slot = slot_t'(s);
     end

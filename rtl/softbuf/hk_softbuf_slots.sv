@@ -242,7 +242,7 @@ module hk_softbuf_slots
 
         corr_add = CORR_COUNT_W'(cmb_corr && cmb_ecc_slot == slot_t'(s))
             + CORR_COUNT_W'(ld_corr && ld_ecc_slot == slot_t'(s));
-        if (!(is_bound[s] || is_close[s]) || slot_kill_q[s] || slot_killed_q[s]) begin
+        if (!(is_bound[s] || is_close[s])) begin
           slot_corr_q[s] <= '0;
         end else begin
           slot_corr_q[s] <= slot_corr_q[s] + corr_add - CORR_COUNT_W'(op_corr && corr_slot == slot_t'(s));

@@ -1173,6 +1173,83 @@ module hk_sb_tb;
     close_job(2, retx_slot);
   endtask
 
+  // A read finds a planted single-bit error, and its job is killed k cycles after the read was
+  // taken, by a combine read or by a load read. The corrected word must be counted for the job
+  // before its release, whenever the kill comes.
+  task automatic test_kill_corr();
+    int handle;
+    handle = 20;
+    for (int by_load = 0; by_load < 2; by_load++) begin
+      for (int k = 0; k < 8; k++) begin
+        int slot;
+        int corr_before;
+        int released_at;
+        int last_corr_at;
+        bind_case(handle, 1, 1'b1, slot);
+        plant_single(handle, slot, 1, 0);
+        corr_before = corr_pulses;
+        @(negedge clk);
+        if (by_load != 0) begin
+          sbrd_bus.req_valid = 1'b1;
+          sbrd_bus.req_slot  = SB_SLOT_W'(slot);
+          sbrd_bus.req_addr  = '0;
+          do @(posedge clk); while (!sbrd_bus.req_ready);
+          @(negedge clk);
+          sbrd_bus.req_valid = 1'b0;
+        end else begin
+          cmb_bus.valid = 1'b1;
+          cmb_bus.handle = handle_t'(handle);
+          cmb_bus.slot = SB_SLOT_W'(slot);
+          cmb_bus.addr = '0;
+          cmb_bus.mask = '1;
+          cmb_bus.llr = '0;
+          do @(posedge clk); while (!cmb_bus.ready);
+          @(negedge clk);
+          cmb_bus.valid = 1'b0;
+        end
+        repeat (k) @(negedge clk);
+        kill_mask[handle] = 1'b1;
+        repeat (200) begin
+          if (closes(handle) != 0) break;
+          @(posedge clk);
+        end
+        settle();
+        answers_q.delete();
+
+        released_at  = -1;
+        last_corr_at = -1;
+        foreach (events[i]) begin
+          if (events[i].handle != handle_t'(handle)) continue;
+          if (events[i].kind == EVT_RELEASED && released_at < 0) released_at = i;
+          if (events[i].kind == EVT_ECC_CORR) last_corr_at = i;
+        end
+        check(corr_pulses - corr_before == 1, $sformatf(
+              "%s read killed after %0d cycles: %0d corrected words counted, expected 1",
+              by_load ? "load" : "combine",
+              k,
+              corr_pulses - corr_before
+              ));
+        check(count_events(EVT_ECC_CORR, handle) == corr_pulses - corr_before, $sformatf(
+              "%s read killed after %0d cycles: %0d corrected words reported for the job, %0d counted",
+              by_load ? "load" : "combine",
+              k,
+              count_events(
+                  EVT_ECC_CORR, handle
+              ),
+              corr_pulses - corr_before
+              ));
+        check(released_at >= 0 && closes(handle) == 1 && last_corr_at < released_at, $sformatf(
+              "%s read killed after %0d cycles: one release, after the corrected-word events",
+              by_load ? "load" : "combine",
+              k
+              ));
+        @(negedge clk);
+        kill_mask[handle] = 1'b0;
+        handle++;
+      end
+    end
+  endtask
+
   task automatic reset_unit();
     @(negedge clk);
     rst_n = 1'b0;
@@ -1201,6 +1278,8 @@ module hk_sb_tb;
           scrub_cycle_requests,
           fill_cycle_requests
           ));
+    reset_unit();
+    test_kill_corr();
     $display(
         "hk_sb_tb cases: %0d spills, %0d refills, armed write-backs %0d/%0d, refill words %0d/%0d",
         spill_dones, refill_requests, landed[1][0], landed[1][1], landed[2][0], landed[2][1]);
@@ -1235,13 +1314,17 @@ module hk_sb_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // +tests=lost_abort runs that case alone, +tests=cases the spill victim and injection cases
+    // +tests=lost_abort runs that case alone, +tests=cases the spill victim and injection cases,
+    // +tests=kill_corr the kills after a corrected read alone
     if (!$value$plusargs("tests=%s", tests)) tests = "all";
     void'($value$plusargs("error_limit=%d", error_limit));
     if (tests == "lost_abort") begin
       test_lost_abort();
     end else if (tests == "cases") begin
       test_cases();
+    end else if (tests == "kill_corr") begin
+      direct_reads = 1'b1;
+      test_kill_corr();
     end else begin
       bind_job(1, 1, slot);
       slot_of[0] = slot;

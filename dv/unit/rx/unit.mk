@@ -42,7 +42,8 @@ $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),
 
 # The soft buffer alone, with combine requests that meet the read-after-write hazard. One build
 # runs the full sequence, as rx_softbuf_lost the aborted retransmission of a lost process, and as
-# rx_softbuf_cases the spill victim choice and the ECC armings on write-backs and refills.
+# rx_softbuf_cases the spill victim choice, the ECC armings on write-backs and refills, and kills
+# that meet a corrected read.
 SB_SIM := $(BUILD_DIR)/rx_softbuf/obj/sim
 SB_SOURCES := $(filter-out %ratematch_chk.sv,$(RX_CHECKERS)) $(RX_TB)/hk_sb_tb.sv
 SHARED_SIMS += $(SB_SIM)
