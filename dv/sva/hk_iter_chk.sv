@@ -82,7 +82,12 @@ module hk_iter_chk #(
     input logic                                     ctx_req_valid,
     input logic                                     ctx_req_ready,
     input hk_pkg::handle_t                          ctx_req_handle,
-    input logic             [hk_pkg::JOB_SLOTS-1:0] kill
+    input logic             [hk_pkg::JOB_SLOTS-1:0] kill,
+
+    // corrected reads of the decoding job, counted until it is let go
+    input hk_pkg::handle_t dec_handle,
+    input logic            ecc_pending,
+    input logic            ecc_clear
 );
 
   import hk_pkg::*;
@@ -322,7 +327,7 @@ module hk_iter_chk #(
   a_event_held :
   assert property (evt_valid && evt.kind != EVT_TAKE |-> held_q[evt.handle]);
   a_killed_quiet :
-  assert property (evt_valid && kill[evt.handle] |-> evt.kind == EVT_RELEASED);
+  assert property (evt_valid && kill[evt.handle] |-> evt.kind inside {EVT_RELEASED, EVT_ECC_CORR});
   a_release_killed :
   assert property (evt_valid && evt.kind == EVT_RELEASED |-> kill[evt.handle]);
 
@@ -330,6 +335,30 @@ module hk_iter_chk #(
     a_release_time :
     assert property (kill_age_q[handle] <= RELEASE_LIMIT);
   end
+
+  // corrected reads of each job not yet reported, all of them reported before the job is let go
+  int unsigned corr_owed_q[JOB_SLOTS];
+  int unsigned corr_found;
+
+  assign corr_found = $countones(ext_single);
+
+  always @(posedge clk) begin
+    for (int handle = 0; handle < JOB_SLOTS; handle++) begin
+      int unsigned owed;
+      owed = corr_owed_q[handle];
+      if (dec_handle == handle_t'(handle)) owed += corr_found;
+      if (evt_valid && evt.kind == EVT_ECC_CORR && evt.handle == handle_t'(handle)) owed -= 1;
+      corr_owed_q[handle] <= rst_n ? owed : 0;
+    end
+  end
+
+  a_corr_clear_empty :
+  assert property (ecc_clear |-> !ecc_pending);
+  a_corr_event_owed :
+  assert property (evt_valid && evt.kind == EVT_ECC_CORR |-> corr_owed_q[evt.handle] != 0);
+  a_corr_before_let_go :
+  assert property (evt_valid && evt.kind inside {EVT_PASS, EVT_RELEASED}
+      |-> corr_owed_q[evt.handle] == 0 && !(corr_found != 0 && dec_handle == evt.handle));
 
   a_ctx_hold :
   assert property (ctx_req_valid && !ctx_req_ready |=> ctx_req_valid && ctx_req_handle == $past(
@@ -403,5 +432,8 @@ bind hk_iter hk_iter_chk #(
     .ctx_req_valid(ctx.req_valid),
     .ctx_req_ready(ctx.req_ready),
     .ctx_req_handle(ctx.req_handle),
-    .kill(kill.kill)
+    .kill(kill.kill),
+    .dec_handle(job_handle),
+    .ecc_pending(ecc_pending),
+    .ecc_clear(ecc_clear)
 );

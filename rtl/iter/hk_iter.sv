@@ -521,7 +521,7 @@ module hk_iter #(
       .clk(clk),
       .rst_n(rst_n),
       .evt(evt),
-      .kill(kill.kill),
+      .flush(flush),
       .take_valid(take_valid),
       .take_handle(take_handle),
       .pass_req(pass_req),

@@ -5,7 +5,7 @@ module hk_iter_evt #(
     input logic rst_n,
 
     hk_evt_if.unit evt,
-    input logic [hk_pkg::JOB_SLOTS-1:0] kill,
+    input logic    flush,
 
     // requests, highest priority first
     input  logic                  take_valid,
@@ -48,6 +48,7 @@ module hk_iter_evt #(
   logic [COUNT_W-1:0] csr_uncorr_q;
   logic               corr_req;
   logic               corr_grant;
+  logic               corr_idle;
 
   function automatic logic [ADD_W-1:0] popcount(input logic [NUM_MAP-1:0] flags);
     logic [ADD_W-1:0] count;
@@ -88,7 +89,12 @@ module hk_iter_evt #(
   assign csr_corr = csr_corr_q != '0;
   assign csr_uncorr = csr_uncorr_q != '0;
   assign ecc_pending = job_corr_q != '0 || single_count_q != '0 || |ecc_single;
-  assign corr_req = job_corr_q != '0 && !kill[dec_handle];
+  assign corr_req = job_corr_q != '0;
+
+  // A killed job is released only after its corrected reads have been reported. The flush stops
+  // its reads, but the finding of the last read in flight comes in the flush cycle, so the
+  // release also waits out that cycle.
+  assign corr_idle = !flush && single_count_q == '0 && job_corr_q == '0;
 
   // fixed priority, a take must go out in its handshake cycle
   job_evt_t event_word;
@@ -111,7 +117,7 @@ module hk_iter_evt #(
       event_word.kind = EVT_PASS;
       event_word.handle = pass_handle;
       pass_grant = evt.ready;
-    end else if (dec_rel_req) begin
+    end else if (dec_rel_req && corr_idle) begin
       event_word.kind = EVT_RELEASED;
       event_word.handle = dec_handle;
       dec_rel_grant = evt.ready;

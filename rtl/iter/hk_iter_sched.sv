@@ -283,7 +283,7 @@ module hk_iter_sched #(
   assign job_done = dstate_q == D_FINISH && !wr_busy && !ecc_pending && !killed && !fault;
   assign dec_free = job_done || killed;
   assign job_end = job_done || (dstate_q == D_KILL && (rel_grant || !rel_pend_q));
-  assign ecc_clear = killed || dstate_q == D_KILL || dstate_q == D_IDLE;
+  assign ecc_clear = dstate_q == D_IDLE;
 
   assign qpp_k = cfg_q.k;
   assign qpp_p = cfg_q.p;

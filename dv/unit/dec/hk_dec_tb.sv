@@ -466,7 +466,7 @@ module hk_dec_tb
           fail($sformatf("event %s for free handle %0d", event_word.kind.name(), event_word.handle
                ));
         end else begin
-          if (job.killed && event_word.kind != EVT_RELEASED)
+          if (job.killed && !(event_word.kind inside {EVT_RELEASED, EVT_ECC_CORR}))
             fail($sformatf("job %0d: %s after kill", job.id, event_word.kind.name()));
           case (event_word.kind)
             EVT_TAKE: begin
@@ -1492,6 +1492,43 @@ module hk_dec_tb
     end
   endtask
 
+  // A single-bit error is read back, and the job is killed from the cycle of the read data on,
+  // one cycle later each time. The corrected read must be reported for the job before its release.
+  task automatic mode_ecc_kill();
+    for (int trial = 0; trial < 12; trial++) begin
+      dec_job job;
+      int corr_before;
+      int delay;
+      bit found;
+      delay = trial / 2;
+      job = ecc_job(1, 1 + trial % 2);
+      corr_before = csr_corr;
+      submit(job);
+      while (!job.taken) drive_point();
+      ecc_request(job.inject_mem, 1'b0);
+      do drive_point(); while (!u_iter.u_ext.injected_q);
+      found = 1'b0;
+      while (!found && !job.ended) begin
+        drive_point();
+        found = (u_iter.u_ext.rd_valid_q & u_iter.u_ext.single_err) != '0;
+      end
+      check(found, $sformatf("trial %0d: corrupted word never read", trial));
+      repeat (delay) drive_point();
+      kill_job(job);
+      kill_port.kill = kill_q;
+      wait_idle(100000);
+      check(csr_corr == corr_before + 1, $sformatf(
+            "trial %0d: %0d corrected reads counted, expected 1", trial, csr_corr - corr_before));
+      check(job.ecc_corr == csr_corr - corr_before, $sformatf(
+            "trial %0d, kill %0d cycles after the read data: %0d corrected reads reported for the job, %0d counted",
+            trial,
+            delay,
+            job.ecc_corr,
+            csr_corr - corr_before
+            ));
+    end
+  endtask
+
   // one cycle of ECC_INJECT request, as the register block sends it
   task automatic ecc_request(int mem, bit double_bit);
     csr.ecc_inject_mem = ecc_mem_e'(mem);
@@ -2098,6 +2135,7 @@ module hk_dec_tb
     if (selected("rate")) mode_rate();
     if (selected("halfcycles")) mode_half_cycles();
     if (selected("outkill") && mode != "all") mode_output_kill(count);
+    if (selected("ecckill") && mode != "all") mode_ecc_kill();
     if (STEPS == 2 && selected("dbbasic") && mode != "all") mode_db_basic();
     if (STEPS == 2 && selected("dbrandom") && mode != "all") mode_db_random(count, 2048);
     if (STEPS == 2 && selected("dbmixed") && mode != "all") mode_db_mixed(count);
@@ -2111,7 +2149,7 @@ module hk_dec_tb
     end
 
     repeat (50) @(negedge clk);
-    if (mode != "ilv") check(jobs_done > 0, "no job was decoded");
+    if (mode != "ilv" && mode != "ecckill") check(jobs_done > 0, "no job was decoded");
     $display(
         "hk_dec_tb NUM_MAP=%0d KMAX=%0d LLR_W=%0d %s: %0d jobs decoded, %0d killed, %0d errored, %0d half-iterations, %0d non-converged, %0d CRC stops, %0d ECC events, %0d checks, %0d errors",
         NUM_MAP, KMAX, LLR_W, mode, jobs_done, jobs_killed, jobs_errored, half_total,

@@ -84,6 +84,9 @@ $(eval $(call dec_test,m2_late,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GREAL_OUT=0,+t
 # kills inside the output unit, while it reads the hard decisions and writes the block
 $(eval $(call dec_run,m2_outkill,m2,+test=outkill +count=40 +seed=3))
 
+# kills in the cycles around the read of a corrupted extrinsic word
+$(eval $(call dec_run,m2_ecckill,m2,+test=ecckill +seed=7))
+
 # Radix-4 builds, whose modes run as separate tests so that no single run is long
 DEC_R4_BASIC := +test=basic,stop,big,rate,halfcycles
 DEC_R4_RANDOM := +test=random,b2b
