@@ -260,10 +260,9 @@ task hk_top_tests::enc_kill_queued(hk_enc_watch watch);
                      limit
                      ));
   end
-  abort_reenable(aborted, "queued behind an answered payload read");
-
-  // configuration registers open again
+  // configuration registers open again while the ring is disabled
   env.apb.write_expect(aborted.reg_addr(RING_CQ_BASE_LO), aborted.cq_base[31:0], 1'b0);
+  abort_reenable(aborted, "queued behind an answered payload read");
 
   batch = {held};
   env.wait_jobs(batch, QUEUED_DMA_TIMEOUT + 4000, "ring 0's encode job");
