@@ -86,7 +86,9 @@ Units are connected by SystemVerilog interfaces with modports (rtl/if). A job is
 named everywhere by its handle, the index of its job slot. Each unit reports on
 the jobs it holds through its own event port. A unit takes a job no later than
 the cycle in which the previous unit passes it on, so a live job always has a
-holder, and after a kill every holder reports the job released. A handle is
+holder, and after a kill every holder reports the job released. A holder
+reports the corrected words of a job before it passes or releases it, also
+after a kill, so that the job's record counts every corrected read. A handle is
 reused only when every holder has released it, its writes have drained and its
 completion has been written.
 
@@ -245,6 +247,10 @@ column names the module that instantiates each one.
    * - hk_job_issue
      - hk_regs_jobq
      - encode jobs to hk_enc and posting notices to hk_softbuf, in fetch order
+   * - hk_job_list
+     - hk_job_issue
+     - ordered list of the jobs waiting for hk_enc or for a posting notice to
+       hk_softbuf, linked through the job slots
    * - hk_ctx_port
      - hk_regs_jobq
      - job context memory and the read ports of the units
@@ -592,6 +598,17 @@ a decode job is posted, its tag enters hk_tag_cam and hk_job_issue sends a
 posting notice to hk_softbuf. An encode job is queued for hk_enc. Any other
 outcome ends the job.
 
+hk_job_issue keeps the queued encode jobs and the posting notices in fetch
+order, each in an hk_job_list, a doubly linked list through the job slots. The
+head is offered while its job is queued or posted. An offer holds until it is
+taken, except that it ends when the job's kill rises, and the notice of a job
+that bound after it was offered stays offered. A member that can no longer be
+offered is unlinked from any position, one per cycle, in a cycle without a push
+or a take, so a killed job leaves its list within a few cycles however long a
+busy unit keeps the job ahead of it waiting. Every take needs the job queued,
+posted or held in its own cycle, and a job whose record may be picked is none of
+these, so no unit takes a job whose completion record is being written.
+
 Check 10 needs F1 and F2 modulo every odd prime of K. Once the first two beats
 of a descriptor are in, hk_desc_qpp strips the factors of two from K/8, looks
 up its odd primes in hk_prime_table (at most three, zero in unused fields) and
@@ -658,7 +675,7 @@ The job table sets a job's kill bit on the abort walk, on an error event of a
 unit, and on the end of a job that is still posted. An expired job is therefore
 killed as an aborted one is, and keeps NO_BURST. The kill bit stays set until
 the slot is released. A slot is released once its record is written, no unit
-holds it, none of its writes is pending and it waits in no hand-over queue.
+holds it, none of its writes is pending and it is on neither hand-over list.
 
 hk_cpl_writer lists the ended jobs of each ring through the slots, in the order
 in which they leave the end queue, which is the order in which they ended. One
@@ -686,8 +703,8 @@ hk_softbuf_ctrl keeps the slot records in hk_softbuf_slots and the process
 table in hk_proc_table. hk_softbuf_bind serves the slot requests of bound bursts and
 hk_softbuf_post the prefetches of posted jobs. hk_softbuf_victim sorts the
 slots into their states, keeps their recency and names the free slot, the
-prefetch to take over and the spill victim. hk_softbuf_evt closes drained slots
-and sends the job events and ECC counts. The control makes at most one change
+prefetch to take over and the spill victim. hk_softbuf_evt closes slots whose reads
+have drained and whose corrected words have been reported, and sends the job events and ECC counts. The control makes at most one change
 to the process table per cycle. An image release by a CRC pass has no ready and
 comes first, then the release of a failed prefetch, a close, a bind, and the
 engine ends, spill and post. A refill order sends its TAKE event in its own
@@ -1292,6 +1309,12 @@ other bank in transmission order (hk_enc_cols and hk_enc_walk) and packs and
 sends the labels (hk_enc_label). The payload memory has one read port, which
 gives the interleaved bits one per cycle from a single hk_qpp_lane and the
 natural order one word in 128 cycles.
+
+The front end keeps its payload read open from the request to the done of
+hk_dma, which follows the last R beat or the time limit of every burst that was
+issued. A job that is killed or fails meanwhile sends its error event at once
+but its released event only when the read has ended, and the front end takes no
+new job before then.
 
 A double-binary job takes the same path. hk_enc_payload runs hk_qpp_lane
 unchanged with N = K/2 as its modulus, so the lane steps through π(i) over

@@ -687,9 +687,10 @@ Posting cap
 A ring's reserved count is the number of its jobs that are posted, are being
 fetched, or have ended and wait to write their completion. A ring fetches only
 while its reserved count is below RING_CTRL.CAP. An encode job counts as posted
-until the encoder takes it. Decode jobs that are bound to a burst, loading,
-decoding or writing output do not count, so a ring keeps CAP descriptors posted
-ahead of its bursts however many of its jobs are in the decoder. Because the
+until the encoder takes it, and a killed one until its record is written. Decode
+jobs that are bound to a burst, loading, decoding or writing output do not
+count, so a ring keeps CAP descriptors posted ahead of its bursts however many
+of its jobs are in the decoder. Because the
 caps sum to at most 32 of the 64 job slots, and the units hold at most 16 jobs
 between them, a job slot is always free when a ring may fetch.
 

@@ -3063,6 +3063,16 @@ taken without ``rst_n``.
      - +450.5
      - 4 min 0 s
      - 807 MB
+   * - ``make synth-unit UNIT=hk_map RADIX=4 SYN_CORES=1``, double-binary
+       inputs free, tree 644ccd9
+     - 111,108
+     - 11,512
+     - 11
+     - 15,477
+     - +885.5
+     - −102.9
+     - 11 min 39 s
+     - 952 MB
    * - ``make synth-unit UNIT=hk_enc SYN_CORES=2``
      - 19,465
      - 3,116
@@ -3073,12 +3083,21 @@ taken without ``rst_n``.
      - 47 s
      - 415 MB
 
-The worst register-to-register path of hk_map ends in a metric register of the
-backward ACS (``u_bwd.g_radix.u_acs.metric_q``) and starts at the first-step
-flag of the step token, so the ACS keeps +901.3 ps, more than the 208.3 ps
-required, and every other register-to-register path of the engine, the couple
-LLR unit included, keeps at least as much. The engine has 88,413 cells, 2.7 %
-more than without DB, which is within the 15 % allowed. Both targets are met.
+The run on tree 92635e6 took the flat wrapper of the engine tests, which tied
+the double-binary inputs (``cfg_db``, ``cfg_fb2``, ``cfg_fy``, ``cfg_fw`` and
+``step_la_third``) to zero, so synthesis removed the couple path and its
+figures are those of the engine without it. The wrapper now leaves those inputs
+free, and the equivalence proof of the radix-2 engine turns them back into
+undriven wires on its own side (``formal/eqv_map/eqv_map.sh``). On tree 644ccd9
+the worst register-to-register path ends in a metric register of the backward
+ACS (``u_bwd.g_radix.u_acs.metric_q``) and starts at the register of the code memory,
+``u_ctrl.nu_q``, so the ACS keeps +885.5 ps, more than the 208.3 ps required,
+and every other register-to-register path of the engine keeps at least as
+much. That target is met. The engine has 111,108 cells, 29.1 % more than its
+86,060 cells without DB, so the target of about 15 % is missed. The all-paths
+figure is that of the port budget of half a period: the output
+``out_le_third`` leaves the couple LLR unit through logic after the register
+``u_ctrl.db_q`` and misses its budget by 102.9 ps.
 
 The couple step of hk_enc_rsc forms both register inputs, the next state and
 both parities in one cycle. In the hk_enc netlist above the worst path into a
@@ -3207,9 +3226,26 @@ prints the figures of the finished layouts without running the flow.
 
 Every module runs through the finish stage of the flow. The SDC gives every
 port of a module the same clock and port delays as the top. The maximum input
-and output delays are 30 % of the 2,083 ps period, so a path that crosses from
-one unit into the next is budgeted 30 % on each side. The minimum input delay
-is 5 % of the period and the minimum output delay is zero.
+and output delays are each half of the 2,083 ps period, so a path from a flop
+of one unit to a flop of the next is never given more than one period by the
+two layouts together. The minimum input and output delays are zero, so no input
+assumes a hold margin that an output does not give.
+
+No budget of this kind can share out a path that runs from an input port
+straight to an output port of a unit, because that path is the middle of a
+path between two other units, and with the two halves above it would have no
+time at all. Every unit has such paths (a kill that releases a job in the same
+cycle, a ready that follows the unit downstream, an APB read multiplexer), 182
+to 905 ps long after synthesis at WC. ``syn/constraint.sdc`` therefore leaves
+them out of the layout of a unit, and ``make pnr-block`` times them whole in
+the placed block (Placed block). The top keeps its own port-to-port paths.
+
+The layouts before this budget (the README names their trees) gave 30 % of the
+period to each side of a port, so two layouts could together accept a path of
+1.4 periods, and a path through a third unit was timed against 40 % of the
+period in that unit. ``syn/sta.tcl`` now also gives the worst setup slack of
+each kind of port path (input to register, register to output, input to
+output) in the header of its report.
 
 A module laid out alone would see its inputs from the ideal clock while its
 flops see the insertion delay of the clock tree, so every flop fed from a port
@@ -3223,8 +3259,7 @@ flops fed from its ports, stopped at the hold buffer limit of the flow without
 it (4,721 hold buffers on commit 2400bca) and needed 1,577 with it. Layouts on
 trees before commit 0edf707 ran with input delays from the ideal clock.
 
-The output delays take the same reference pin, with the same 30 % maximum and
-zero minimum. The flops that capture a module's outputs sit on the same
+The output delays take the same reference pin. The flops that capture a module's outputs sit on the same
 balanced clock tree as the module's own, so an output budget counted from the
 ideal clock is short by the insertion delay on every path to an output, and a
 path from an input port straight to an output port lost the whole insertion
