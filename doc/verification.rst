@@ -1355,6 +1355,22 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        process that passes its CRC only in the first burst's image: an
        ABORTED record must keep the image and an OK record release it, and
        the test fails unless both statuses were seen
+   * - ``top_abort_slow_burst``
+     - a QPSK decode job of ring 0 at rate 1/3, whose symbols come with a 90%
+       chance of an idle cycle before each beat, aborted 300 symbols into its
+       burst while the source sends nothing until the release has been seen.
+       The ABORTED record, ABORT_DONE, the ring's JOBS and ACTIVE at 0 and
+       STATUS.IDLE must come within 2,000 cycles of the abort and before the
+       burst's last beat, and the rest of the burst is taken without a count
+       in DROPPED. Jobs of ring 1 and of the re-enabled ring 0 are posted
+       while the burst drains, send their bursts right behind its last beat
+       and must decode as the model gives them. A job of ring 1 at K = 256
+       whose burst runs on slowly past E/Qm ends BURST_LEN, and its record,
+       JOBS, ACTIVE and STATUS.IDLE must likewise come before that burst's
+       last beat. CI takes K = 1,024 and a tail of 400 symbols.
+       ``top_abort_slow_burst_full`` in ``make regress`` takes K = 6,144 and a
+       tail of 2,000, and first runs the abort once more with the beats still
+       coming during the release
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1

@@ -6,6 +6,10 @@ class hk_tb_sym_source;
 
   // chance in percent of an idle cycle before a beat
   int gap_pct = 0;
+
+  // idle cycles before every beat, which a test may lower while the source waits
+  int gap_cycles = 0;
+
   int bursts_sent;
   int beats_sent;
 
@@ -71,6 +75,14 @@ class hk_tb_sym_source;
     burst.started = 1'b1;
     if (!at_edge) @(posedge vif.clk);
     for (int beat = 0; beat < total; beat++) begin
+      for (int idle = 0; idle < gap_cycles; idle++) begin
+        vif.tvalid <= 1'b0;
+        @(posedge vif.clk);
+        if (hk_tb_log::epoch != my_epoch || !vif.rst_n) begin
+          cut(burst);
+          return;
+        end
+      end
       while (gap_pct > 0 && $urandom_range(
           99
       ) < gap_pct) begin

@@ -97,6 +97,7 @@ package hk_top_tests_pkg;
   typedef class hk_kill_watch;
   typedef class hk_abort_crc_watch;
   typedef class hk_abort_crc_case;
+  typedef class hk_slow_watch;
 
   class hk_top_tests;
 
@@ -159,6 +160,7 @@ package hk_top_tests_pkg;
         "abort_post_window": abort_post_window();
         "kill_ctx_read": kill_ctx_read();
         "abort_crc_pass": abort_crc_pass();
+        "abort_slow_burst": abort_slow_burst();
         "rings": rings();
         "reset_rings": reset_rings();
         "reset_spill_write": reset_spill_transfer(1'b0);
@@ -264,6 +266,19 @@ package hk_top_tests_pkg;
     extern task late_crc_abort(hk_abort_crc_watch watch, hk_tb_ring ring, longint unsigned cycle,
                                int port_delay);
     extern task abort_crc_pass();
+
+    // kills of a job whose burst arrives slowly
+    extern function hk_tb_job slow_job(int k);
+    extern function hk_tb_job slow_next_job(int k);
+    extern task slow_release(hk_tb_ring ring, hk_tb_job job, longint unsigned kill, bit aborted,
+                             longint unsigned stop_cycle, inout longint unsigned seen[]);
+    extern function void slow_judge(string what, hk_tb_job job, longint unsigned kill,
+                                    longint unsigned seen, int bound);
+    extern function void slow_report(string what, hk_tb_job job, longint unsigned kill, int symbol,
+                                     longint unsigned seen[]);
+    extern task slow_abort_pass(hk_slow_watch watch, int k, bit stalled);
+    extern task slow_length_pass(hk_slow_watch watch, int tail);
+    extern task abort_slow_burst();
 
     extern task rings();
     extern task reset_rings();
@@ -422,6 +437,7 @@ package hk_top_tests_pkg;
   `include "hk_test_kill_ctx.svh"
   `include "hk_test_abort_post.svh"
   `include "hk_test_abort_crc.svh"
+  `include "hk_test_abort_slow.svh"
   `include "hk_test_db.svh"
   `include "hk_test_db_checks.svh"
   `include "hk_test_db_decode.svh"

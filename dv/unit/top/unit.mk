@@ -27,6 +27,7 @@ TOP_DIRECTED += abort_burst_window abort_retx_window expiry_burst_window
 TOP_DIRECTED += abort_dup_window abort_post_window
 TOP_DIRECTED += kill_ctx_read
 TOP_DIRECTED += abort_crc_pass
+TOP_DIRECTED += abort_slow_burst
 TOP_DIRECTED += global_regs idle inject
 TOP_DIRECTED += db_encode db_invalid
 TOP_RANDOM := random
@@ -99,6 +100,11 @@ TOP_ARGS_expiry_burst_window := +WINDOW_STRIDE=2
 TOP_WINDOW_FULL := abort_burst_window abort_retx_window expiry_burst_window
 REGRESS_TESTS += $(addsuffix _full,$(addprefix top_,$(TOP_WINDOW_FULL)))
 $(foreach test,$(TOP_WINDOW_FULL),$(eval $(call top_test,top_$(test)_full,$(TOP_SIM),$(test),1)))
+
+# CI aborts a block of K = 1,024 and runs a 400-symbol tail past E/Qm, and make regress takes
+# K = 6,144 and a 2,000-symbol tail
+REGRESS_TESTS += top_abort_slow_burst_full
+$(eval $(call top_test,top_abort_slow_burst_full,$(TOP_SIM),abort_slow_burst +SLOW_K=6144 +SLOW_TAIL=2000 +SLOW_RUNNING=1,1))
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test) $(TOP_ARGS_$(test)),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))
