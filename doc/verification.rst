@@ -1369,8 +1369,11 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        JOBS, ACTIVE and STATUS.IDLE must likewise come before that burst's
        last beat. CI takes K = 1,024 and a tail of 400 symbols.
        ``top_abort_slow_burst_full`` in ``make regress`` takes K = 6,144 and a
-       tail of 2,000, and first runs the abort once more with the beats still
-       coming during the release
+       tail of 2,000, first runs the abort once more with the beats still
+       coming during the release, and last kills a retransmission mid-burst
+       by a refill read of its spilled image that answers after its time
+       limit: the AXI_ERR record within 2,000 cycles of the limit, and the
+       record, JOBS, ACTIVE and STATUS.IDLE before the burst's last beat
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1

@@ -121,19 +121,27 @@ endfunction
 // First cycles in which the ring's JOBS reads 0, its ACTIVE 0, STATUS.IDLE 1
 // and ABORT_DONE 1, polled from the kill until all are seen and the record
 // has arrived, or until well past the burst's last beat, or until the cycle
-// given. A later call goes on from the cycles already seen.
+// given. A later call goes on from the cycles already seen. No other job is
+// posted meanwhile, so once IDLE has read 1 the ring's JOBS and ACTIVE must
+// read 0.
 task hk_top_tests::slow_release(hk_tb_ring ring, hk_tb_job job, longint unsigned kill, bit aborted,
                                 longint unsigned stop_cycle, inout longint unsigned seen[]);
   bit [31:0] value;
   if (seen.size() != SLOW_EVENTS) seen = new[SLOW_EVENTS];
   forever begin
     bit all_seen;
+    env.apb.read(REG_STATUS, value);
+    if (value[2] && seen[SLOW_IDLE] == 0) seen[SLOW_IDLE] = hk_tb_log::cycle;
     env.apb.read(ring.reg_addr(RING_STATUS), value);
     if (value[14:8] == 0 && seen[SLOW_JOBS_ZERO] == 0) seen[SLOW_JOBS_ZERO] = hk_tb_log::cycle;
     if (!value[3] && seen[SLOW_INACTIVE] == 0) seen[SLOW_INACTIVE] = hk_tb_log::cycle;
     if (value[0] && seen[SLOW_ABORT_DONE] == 0) seen[SLOW_ABORT_DONE] = hk_tb_log::cycle;
-    env.apb.read(REG_STATUS, value);
-    if (value[2] && seen[SLOW_IDLE] == 0) seen[SLOW_IDLE] = hk_tb_log::cycle;
+    hk_tb_log::check(seen[SLOW_IDLE] == 0 || (value[14:8] == 0 && !value[3]), $sformatf(
+                     "STATUS.IDLE read 1 in cycle %0d, and ring %0d's RING_STATUS reads %08h after it",
+                     seen[SLOW_IDLE],
+                     ring.index,
+                     value
+                     ));
     env.wait_cycles(SLOW_POLL_GAP);
 
     all_seen = job.done;
@@ -377,18 +385,127 @@ task hk_top_tests::slow_length_pass(hk_slow_watch watch, int tail);
                   ));
 endtask
 
+// A retransmission whose spilled image refills from memory that answers only
+// after twice to three times the time limit. Its slow burst binds before the
+// limit passes, so the failed refill kills the job with AXI_ERR while the
+// burst arrives. The record must come within the recovery time of the failure
+// and, with JOBS, ACTIVE and STATUS.IDLE, before the burst's last beat. The
+// first new data on one image more than the soft buffer holds forces a spill.
+task hk_top_tests::slow_refill_pass(hk_slow_watch watch);
+  string names[SLOW_EVENTS] = '{"JOBS at 0", "ACTIVE low", "STATUS.IDLE", "ABORT_DONE"};
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_codeword target;
+  hk_tb_job round[$];
+  hk_tb_job failed;
+  hk_tb_job next[$];
+  hk_axi_region late;
+  hk_spill_area area;
+  longint unsigned failure;
+  longint unsigned seen[];
+  int procs[$];
+  int spilled[$];
+  int image[$];
+  bit state[3];
+  bit bound_first;
+  int failure_symbol;
+  int waited;
+
+  bench = new(env);
+  bench.start();
+  for (int n = 0; n <= SB_SLOTS; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(SLOW_NEXT_K, engines(), 3, 0, 0.8);
+    words.push_back(bench.codeword(cfg));
+    procs.push_back(words[n].cfg.proc);
+    round.push_back(bench.first_job(words[n], env.esn0_for(cfg, 2.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, SLOW_JOB_LIMIT * 4, "new data before the refill");
+  bench.settle();
+  bench.watch.spilled(procs, spilled);
+  if (spilled.size() == 0) begin
+    hk_tb_log::error($sformatf("none of %0d images was spilled", procs.size()));
+    return;
+  end
+  foreach (words[n]) if (words[n].cfg.proc == spilled[0]) target = words[n];
+  area = bench.watch.areas[spilled[0]];
+  late = new(area.base, area.size, REGION_LATE, 2 * DMA_TIMEOUT_DEFAULT, 3 * DMA_TIMEOUT_DEFAULT);
+  env.slave.add_region(late);
+  env.monitor.live_limits = 1'b0;
+
+  // the job binds its burst, so the model drops the image
+  bench.save(area.proc, image, state);
+  failed = bench.retransmission(target, target.cfg.ncb() / 2, 1800, env.esn0_for(target.cfg, 2.0));
+  bench.restore(area.proc, image, state);
+  env.model.invalidate(area.proc);
+  failed.expected   = env.model.record(failed.cfg, 0, ST_AXI_ERR);
+  failed.auto_burst = 1'b0;
+  env.submit(failed, 0);
+  env.wait_fetched(failed);
+  env.source.gap_pct = SLOW_GAP_PCT;
+  fork
+    begin
+      env.source.send(failed.burst, 1'b0);
+      env.source.gap_pct = 0;
+      while (watch.queued.size() == 0) @(posedge env.ctl.clk);
+      while (watch.queued.size() > 0) env.source.send(watch.queued.pop_front(), 1'b1);
+    end
+  join_none
+
+  // the first refill burst is the first to pass its limit
+  waited = 0;
+  while ((area.first_read_cycle == 0 || hk_tb_log::cycle <= area.first_read_cycle +
+          longint'(DMA_TIMEOUT_DEFAULT)) && waited < SLOW_JOB_LIMIT) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  failure_symbol = failed.burst.symbols_sent;
+  failure = area.first_read_cycle == 0 ? 0 :
+      area.first_read_cycle + longint'(DMA_TIMEOUT_DEFAULT) + 1;
+  bound_first = failure != 0 && failed.burst.header_cycle != 0 &&
+      failed.burst.header_cycle + longint'(LOOKUP_DELAY) < failure;
+  hk_tb_log::check(bound_first, $sformatf(
+                   "refill address in cycle %0d, header in cycle %0d, binding before the limit expected",
+                   area.first_read_cycle,
+                   failed.burst.header_cycle
+                   ));
+  slow_release(env.rings[0], failed, failure, 1'b0, 0, seen);
+  slow_report("refill past its time limit", failed, failure, failure_symbol, seen);
+  slow_judge("AXI_ERR record", failed, failure, failed.done ? failed.done_cycle : 0,
+             RECOVERY_LIMIT);
+  for (int i = 0; i < SLOW_IDLE; i++)
+    slow_judge(names[i], failed, failure, seen[i], RECOVERY_LIMIT);
+  slow_judge(names[SLOW_IDLE], failed, failure, seen[SLOW_IDLE], 0);
+
+  // the next job is posted while the burst drains
+  next = {slow_next_job(SLOW_LEN_K)};
+  env.submit(next[0], 1);
+  env.wait_fetched(next[0]);
+  hk_tb_log::check(!failed.burst.done, $sformatf(
+                   "%s was posted only after the failed job's last beat in cycle %0d",
+                   next[0].name(),
+                   failed.burst.end_cycle
+                   ));
+  watch.queued.push_back(next[0].burst);
+  env.wait_jobs(next, SLOW_JOB_LIMIT * 4, "job behind the failed refill");
+  env.slave.regions.delete();
+endtask
+
 // CI aborts with the stream stalled only, and +SLOW_RUNNING=1 adds an abort
-// while the beats keep coming.
+// while the beats keep coming. +SLOW_REFILL=1 adds the failed refill.
 task hk_top_tests::abort_slow_burst();
   hk_slow_watch watch;
   int k;
   int tail;
   int running;
+  int refill;
 
   if (!$value$plusargs("SLOW_K=%d", k)) k = SLOW_K;
   if (k > env.kmax) k = env.kmax;
   if (!$value$plusargs("SLOW_TAIL=%d", tail)) tail = SLOW_TAIL;
   if (!$value$plusargs("SLOW_RUNNING=%d", running)) running = 0;
+  if (!$value$plusargs("SLOW_REFILL=%d", refill)) refill = 0;
   env.power_up();
   env.setup_ring(0, 8, 8);
   env.setup_ring(1, 8, 8);
@@ -398,6 +515,7 @@ task hk_top_tests::abort_slow_burst();
   if (running != 0) slow_abort_pass(watch, k, 1'b0);
   slow_abort_pass(watch, k, 1'b1);
   slow_length_pass(watch, tail);
+  if (refill != 0) slow_refill_pass(watch);
   env.wait_source();
   env.finish();
 endtask

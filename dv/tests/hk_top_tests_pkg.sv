@@ -278,6 +278,7 @@ package hk_top_tests_pkg;
                                      longint unsigned seen[]);
     extern task slow_abort_pass(hk_slow_watch watch, int k, bit stalled);
     extern task slow_length_pass(hk_slow_watch watch, int tail);
+    extern task slow_refill_pass(hk_slow_watch watch);
     extern task abort_slow_burst();
 
     extern task rings();

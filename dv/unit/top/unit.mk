@@ -104,7 +104,7 @@ $(foreach test,$(TOP_WINDOW_FULL),$(eval $(call top_test,top_$(test)_full,$(TOP_
 # CI aborts a block of K = 1,024 and runs a 400-symbol tail past E/Qm, and make regress takes
 # K = 6,144 and a 2,000-symbol tail
 REGRESS_TESTS += top_abort_slow_burst_full
-$(eval $(call top_test,top_abort_slow_burst_full,$(TOP_SIM),abort_slow_burst +SLOW_K=6144 +SLOW_TAIL=2000 +SLOW_RUNNING=1,1))
+$(eval $(call top_test,top_abort_slow_burst_full,$(TOP_SIM),abort_slow_burst +SLOW_K=6144 +SLOW_TAIL=2000 +SLOW_RUNNING=1 +SLOW_REFILL=1,1))
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test) $(TOP_ARGS_$(test)),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))
