@@ -1361,8 +1361,9 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        burst while the source sends nothing until the release has been seen.
        The ABORTED record, ABORT_DONE, the ring's JOBS and ACTIVE at 0 and
        STATUS.IDLE must come within 2,000 cycles of the abort and before the
-       burst's last beat, and the rest of the burst is taken without a count
-       in DROPPED. Jobs of ring 1 and of the re-enabled ring 0 are posted
+       burst's last beat, STATUS.IDLE must not read 1 before JOBS and ACTIVE
+       read 0, and the rest of the burst is taken without a count in
+       DROPPED. Jobs of ring 1 and of the re-enabled ring 0 are posted
        while the burst drains, send their bursts right behind its last beat
        and must decode as the model gives them. A job of ring 1 at K = 256
        whose burst runs on slowly past E/Qm ends BURST_LEN, and its record,

@@ -489,6 +489,11 @@ task hk_top_tests::slow_refill_pass(hk_slow_watch watch);
                    ));
   watch.queued.push_back(next[0].burst);
   env.wait_jobs(next, SLOW_JOB_LIMIT * 4, "job behind the failed refill");
+  hk_tb_log::note($sformatf(
+                  "failed refill: burst ended in cycle %0d, next header at %0d",
+                  failed.burst.end_cycle,
+                  next[0].burst.header_cycle
+                  ));
   env.slave.regions.delete();
 endtask
 
