@@ -1416,6 +1416,26 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        extrinsic B, where the corrupted words are read, and
        ``top_ecc_corr_kill_full`` in ``make regress`` aborts from 4 to 120
        and from 4 to 700 cycles after it
+   * - ``top_abort_slow_burst``
+     - a QPSK decode job of ring 0 at rate 1/3, whose symbols come with a 90%
+       chance of an idle cycle before each beat, aborted 300 symbols into its
+       burst while the source sends nothing until the release has been seen.
+       The ABORTED record, ABORT_DONE, the ring's JOBS and ACTIVE at 0 and
+       STATUS.IDLE must come within 2,000 cycles of the abort and before the
+       burst's last beat, STATUS.IDLE must not read 1 before JOBS and ACTIVE
+       read 0, and the rest of the burst is taken without a count in
+       DROPPED. Jobs of ring 1 and of the re-enabled ring 0 are posted
+       while the burst drains, send their bursts right behind its last beat
+       and must decode as the model gives them. A job of ring 1 at K = 256
+       whose burst runs on slowly past E/Qm ends BURST_LEN, and its record,
+       JOBS, ACTIVE and STATUS.IDLE must likewise come before that burst's
+       last beat. CI takes K = 1,024 and a tail of 400 symbols.
+       ``top_abort_slow_burst_full`` in ``make regress`` takes K = 6,144 and a
+       tail of 2,000, first runs the abort once more with the beats still
+       coming during the release, and last kills a retransmission mid-burst
+       by a refill read of its spilled image that answers after its time
+       limit: the AXI_ERR record within 2,000 cycles of the limit, and the
+       record, JOBS, ACTIVE and STATUS.IDLE before the burst's last beat
    * - ``top_expiry_burst_window``
      - POST_TIMEOUT at 1 and the header of ring 0's job accepted in every
        cycle from 4 before to 68 after posting plus 1,024 cycles, with ring 1

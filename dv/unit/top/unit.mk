@@ -28,6 +28,7 @@ TOP_DIRECTED += abort_dup_window abort_post_window
 TOP_DIRECTED += kill_ctx_read
 TOP_DIRECTED += abort_crc_pass
 TOP_DIRECTED += enc_kill_slots enc_kill_take
+TOP_DIRECTED += abort_slow_burst
 TOP_DIRECTED += global_regs idle inject
 TOP_DIRECTED += db_encode db_invalid
 TOP_DIRECTED += enc_kill_read ecc_corr_kill
@@ -115,6 +116,10 @@ $(foreach test,$(TOP_KILL_READ_FULL),$(eval $(call top_test,top_$(test)_full,$(T
 TOP_ARGS_enc_kill_take := +TAKE_PASSES=5 +TAKE_FIRST=-8 +TAKE_LAST=12
 REGRESS_TESTS += top_enc_kill_take_full
 $(eval $(call top_test,top_enc_kill_take_full,$(TOP_SIM),enc_kill_take,1))
+# CI aborts a block of K = 1,024 and runs a 400-symbol tail past E/Qm, and make regress takes
+# K = 6,144 and a 2,000-symbol tail
+REGRESS_TESTS += top_abort_slow_burst_full
+$(eval $(call top_test,top_abort_slow_burst_full,$(TOP_SIM),abort_slow_burst +SLOW_K=6144 +SLOW_TAIL=2000 +SLOW_RUNNING=1 +SLOW_REFILL=1,1))
 
 $(foreach test,$(TOP_DIRECTED),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test) $(TOP_ARGS_$(test)),1)))
 $(foreach test,$(TOP_RANDOM),$(eval $(call top_test,top_$(test),$(TOP_SIM),$(test),$(TOP_SEEDS))))
