@@ -89,6 +89,9 @@ module hk_enc_chk
   logic                    back_release;
   logic                    front_release;
   logic                    back_done;
+  logic                    done_q;
+  handle_t                 done_handle_q;
+  logic                    done_killed;
   logic                    owned_now;
   logic    [      E_W-1:0] taken_bits_q;
   logic                    last_taken_q;
@@ -111,6 +114,21 @@ module hk_enc_chk
   assign front_release = evt_valid && evt.kind == EVT_RELEASED && front_state != FRONT_IDLE
       && evt.handle == front_handle;
   assign owned_now = (new_beat ? !m_axis_tuser : owned_q) && !back_release;
+
+  // a kill in the cycle after the done event says that the job was recorded ABORTED
+  assign done_killed = done_q && kill[done_handle_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= back_done && evt_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (back_done) done_handle_q <= evt.handle;
+  end
 
   // beat ownership, kept from what the stream shows
   always_ff @(posedge clk) begin
@@ -137,7 +155,7 @@ module hk_enc_chk
           last_taken_q <= m_axis_tlast;
         end
       end
-      if (back_release && (presented_q || label_beat)) begin
+      if ((back_release && (presented_q || label_beat)) || done_killed) begin
         owed_q <= 1'b1;
       end else if (taken && m_axis_tuser) begin
         owed_q <= 1'b0;
@@ -364,6 +382,9 @@ module hk_enc_chk
   // cover points
   c_closing :
   cover property (@(posedge clk) disable iff (!rst_n) taken && m_axis_tuser);
+
+  c_closing_after_done :
+  cover property (@(posedge clk) disable iff (!rst_n) done_killed);
 
   c_closing_after_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready && back_release);

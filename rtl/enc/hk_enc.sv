@@ -100,6 +100,8 @@ module hk_enc
   logic                                        back_grant;
   logic                                        back_flush;
   logic                                        detach;
+  logic                                        done_q;
+  logic                                        done_killed;
   logic                                        handoff;
   logic                                        setup_start_q;
   logic                                        run_start_q;
@@ -415,6 +417,19 @@ module hk_enc
   assign live   = back_q != BACK_IDLE && !back_killed;
   assign detach = back_grant && back_killed;
 
+  // A done event that arrives after the abort write of the job's ring is recorded ABORTED, and a
+  // kill of the job in the next cycle says so and closes its block. The back handle still names
+  // the job in that cycle, because a handoff loads it a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= back_grant && !back_killed;
+    end
+  end
+
+  assign done_killed = done_q && back_killed;
+
   hk_enc_cols #(
       .KMAX(KMAX)
   ) u_cols (
@@ -479,6 +494,7 @@ module hk_enc
       .cfg_e(out_e_q),
       .live(live),
       .detach(detach),
+      .done_killed(done_killed),
       .chunk_valid(chunk_valid),
       .chunk_ready(chunk_ready),
       .chunk_bits(chunk_bits),

@@ -15,6 +15,9 @@ module hk_enc_label
     input logic live,
     // a kill detaches the job, which owes a closing beat once it has presented one
     input logic detach,
+    // the job whose done event went out in the previous cycle is killed, and its whole block owes
+    // a closing beat
+    input logic done_killed,
 
     // transmitted bits
     input  logic                     chunk_valid,
@@ -166,7 +169,7 @@ module hk_enc_label
       end else if (queue_pop) begin
         presented_q <= 1'b1;
       end
-      if (detach && presented_q) begin
+      if ((detach && presented_q) || done_killed) begin
         closing_q <= 1'b1;
       end else if (load) begin
         closing_q <= 1'b0;
