@@ -53,6 +53,7 @@ module hk_enc_tb;
   enc_job stream_jobs[$];
   enc_job all_jobs[$];
   bit handle_busy[JOB_SLOTS];
+  longint free_after[JOB_SLOTS];
   int freed[$];
   logic [JOB_SLOTS-1:0] kill_vec;
   int job_ids;
@@ -87,6 +88,7 @@ module hk_enc_tb;
   int db_jobs_done;
   int read_waits;
   int stalled_kills;
+  int done_kills;
   int jobs_done;
   int jobs_released;
   int jobs_failed;
@@ -495,7 +497,8 @@ module hk_enc_tb;
   always @(negedge clk) begin
     // handles of ended jobs are freed, as the job queue does after the completion
     for (int h = 0; h < JOB_SLOTS; h++) begin
-      if (handle_busy[h] && held[h] == null && presenting_handle() != h) begin
+      if (handle_busy[h] && held[h] == null && presenting_handle() != h
+          && cycle >= free_after[h]) begin
         kill_vec[h] = 1'b0;
         handle_busy[h] = 0;
         freed.push_back(h);
@@ -544,6 +547,21 @@ module hk_enc_tb;
       bit fire;
       j = held[h];
       if (j == null || j.killed || j.ended) continue;
+
+      // a kill in the cycle after the done event, as for a job recorded ABORTED
+      if (j.kill_mode == KILL_DONE) begin
+        if (j.done_seen) begin
+          kill_vec[h] = 1'b1;
+          j.killed = 1;
+          j.kill_cycle = cycle;
+          j.closing_owed = 1;
+          free_after[h] = cycle + rand_range(1, 20);
+          done_kills++;
+          end_job(j);
+        end
+        continue;
+      end
+
       fire = 0;
       if (j.kill_mode == KILL_TIME && cycle >= j.present_cycle + j.kill_after) fire = 1;
       if (j.kill_mode == KILL_FETCH && j.request_cycle >= 0 && cycle >= j.request_cycle + j.kill_after)
@@ -723,9 +741,12 @@ module hk_enc_tb;
         j.done_seen = 1;
         jobs_done++;
         if (j.cfg.db != 0) db_jobs_done++;
-        j.stream_done = 1;
-        remove_stream(j);
-        end_job(j);
+        // a job killed after its done event keeps its handle and owes a closing beat
+        if (j.kill_mode != KILL_DONE) begin
+          j.stream_done = 1;
+          remove_stream(j);
+          end_job(j);
+        end
       end
       EVT_ERROR: begin
         check(evt_bus.evt.status == hk_pkg::ST_AXI_ERR, "error without status AXI_ERR");
@@ -774,6 +795,7 @@ module hk_enc_tb;
     for (int h = 0; h < JOB_SLOTS; h++) begin
       held[h] = null;
       handle_busy[h] = 0;
+      free_after[h] = 0;
     end
     freed = {};
     kill_vec = '0;
@@ -949,6 +971,26 @@ module hk_enc_tb;
     check(stalled_kills > stalled_before, "no kill met a stalled beat");
     $display("hk_enc_tb: %0d kills released a block with its beat stalled",
              stalled_kills - stalled_before);
+  endtask
+
+  // Jobs killed in the cycle after their done event, which the job table does when the event
+  // comes after the abort write of the job's ring and records the job ABORTED. Each such block is
+  // followed by one closing beat, ahead of the labels of the next job.
+  task automatic test_done_kill(int count);
+    int kills_before;
+    test_name = "done_kill";
+    knobs(90, 0, 100, 0);
+    kills_before = done_kills;
+    repeat (count) begin
+      enc_job j;
+      j = random_job(0, 0);
+      if (chance(60)) j.kill_mode = KILL_DONE;
+      pending.push_back(j);
+    end
+    drain();
+    check(done_kills > kills_before, "no job was killed after its done event");
+    $display("hk_enc_tb: %0d jobs killed in the cycle after their done event",
+             done_kills - kills_before);
   endtask
 
   // killed reads whose beats arrive late, with the next job waiting to reuse the handle
@@ -1205,6 +1247,7 @@ module hk_enc_tb;
     request_ids = 0;
     read_waits = 0;
     stalled_kills = 0;
+    done_kills = 0;
     db_labels_checked = 0;
     db_closings_checked = 0;
     db_jobs_done = 0;
@@ -1233,6 +1276,7 @@ module hk_enc_tb;
     if (tests == "all" || tests == "random") test_random(count * 2);
     if (tests == "all" || tests == "faults") test_faults(count / 2 + 1);
     if (tests == "all" || tests == "kill") test_kill(count);
+    if (tests == "all" || tests == "done_kill") test_done_kill(count / 4 + 2);
     if (tests == "all" || tests == "stale") test_stale(count / 2 + 1);
     if (tests == "all" || tests == "read_end") test_read_end(count / 8 + 2);
     if (tests == "all" || tests == "reset") test_reset(count / 8 + 1);

@@ -6,7 +6,8 @@ package hk_enc_tb_pkg;
     KILL_NONE,
     KILL_TIME,
     KILL_FETCH,
-    KILL_BEATS
+    KILL_BEATS,
+    KILL_DONE
   } kill_mode_e;
 
   typedef enum int {
