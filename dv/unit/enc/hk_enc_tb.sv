@@ -9,7 +9,7 @@ module hk_enc_tb;
   // cycles from the kill to the release, from the last label taken to the done
   // event, and without any progress before the bench gives up
   localparam int RELEASE_LIMIT = 200;
-  localparam int DONE_LIMIT = 2;
+  localparam int DONE_DELAY = 1;
   localparam int STALL_LIMIT = 40000;
   localparam int PAGE_BEATS = 256;
 
@@ -736,7 +736,7 @@ module hk_enc_tb;
         check(evt_bus.evt.status == hk_pkg::ST_OK, "done without status OK");
         check(j.accepted == j.labels.size(), $sformatf(
               "done after %0d of %0d labels, %s", j.accepted, j.labels.size(), j.describe()));
-        check(cycle - j.last_taken_cycle <= DONE_LIMIT, $sformatf(
+        check(cycle - j.last_taken_cycle == DONE_DELAY, $sformatf(
               "done %0d cycles after the last label", cycle - j.last_taken_cycle));
         j.done_seen = 1;
         jobs_done++;
