@@ -797,7 +797,10 @@ job ends. For a descriptor that fails validation or ends with DUP_TAG or
 PROC_BUSY this is the cycle in which it would otherwise have been posted. For a
 descriptor whose read fails it is 7 cycles before that cycle, a read that
 exceeds its time limit counting as if its last R beat came DMA_TIMEOUT cycles
-after its address handshake.
+after its address handshake. An encode job ends in the cycle after the
+handshake of its tlast beat, so an ABORT write that completes in the cycle of
+that handshake ends it ABORTED, and its complete block is followed by a closing
+beat.
 
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job

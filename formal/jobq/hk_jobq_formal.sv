@@ -35,6 +35,7 @@ module hk_jobq_formal
     input logic                       sweep_req,
     input logic      [    SLOT_W-1:0] sweep_handle,
     input logic                       sweep_abort,
+    input logic                       enc_end_kill,
     // record writes
     input logic      [     RINGS-1:0] cq_blocked,
     input logic                       wr_req_ready,
@@ -72,6 +73,7 @@ module hk_jobq_formal
   end_rec_t                    end_rec          [END_SOURCES];
   logic      [END_SOURCES-1:0] end_effective;
   logic                        abort_kill_valid;
+  logic                        end_kill_valid;
   logic      [     SLOT_W-1:0] cpl_done_handle;
   logic      [      SLOTS-1:0] busy;
   logic      [      SLOTS-1:0] ended;
@@ -151,6 +153,9 @@ module hk_jobq_formal
 
   assign abort_kill_valid = end_valid[END_SWEEP] && sweep_abort;
 
+  // an end of the encoder may kill its job, as it does when its ring is aborting
+  assign end_kill_valid = end_effective[END_UNIT+int'(UNIT_ENC)] && enc_end_kill;
+
   logic [SLOT_W-1:0] evt_handle_flat[NUM_UNITS];
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) evt_handle_flat[u] = evt_handle[u];
@@ -204,6 +209,8 @@ module hk_jobq_formal
       .end_handle(end_handle),
       .abort_kill_valid(abort_kill_valid),
       .abort_kill_handle(sweep_handle),
+      .end_kill_valid(end_kill_valid),
+      .end_kill_handle(end_handle[END_UNIT+int'(UNIT_ENC)]),
       .wr_pending(wr_pending),
       .ordered_valid(ordered_valid),
       .ordered_handle(ordered_handle),

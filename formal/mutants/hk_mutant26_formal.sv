@@ -30,6 +30,8 @@ module hk_mutant26_formal
     input end_rec_t end_rec[END_SOURCES],
     input logic abort_kill_valid,
     input logic [SLOT_W-1:0] abort_kill_handle,
+    input logic end_kill_valid,
+    input logic [SLOT_W-1:0] end_kill_handle,
     input logic [SLOTS-1:0] wr_pending,
     input logic [RINGS-1:0] cq_blocked,
     input logic [AXI_ADDR_W-1:0] cq_addr[RINGS],

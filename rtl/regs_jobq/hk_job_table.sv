@@ -46,6 +46,8 @@ module hk_job_table
     input  end_rec_t                    ordered_rec,
     input  logic                        abort_kill_valid,
     input  logic      [     SLOT_W-1:0] abort_kill_handle,
+    input  logic                        end_kill_valid,
+    input  logic      [     SLOT_W-1:0] end_kill_handle,
     // completion written
     input  logic                        cpl_done_valid,
     input  logic      [     SLOT_W-1:0] cpl_done_handle,
@@ -129,6 +131,7 @@ module hk_job_table
   slots_t                     enc_pop_hit;
   slots_t                     post_pop_hit;
   slots_t                     abort_hit;
+  slots_t                     end_kill_hit;
   slots_t                     cpl_done_hit;
   slots_t                     ordered_hit;
   slots_t                     end_hit;
@@ -158,6 +161,7 @@ module hk_job_table
     enc_pop_hit = decode(enc_pop_valid, enc_pop_handle);
     post_pop_hit = decode(post_pop_valid, post_pop_handle);
     abort_hit = decode(abort_kill_valid, abort_kill_handle);
+    end_kill_hit = decode(end_kill_valid, end_kill_handle);
     cpl_done_hit = decode(cpl_done_valid, cpl_done_handle);
     ordered_hit = decode(ordered_valid, ordered_handle);
     end_hit = '0;
@@ -290,7 +294,8 @@ module hk_job_table
         // Kill on abort or on a unit error. A posted job that expires is killed too, so that a
         // refill prefetched for it is dropped and holds the job until its read ends.
         if (busy_q[h] && !release_pick[h]
-            && (abort_hit[h] || error_hit[h] || (end_hit[h] && phase_q[h] == PHASE_POSTED))) begin
+            && (abort_hit[h] || end_kill_hit[h] || error_hit[h]
+                || (end_hit[h] && phase_q[h] == PHASE_POSTED))) begin
           kill_q[h] <= 1'b1;
         end
 

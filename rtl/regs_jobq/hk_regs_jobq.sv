@@ -131,6 +131,8 @@ module hk_regs_jobq
   status_e                              sweep_status;
   logic                                 abort_kill_valid;
   handle_t                              abort_kill_handle;
+  logic                                 end_kill_valid;
+  handle_t                              end_kill_handle;
   logic                                 ordered_valid;
   handle_t                              ordered_handle;
   end_rec_t                             ordered_rec;
@@ -401,6 +403,11 @@ module hk_regs_jobq
     end
   end
 
+  // The encoder ends a job in the cycle after its tlast handshake. When that end is recorded as
+  // ABORTED, the job is killed with it, so that the encoder closes the block it has sent.
+  assign end_kill_handle = end_handle[END_UNIT+int'(UNIT_ENC)];
+  assign end_kill_valid = end_effective[END_UNIT+int'(UNIT_ENC)] && ring_aborting[ring_of[end_kill_handle]];
+
   hk_job_sweep u_job_sweep (
       .clk(clk),
       .rst_n(rst_n),
@@ -466,6 +473,8 @@ module hk_regs_jobq
       .ordered_rec(ordered_rec),
       .abort_kill_valid(abort_kill_valid),
       .abort_kill_handle(abort_kill_handle),
+      .end_kill_valid(end_kill_valid),
+      .end_kill_handle(end_kill_handle),
       .cpl_done_valid(cpl_done_valid),
       .cpl_done_handle(cpl_done_handle),
       .cpl_done_proc(cpl_done_proc),
