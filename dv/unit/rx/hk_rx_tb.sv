@@ -1631,6 +1631,91 @@ module hk_rx_tb;
     release_all();
   endtask
 
+  // cycle of the last corrected load response
+  longint ld_corr_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && u_softbuf.u_data.ld_corr) ld_corr_cycle <= cycle;
+  end
+
+  // A new job's first combine write takes a single-bit error, which its load pass reads back.
+  // The job is killed one cycle later per run, across that read, and every corrected word that
+  // the counter saw must be reported for the job before the soft buffer releases it.
+  task automatic test_ecc_kill();
+    hk_job_cfg c;
+    rx_job j;
+    int corr_before;
+    int read_at;
+    int counted;
+    int missed;
+    bit near[int];
+    int start;
+    int word;
+    test_name = "ecc_kill";
+
+    // offset of the corrected read from the load start, in a run without a kill
+    start = start_pct;
+    word = word_pct;
+    knobs(gap_pct, 100, 100);
+    c = make_cfg(512, 4, 0, 3, 1, 0, 2 * 516, 0, 52, 1);
+    arm_injection(0);
+    corr_before = corr_pulses;
+    j = make_job(c, 0);
+    run_one(j);
+    read_at = int'(ld_corr_cycle - j.start_time);
+    check(j.ecc_corr == 1 && corr_pulses == corr_before + 1, $sformatf(
+          "corrected load read without a kill: %0d events, %0d counted",
+          j.ecc_corr,
+          corr_pulses - corr_before
+          ));
+
+    counted = 0;
+    missed  = 0;
+    for (int delay = read_at > 8 ? read_at - 8 : 0; delay <= read_at + 6; delay++) begin
+      arm_injection(0);
+      corr_before = corr_pulses;
+      j = make_job(c, 0);
+      fork
+        begin
+          while (loading != j && !j.finished) @(negedge clk);
+          repeat (delay) @(negedge clk);
+          kill_job(j, 1);
+        end
+      join_none
+      run_one_killed(j);
+      settle();
+      check(j.killed && j.sb_released, $sformatf(
+            "kill %0d cycles into the load: killed %0d, released by the soft buffer %0d",
+            delay,
+            j.killed,
+            j.sb_released
+            ));
+      check(j.ecc_corr == corr_pulses - corr_before, $sformatf(
+            "kill %0d cycles into the load: %0d corrected words counted, %0d reported for the job",
+            delay,
+            corr_pulses - corr_before,
+            j.ecc_corr
+            ));
+      if (corr_pulses != corr_before) begin
+        int distance;
+        distance = int'(j.kill_time - ld_corr_cycle);
+        counted++;
+        if (distance >= -4 && distance <= 4) near[distance] = 1'b1;
+      end else begin
+        missed++;
+      end
+      check(!csr_bus.sb_ecc_armed, "arming taken by the combine write");
+    end
+    check(counted > 0 && missed > 0 && near.size() >= 3, $sformatf(
+          "kills before the corrected read %0d, after it %0d, %0d cycles next to its response",
+          missed,
+          counted,
+          near.size()
+          ));
+    knobs(gap_pct, start, word);
+    release_all();
+  endtask
+
   // a crc pass releases the image, so the next retransmission starts from zeros
   task automatic test_release();
     hk_job_cfg c;
@@ -2507,6 +2592,7 @@ module hk_rx_tb;
     if (tests == "all" || tests == "reverse_bind") test_reverse_bind();
     if (tests == "all" || tests == "kill") test_kill();
     if (tests == "all" || tests == "ecc") test_ecc();
+    if (tests == "all" || tests == "ecc_kill") test_ecc_kill();
     if (tests == "all" || tests == "release") test_release();
     if (tests == "all" || tests == "reset") test_reset();
     if (tests == "all" || tests == "random") test_random(random_count);
