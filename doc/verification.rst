@@ -944,6 +944,17 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        other record. Deciding the release from the CRC result that the unit
        reported, instead of from the record, makes it fail at the first
        offset after the write
+   * - ``jobq_kill_release``
+     - hk_regs_jobq_tb
+     - encode jobs and posted decode jobs of an aborted ring wait behind an
+       offer that the encoder or soft buffer does not take, and
+       RING_STATUS.JOBS must fall to 0 within 200 cycles. Six rings of four
+       encode jobs are aborted three times over, and ring 7 must still fetch
+   * - ``jobq_kill_take``
+     - hk_regs_jobq_tb
+     - the encoder becomes ready 0 to 15 cycles after the abort of the job
+       offered to it, and a killed job must never be taken and its record
+       must be ABORTED
    * - ``jobq_cq_full``
      - hk_regs_jobq_tb
      - one ring with a full completion queue while another completes
@@ -1014,8 +1025,10 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        the rate matcher waits for its context and released before the answer
        (also alone as ``rx_ctx_lift``, outside CI), kills in every cycle
        around the one in which the soft buffer writes a bound or posted job's
-       handle into a slot, and the time of a
-       maximum-size spill and refill (``rx`` at the default build, ``rx_w5``
+       handle into a slot, kills from 8 cycles before to 6 after the load
+       read that corrects a planted single-bit error, each job's ECC_CORR
+       events against the rise of ECC_SB_CORR (``ecc_kill``), and the time of
+       a maximum-size spill and refill (``rx`` at the default build, ``rx_w5``
        at LLR_W = 5 and KMAX = 1,024, ``rx_w8`` at LLR_W = 8 and
        KMAX = 2,048, where the K = 6,144 cases are left out). The full
        sequence ends near 400,000 cycles, and ``rx`` stops a hung run at
@@ -1050,7 +1063,9 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        it fail, and ``a_inject_fill``, ``a_inject_ld`` or ``a_spill_lru`` fires
        as well. Recency kept at close alone always names the same victim,
        because a slot holds an image again only after the close that follows
-       its last bind
+       its last bind. The test also kills a job 0 to 7 cycles after a combine
+       read or a load read finds a planted single-bit error, and the job must
+       receive its ECC_CORR event before its release
    * - ``qpp_m8``, ``qpp_m1_k1024``, ``qpp_m2_k2048``, ``qpp_m16``
      - hk_qpp_tb
      - addresses against the interleaver polynomial with random read and
@@ -1095,6 +1110,11 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``dec_m2_outkill``
      - hk_dec_tb
      - kills of jobs that hk_crc_out holds while it reads and writes the block
+   * - ``dec_m2_ecckill``
+     - hk_dec_tb
+     - kills 0 to 5 cycles after the read data of a corrupted word in either
+       extrinsic memory, and each job must report its corrected read before
+       its release
    * - ``dec_r4_m4_llr8``, ``dec_r4_m1_llr5``, ``dec_r4_m2``
      - hk_dec_tb
      - every case of the ``dec_m8`` row at RADIX = 4, at NUM_MAP = 4, 1 and 2
@@ -1162,8 +1182,11 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``enc_kmax1024``, ``enc_kmax8192``
      - hk_enc_tb
      - code shapes at the edges of the definition, the label rate, random
-       jobs, payload read faults, kills with the stream held off, late beats
-       of killed reads, and reset in mid-block
+       jobs, payload read faults, kills with the stream held off, kills and
+       read errors while a payload read is outstanding, whose release must
+       follow the read's last beat (``read_end``), kills in the cycle after
+       the done event, which owe a closing beat (``done_kill``), and reset in
+       mid-block
 
 .. list-table:: Top-level tests at the default build
    :header-rows: 1
@@ -3958,8 +3981,6 @@ nothing beyond its README line.
    * - Process table write of a dropped bind
      - A bind dropped by a kill writes the process table after its context
        answer. No job of the same process can be posted in that time.
-   * - ECC_CORR of a killed job
-     - This holds for the record of an ABORTED or any other killed job.
    * - TAKE and PASS checks of the rx bench
      - The unit registers the kill one cycle after the job table raises it.
        Prefetch orders are still checked against the raw kill. The bench
@@ -3974,30 +3995,3 @@ nothing beyond its README line.
      - No more.
    * - ``top_refill_window``
      - No more.
-   * - ``top_enc_kill_read``
-     - In every SLVERR run the record address comes 11 cycles after the first
-       error beat and in every abort run 9 cycles after the abort, while a
-       payload read of the job is open. The ring's next descriptor is then
-       read while the read is open, and RING_STATUS reads JOBS 0.
-   * - ``top_ecc_corr_kill``
-     - At the default build ECC_SB_CORR rises by one and the ABORTED record
-       has ECC_CORR 0 for aborts 22 to 25 cycles after the burst, and
-       ECC_EXT_CORR rises by one with ECC_CORR 0 for aborts 372 to 375
-       cycles after it.
-   * - ``top_enc_kill_slots``
-     - Ring 1's three killed jobs read JOBS 3 and ACTIVE 1 202 cycles after
-       the abort and JOBS 0 only after 1,392 cycles, when ring 0's payload
-       read is answered, and a configuration write is refused meanwhile.
-       Ring 7's descriptor is read 7,265 cycles after it was posted, once
-       ring 0's payload read has timed out.
-   * - ``top_enc_kill_take``, ``top_enc_kill_take_full``
-     - The specification does not give the cycle in which an encode job's
-       status is recorded against the handshake of its tlast beat, so the
-       test takes OK or ABORTED for an abort in that cycle or later and
-       checks the closing beat against the recorded status. With the abort in
-       the cycle of the handshake the job ends ABORTED and no closing beat
-       follows, on both buses. The slot held for 237 cycles was seen with the
-       aborted ring's jobs in the encoder, the default bus and an abort 4
-       cycles after the tlast handshake (``+TAKE_PASSES=4 +TAKE_FIRST=-30
-       +TAKE_LAST=20``, seed 1). The sweep never made ``a_cpl_when_released``
-       fire.

@@ -120,8 +120,7 @@ eqy, Python 3 with NumPy, gcc, ccache, Icarus Verilog and the OpenROAD flow for 
 
 A test that fails and is listed in `dv/known_failures.tsv` prints KNOWN FAIL
 and does not fail the run. Every such test is also listed under Known issues.
-On this tree it lists `top_enc_kill_read` and `top_ecc_corr_kill` with their
-long forms.
+The list is empty on this tree.
 
 ## Measured results
 
@@ -225,6 +224,8 @@ issues in detail).
 | hk_iter at NUM_MAP = 16 | its bank RAMs fall to flops in the wrapper at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, so that build of hk_iter has not been timed |
 | One completion per job | at most one record per job, no early slot reuse and a bounded record time are proved, but that every accepted job ends is shown in simulation only |
 | Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
+| Encoder after a killed payload read | the encoder takes no new job until the killed or failed job's payload read has ended, so the next encode job, of any ring, can wait up to DMA_TIMEOUT cycles |
+| Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout has 14,978 cells against 7,236 with the former queues |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI CPU time | 112.2 min on two cores on commit f75d664, 2.2 min over the 110 min budget, with the wall time of 56 min 22 s within its 60 min. By kind the shared builds took 41.8 min, the tests 35.6 min, the mutants 15.1 min, the proofs 8.1 min, elaboration 6.8 min and lint 4.4 min (`doc/verification.rst`, CI run) |
@@ -240,13 +241,8 @@ issues in detail).
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
 | Process table write of a dropped bind | it can come after the killed job's record, which is safe because the context port answers within a few cycles |
-| ECC_CORR of a killed job | corrections still queued in the soft buffer when a job is killed are dropped, so its record can count fewer corrected words than the job met |
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
 | ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories, and `a_ecc_from_memory_units` checks that no other unit reports one |
 | RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
-| `top_enc_kill_read` | fails, because the record of an encode job killed with a payload read open is written about 10 cycles after the kill, before the read has ended, and its job slot is freed with it |
-| `top_ecc_corr_kill` | fails, because a corrected word that is read a few cycles before the kill is counted in ECC_SB_CORR or ECC_EXT_CORR but not in the record's ECC_CORR |
-| `top_enc_kill_slots` | fails: encode jobs killed while queued behind a busy encoder keep their job slots, and RING_STATUS.JOBS and ACTIVE, until the encoder reaches them, past the 200 cycles of the specification, and 63 such jobs stop another ring from fetching |
-| `top_enc_kill_take`, `top_enc_kill_take_full` | fail: an encode job aborted in the cycle in which its tlast beat is taken ends ABORTED without a closing beat, and in the full sweep a killed job held its slot for 237 cycles |
