@@ -13,7 +13,8 @@ added R11, and a reading of the soft buffer added R12 and R13. A check of the
 process image release against the recorded status added R14, which showed no
 fault. Two reviews of the double-binary plan added 18 to 20 and, after the
 float study of finding 21 changed the plan to symbol-level exchange, 21 to
-23.
+23. Tests written from the specification against the released design added
+R15 to R19.
 
 The last column names the tests that cover each finding. Each of them runs in
 ``make test``, in ``make formal`` where it is a proof (the jobq_big,
@@ -549,3 +550,53 @@ CI.
        kill, and passing jobs that end with AXI_ERR or ECC_ERR),
        ``a_release_on_pass`` and ``a_release_proc`` of the hk_regs_jobq
        checker, and top_abort_crc_pass at the top level
+   * - R15
+     - Ring 0's encode job waits 3,000 cycles for its payload read while three
+       encode jobs of ring 1 queue behind it, and ring 1 is aborted. The
+       killed jobs stay in the encoder's queue until the encoder reaches them,
+       so ring 1 reads JOBS 3 and ACTIVE 1 for 1,392 cycles, and with an
+       unanswered read 63 killed jobs of rings 1 to 6 fill every job slot and
+       ring 7 cannot fetch.
+     - hang of other rings
+     - hk_job_issue keeps its encode queue and posting notices in linked lists
+       through the job slots (hk_job_list). An offer ends when its job is
+       killed, and a member that can no longer be offered is unlinked from any
+       position, one per cycle.
+     - jobq_kill_release, top_enc_kill_slots
+   * - R16
+     - An encode job offered to the busy encoder is killed by an abort. The
+       kept offer lets the encoder take it three cycles later, in the cycle
+       after the completion writer presents the job's record.
+     - a record while a unit holds the job (a_cpl_when_released)
+     - A take needs the job queued, posted or held in its own cycle, and a
+       completable job is none of these. a_no_take_at_record and
+       a_job_offer_not_completable assert it.
+     - jobq_kill_take, top_enc_kill_take
+   * - R17
+     - An encode job whose payload read is split at a 4 KB boundary answers
+       SLVERR on its first burst, or is aborted while the read is open. The
+       encoder released the job at once, so its record was written while the
+       read was outstanding and its job slot was given to a new job.
+     - record before the job's reads end, beats of a killed read at a later
+       job
+     - The encoder keeps a killed or failed job until hk_dma reports the end
+       of its payload read, and takes no new job before then.
+     - enc_kmax1024 (read_end), top_enc_kill_read
+   * - R18
+     - A single-bit error is corrected by a soft buffer or extrinsic read a
+       few cycles before the job is killed. The correction was counted in
+       ECC_SB_CORR or ECC_EXT_CORR, but the unit dropped its queued report at
+       the kill, so the record's ECC_CORR was 0.
+     - wrong record
+     - The soft buffer and the decoder report a killed job's corrected reads
+       before they release it.
+     - rx_softbuf_cases, rx (ecc_kill), dec_m2_ecckill, top_ecc_corr_kill
+   * - R19
+     - An encode job's ring is aborted in the cycle in which the modulator
+       takes the job's tlast beat. The encoder reports the end one cycle
+       later, the end is recorded ABORTED, and no closing beat follows the
+       block, where the specification requires one after every killed block.
+     - record and label stream disagree
+     - An end of the encoder that is recorded ABORTED kills the job, and the
+       encoder closes the block of a job killed in the cycle after its end.
+     - enc_kmax1024 (done_kill), top_enc_kill_take
