@@ -3357,13 +3357,34 @@ cannot parse, and on a report older than the layout it describes.
 Results
 ~~~~~~~
 
-Every one of the 19 modules of ``PNR_MODULES`` and three of the four of
-``PNR_MODULES_R4`` pass ``make pnr-report``. Every passing layout routed every
-net with no router DRC violation, and the README (Layout) gives its slacks.
-The layouts on tree d0be047 ran with ``make pnr-<module> SYN_CORES=6``, except
-hk_map_llr, which ran on two flow threads.
+Under the present constraints the modules in the first table below have been
+laid out, and each passes ``make pnr-report`` with every net routed and no
+router DRC violation. They ran with ``make pnr-<module> SYN_CORES=2`` (hk_enc
+with four threads), two or three layouts at a time beside the placed block and
+simulation builds, so the run times are a guide only. The peak memory is the
+largest resident size of any process of the run.
 
-.. list-table:: Layout of each module, layout build
+.. list-table:: Layouts under the half-period port budget
+   :header-rows: 1
+   :widths: 20 10 10 10 12 10 10
+
+   * - Module
+     - Cells
+     - Setup WC (ps)
+     - Register to register, WC (ps)
+     - Tree
+     - Run time
+     - Peak memory
+NEWROWS
+
+Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
+pnr-report`` under the former budget of 30 % of the period on each side of a
+port, with every net routed and no router DRC violation, on the trees of the
+table below, and the README (Layout) gives the slacks of those not laid out
+again. The layouts on tree d0be047 ran with ``make pnr-<module>
+SYN_CORES=6``, except hk_map_llr, which ran on two flow threads.
+
+.. list-table:: Layout of each module under the former budget, layout build
    :header-rows: 1
    :widths: 26 12 34 12
 
@@ -3472,15 +3493,62 @@ threads on tree 5aad301, beside the early steps of another layout, with a peak
 of 3.5 GB. It passes with +461.3 ps setup and +87.0 ps hold at WC, +750.2 ps
 setup and +15.8 ps hold at BC and +776.2 ps register to register.
 
-The files named after each passing module are unchanged since its layout,
-except those of hk_iter (radix 2), hk_map_recursion and hk_map_llr, which
-gained the double-binary logic after their layouts. At RADIX = 2 hk_iter
-never takes a double-binary job, so most of that logic is constant there, and
-the radix-4 engine with its couple path passes synthesis alone (Double-binary
-logic), but none of the three has been laid out again. Files that a module shares with others (packages, interfaces, modules of
-``rtl/common``) have changed since for most of them, as have other files in
-the folders of hk_ring_ctrl, hk_desc_check, hk_tag_cam, hk_job_issue,
-hk_job_sweep, hk_dma_rd and hk_ratematch_load.
+Of the modules laid out under the former budget only, hk_crc_out, hk_dma_wr,
+hk_demap and hk_qpp at RADIX = 4 have no change in their RTL folder since
+their layouts (``git diff --stat <tree> HEAD -- rtl/<unit>``). hk_map,
+hk_map_recursion, hk_map_llr, hk_enc, hk_job_table, hk_iter, hk_ratematch_cmb
+and hk_ratematch_load have changed in their own files since, and
+hk_softbuf_ctrl, hk_softbuf_data and hk_cpl_writer in other files of their
+folders. Packages, interfaces and modules of ``rtl/common`` have changed for
+most of them.
+
+Placed block
+~~~~~~~~~~~~
+
+``make pnr-block`` takes the hierarchical synthesis of ``make gate`` (the whole
+hk_tdec at the layout build), runs the floorplan, macro placement and global
+and detailed placement of the flow with the buffering of long and high-fanout
+nets, and times the placed design with placement parasitics
+(``sta_place.txt``). It does no setup repair, global placement is neither
+timing- nor routability-driven, and the clock is ideal, so it measures the
+paths between units as the RTL builds them rather than what a full flow could
+reach. It ran on tree bbba306 (before the mends of R15 to R19, which change no
+path between units other than those of hk_job_issue and hk_job_table) with
+four flow threads in 1 h 10 min, peak 5.2 GB, beside other layouts.
+
+.. list-table:: Placed block, tree bbba306, WC unless named
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Figure
+     - Value
+   * - Cells, flops, macros
+     - 497,534, 69,088, 107
+   * - Setup slack, register to register
+     - −1,294.7 ps
+   * - Setup slack, all paths (``rst_n`` included)
+     - −2,583.7 ps
+   * - Setup slack, register to output port
+     - −215.3 ps
+   * - Hold slack at BC, all paths
+     - −1.1 ps
+   * - Setup slack at BC, all paths
+     - −1,160.6 ps
+
+The block does not close at 480 MHz. The worst register-to-register path runs
+from ``c4_valid_q`` of hk_softbuf_data through the event logic of
+hk_softbuf_ctrl into the queue of job ends of hk_job_end (``entry_q``), 45
+cells and 3,358 ps, most of it logic rather than wire. The path passes
+through hk_softbuf_ctrl from port to port, which no unit layout times. The worst paths
+of other units in the same report end in hk_ratematch_cmb (−882.4 ps, from
+``busy_handle`` to the walk's ``nxt_len_q``) and in hk_iter (−110.6 ps, from the
+check buffer select of hk_iter_stop to ``chk_rd_data`` of hk_iter_hd). The
+``rst_n`` input gates valid and grant signals in several units, and its paths
+through that logic (into ``entry_q`` again, and to ``m_axi_arvalid`` and
+``m_axis_tvalid``) miss by up to 2,583.7 ps with the half-period input budget.
+The register-to-register paths need registers at the unit boundaries they
+cross, and the reset gating needs a registered reset or a gate ahead of the
+registers, before the block can be signed off.
 
 Modules laid out more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -111,6 +111,7 @@ with N the number of cores, at most eight, and M half of N, rounded up.
 | `synth-unit UNIT=<module>` | synthesis and a post-synthesis timing report of one unit (`hk_rx` for the receive path, `hk_dma_rd` and `hk_dma_wr` for the DMA halves), `RADIX=4` for the radix-4 engine |
 | `synth` | full-size synthesis and its timing report (`RADIX=4` for the radix-4 build) |
 | `pnr`, `pnr-<module>`, `pnr-report` | layout of the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6) module by module, one module, or the report of the finished layouts (`RADIX=4` for the modules that RADIX changes) |
+| `pnr-block` | placement of the whole block at the layout build from the synthesis of `gate`, timed with placement parasitics, so that paths between units are timed whole |
 | `gate` | `top_directed` on the synthesized netlist of the layout build, and a reset from X in Icarus |
 | `clean` | removes `build/` |
 
@@ -141,7 +142,7 @@ The recovery cases and the figures without a target of their own are in
 | Double-binary accuracy through the RTL: 200 of its frames (0.80 dB) on r4_map8 against the bit-exact model | every block and record equal | 0 mismatches, 12 frame errors in both, on commit c9a9d0d | `accuracy-rtl-db` |
 | Double-binary throughput, target 1 workload with a DB code, NUM_MAP = 8, RADIX = 4 | ≥ 0.90 decoded bits per clock | 0.988, on commit c9a9d0d | `test` (top_r4_map8_db_throughput) |
 | Double-binary half-iteration at K = 6,144, P = 8, W = 64, against the binary radix-4 one | within 2 % | 3,568 against 3,546 cycles (+0.6 %), on commit c9a9d0d | `test` (top_r4_map8_db_half_iter) |
-| Radix-4 ACS with DB labels, and hk_map at RADIX = 4 with DB against 86,060 cells without | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps), about 15 % more cells at most | +901.3 ps register to register, 88,413 cells (+2.7 %), tree 92635e6 | `synth-unit UNIT=hk_map RADIX=4` |
+| Radix-4 ACS with DB labels, and hk_map at RADIX = 4 with DB against 86,060 cells without | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps), about 15 % more cells at most | +885.5 ps register to register, met. 111,108 cells (+29.1 %), missed, with the double-binary inputs free, tree 644ccd9 | `synth-unit UNIT=hk_map RADIX=4` |
 | Target 2 through the RTL: 200 of its frames (0.70 dB) against the bit-exact model | every block and record equal | 0 mismatches, 10 frame errors in both, at RADIX = 2 and on r4_map8 at RADIX = 4, on commit cee4166 | `accuracy-rtl`, `accuracy-rtl RADIX=4` |
 | Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | 560 at worst (extrinsic ECC), with every case in `doc/verification.rst` | `test` (top_recover_* and others) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 8 | ≥ 0.90 decoded bits per clock | 0.987 | `test` (top_r4_map8_radix_throughput) |
@@ -162,38 +163,43 @@ The recovery cases and the figures without a target of their own are in
 `make pnr` lays out the layout build (NUM_MAP = 2, KMAX = 2,048, LLR_W = 6)
 unit by unit, because the whole block is far past 40,000 cells. hk_rx and
 hk_regs_jobq are laid out as their largest sub-modules, and so is hk_map at
-RADIX = 4. Every module below passes `make pnr-report` on the tree in its last
-column, with every net routed and no router DRC violation. Layouts on trees before e47813d
-were timed with output delays from the ideal clock, a tighter setup budget
-at every output than the present one. Slack is over all
-paths, ports included. The method, the unit sizes and the modules without a
-passing layout are in `doc/verification.rst` (Layout).
+RADIX = 4. Each port of a unit is given half the period
+(`syn/constraint.sdc`), so two layouts never accept more than one period
+between two units, and a path from an input port straight to an output port
+is left to `make pnr-block`, which places the whole block and times it. That
+run does not close (Known issues). Rows with the budget "half" were laid out
+under the present constraints on the tree in the last column. Rows with
+"30 %" passed under the former budget of 30 % of the period on each side of a
+port and have not been laid out again. Every row passed `make pnr-report`, with
+every net routed and no router DRC violation. Slack is over all paths that
+the constraints time, ports included. The method, the unit sizes and the
+figures behind this table are in `doc/verification.rst` (Layout).
 
-| Module | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Tree |
-| --- | --- | --- | --- | --- | --- | --- |
-| hk_ring_ctrl | 1,814 | +285.9 ps | +47.6 ps | +584.8 ps | +59.8 ps | 9a9de6f |
-| hk_qpp | 4,515 | +672.6 ps | +44.8 ps | +766.2 ps | +15.2 ps | c9037fe |
-| hk_desc_check | 9,616 | +394.7 ps | +39.2 ps | +630.3 ps | +50.0 ps | 9a9de6f |
-| hk_tag_cam | 6,580 | +171.4 ps | +26.0 ps | +523.4 ps | +53.0 ps | c933399 |
-| hk_job_issue | 7,236 | +173.3 ps | +36.4 ps | +637.3 ps | +48.5 ps | a3cb623 |
-| hk_job_sweep | 9,265 | +82.5 ps | +29.8 ps | +485.7 ps | +53.1 ps | c933399 |
-| hk_dma_rd | 17,395 | +397.9 ps | +33.3 ps | +667.9 ps | +49.7 ps | a3cb623 |
-| hk_ratematch_cmb | 11,856 | +41.0 ps | +53.6 ps | +526.6 ps | +48.1 ps | e4cbe7a |
-| hk_ratematch_load | 18,033 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 03235ad |
-| hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 03235ad |
-| hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 0edf707 |
-| hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 0edf707 |
-| hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | d0be047 |
-| hk_cpl_writer | 22,105 | +28.1 ps | +103.3 ps | +427.1 ps | +50.8 ps | d0be047 |
-| hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | d0be047 |
-| hk_softbuf_data | 27,858 | +84.2 ps | +66.4 ps | +505.1 ps | +29.9 ps | e47813d |
-| hk_enc | 28,611 | +195.7 ps | +65.2 ps | +536.2 ps | +8.5 ps | 92635e6 |
-| hk_job_table | 29,697 | +79.1 ps | +101.0 ps | +437.8 ps | +48.2 ps | 92635e6 |
-| hk_iter | 53,037 | +75.2 ps | +68.5 ps | +487.4 ps | +9.6 ps | e2daae8 |
-| hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 1c6f526 |
-| hk_qpp (RADIX = 4) | 6,210 | +461.3 ps | +87.0 ps | +750.2 ps | +15.8 ps | 5aad301 |
-| hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | d0be047 |
-| hk_iter (RADIX = 4) | 57,326 | +27.2 ps | +63.2 ps | +474.2 ps | +31.4 ps | 5aad301 |
+| Module | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Port budget | Tree |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| hk_ring_ctrl | 1,816 | +207.0 ps | +52.3 ps | +671.6 ps | +23.5 ps | half | 644ccd9 |
+| hk_qpp | 4,596 | +146.6 ps | +60.5 ps | +630.0 ps | +23.1 ps | half | 644ccd9 |
+| hk_desc_check | 9,644 | +336.9 ps | +49.2 ps | +726.9 ps | +22.2 ps | half | 644ccd9 |
+| hk_tag_cam | 6,561 | +222.2 ps | +47.2 ps | +646.0 ps | +18.4 ps | half | 644ccd9 |
+| hk_job_issue | 14,978 | +86.1 ps | +64.0 ps | +577.7 ps | +29.1 ps | half | c5757ea |
+| hk_job_sweep | 9,333 | +40.4 ps | +49.4 ps | +555.6 ps | +24.8 ps | half | 644ccd9 |
+| hk_dma_rd | 16,817 | +31.9 ps | +51.9 ps | +559.5 ps | +22.3 ps | half | c5757ea |
+| hk_ratematch_cmb | 11,856 | +41.0 ps | +53.6 ps | +526.6 ps | +48.1 ps | 30 % | e4cbe7a |
+| hk_ratematch_load | 18,033 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 30 % | 03235ad |
+| hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 30 % | 03235ad |
+| hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 30 % | 0edf707 |
+| hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 30 % | 0edf707 |
+| hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | 30 % | d0be047 |
+| hk_cpl_writer | 22,105 | +28.1 ps | +103.3 ps | +427.1 ps | +50.8 ps | 30 % | d0be047 |
+| hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | 30 % | d0be047 |
+| hk_softbuf_data | 27,858 | +84.2 ps | +66.4 ps | +505.1 ps | +29.9 ps | 30 % | e47813d |
+| hk_enc | 28,611 | +195.7 ps | +65.2 ps | +536.2 ps | +8.5 ps | 30 % | 92635e6 |
+| hk_job_table | 29,697 | +79.1 ps | +101.0 ps | +437.8 ps | +48.2 ps | 30 % | 92635e6 |
+| hk_iter | 53,037 | +75.2 ps | +68.5 ps | +487.4 ps | +9.6 ps | 30 % | e2daae8 |
+| hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 30 % | 1c6f526 |
+| hk_qpp (RADIX = 4) | 6,210 | +461.3 ps | +87.0 ps | +750.2 ps | +15.8 ps | 30 % | 5aad301 |
+| hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | 30 % | d0be047 |
+| hk_iter (RADIX = 4) | 57,326 | +27.2 ps | +63.2 ps | +474.2 ps | +31.4 ps | 30 % | 5aad301 |
 
 ## Gate-level checks
 
@@ -216,7 +222,10 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout at RADIX = 4 | hk_map_recursion and hk_map_llr were laid out before the engine took double-binary couples, and hk_map at RADIX = 4 with its couple path passes synthesis only. hk_iter at RADIX = 4 passes its second layout, with a 4 um macro halo |
+| Layout at RADIX = 4 | hk_map_recursion and hk_map_llr were laid out before the engine took double-binary couples and before the half-period port budget, and the four radix-4 modules have not been laid out under that budget. After synthesis hk_map_recursion misses its input budget by 35.0 ps, and hk_map at RADIX = 4 misses its output budget by 102.9 ps at `out_le_third` (`doc/verification.rst`, Double-binary logic) |
+| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,108 cells, 29.1 % more than without the couple path, against a target of about 15 %. The earlier figure of 88,413 cells came from a wrapper that tied those inputs to zero |
+| Timing of the whole block | the placed block (`make pnr-block`, tree bbba306) misses setup at WC by 1,294.7 ps register to register, from hk_softbuf_data through the event port of hk_softbuf_ctrl into the job-end queue of hk_regs_jobq, by 882.4 ps inside the combine path of hk_ratematch and by 110.6 ps in the check-lane read of hk_iter, and paths through the `rst_n` gating of valid and grant signals miss by up to 2,583.7 ps. The unit layouts leave port-to-port paths to this run, so the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
+| Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. The others passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and several of them have changed since |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
@@ -233,10 +242,10 @@ issues in detail).
 | Binary loopback of `top_encode` | on seed 1 none of its four blocks decodes to its payload, so the loop through AWGN is checked against the model only. `top_r4_map8_db_loopback` now sends half of its blocks at link settings that the decoder recovers |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
-| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path passes synthesis alone (`doc/verification.rst`, Double-binary logic) but has not been laid out, because the passing layouts of hk_map_recursion and hk_map_llr predate it. hk_iter and hk_qpp at RADIX = 4 pass their layouts with the double-binary logic, and hk_enc passes its layout. `make regress` passed on commit f75d664 (`doc/verification.rst`, CI run) |
+| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target and its output budget after synthesis and has not been laid out (rows above). hk_iter and hk_qpp at RADIX = 4 passed their layouts with the double-binary logic under the former port budget |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
-| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept) gives +22.2 ps of setup slack at WC on tree 8e60713, whose hk_iter predates the double-binary third halves, and has not been run again |
+| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept) gives +22.2 ps of setup slack at WC on tree 8e60713, whose hk_iter predates the double-binary third halves, under the former port budget, and has not been run again |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
