@@ -3375,7 +3375,55 @@ largest resident size of any process of the run.
      - Tree
      - Run time
      - Peak memory
-NEWROWS
+   * - hk_ring_ctrl
+     - 1,816
+     - +207.0
+     - +1,266.7
+     - 644ccd9
+     - 12 min 5 s
+     - 1.6 GB
+   * - hk_qpp
+     - 4,596
+     - +146.6
+     - +850.4
+     - 644ccd9
+     - 13 min 44 s
+     - 2.3 GB
+   * - hk_tag_cam
+     - 6,561
+     - +222.2
+     - +1,299.7
+     - 644ccd9
+     - 25 min 30 s
+     - 6.7 GB
+   * - hk_job_sweep
+     - 9,333
+     - +40.4
+     - +505.6
+     - 644ccd9
+     - 22 min 16 s
+     - 3.6 GB
+   * - hk_desc_check
+     - 9,644
+     - +336.9
+     - +871.7
+     - 644ccd9
+     - 29 min 53 s
+     - 4.5 GB
+   * - hk_job_issue
+     - 14,978
+     - +86.1
+     - +777.1
+     - c5757ea
+     - 38 min 35 s
+     - 5.1 GB
+   * - hk_dma_rd
+     - 16,817
+     - +31.9
+     - +809.8
+     - c5757ea
+     - 32 min 36 s
+     - 5.7 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
