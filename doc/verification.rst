@@ -3358,8 +3358,13 @@ Results
 ~~~~~~~
 
 Under the present constraints the modules in the first table below have been
-laid out, and each passes ``make pnr-report`` with every net routed and no
-router DRC violation. They ran with ``make pnr-<module> SYN_CORES=2`` (hk_enc
+laid out. Each routed every net with no router DRC violation, and each passes
+``make pnr-report`` except hk_ratematch_cmb, whose worst path at WC runs from
+the ``rst_n`` input through reset gating into the walk's ``nxt_len_q`` and
+misses setup by 368.4 ps. The report lists only the five worst paths, all from
+``rst_n``, so the worst path from any other input is not known from it. The
+module needs a reset that no longer gates its logic, and a second layout. A layout of hk_cpl_writer on tree c5757ea was
+stopped in detail routing at the end of the session and gave no figure. They ran with ``make pnr-<module> SYN_CORES=2`` (hk_enc
 with four threads), two or three layouts at a time beside the placed block and
 simulation builds, so the run times are a guide only. The peak memory is the
 largest resident size of any process of the run.
@@ -3424,6 +3429,20 @@ largest resident size of any process of the run.
      - c5757ea
      - 32 min 36 s
      - 5.7 GB
+   * - hk_ratematch_cmb
+     - 12,028
+     - −368.4
+     - +204.7
+     - 644ccd9
+     - 29 min 52 s
+     - 4.3 GB
+   * - hk_enc
+     - 28,998
+     - +39.2
+     - +442.8
+     - 2c236bb
+     - 36 min 49 s
+     - 10.6 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
