@@ -9,9 +9,9 @@ register port and a 128-bit AXI4 master.
 
 This is release 1.0 (the VERSION register at offset 0x01C reads 0x00000100,
 `HK_VERSION_RESET`). Radix-4 engines (RADIX = 4), the first feature after the
-release, are built and tested, every unit that RADIX changes passes
-synthesis alone at full size, and the radix-4 modules of the layout build pass
-their layouts. The default build stays at RADIX = 2.
+release, are built and tested, and every unit that RADIX changes has been
+synthesized alone at full size and laid out at the layout build, under the
+former port budget (Known issues). The default build stays at RADIX = 2.
 Double-binary constituent codes, the next feature, are built and tested. The
 encoder encodes them at every build, and every RADIX = 4 build decodes them,
 where CONFIG.DB reads 1. At RADIX = 2 a double-binary decode descriptor ends
