@@ -6,7 +6,7 @@ module hk_job_end_chk #(
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [SOURCES-1:0] effective,
+    input logic [SOURCES-1:0] staged,
     input logic [ SLOT_W-1:0] slot_addr[SOURCES]
 );
 
@@ -17,7 +17,7 @@ module hk_job_end_chk #(
     shared_bank = 1'b0;
     for (int i = 0; i < SOURCES; i++) begin
       for (int j = 0; j < i; j++) begin
-        if (effective[i] && effective[j]
+        if (staged[i] && staged[j]
             && (BANKS == 1 || BANK_W'(slot_addr[i]) == BANK_W'(slot_addr[j]))) begin
           shared_bank = 1'b1;
         end
@@ -29,7 +29,7 @@ module hk_job_end_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !shared_bank);
 
   c_two_ends :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(effective) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(staged) > 1);
 
 endmodule
 
@@ -41,6 +41,6 @@ bind hk_job_end hk_job_end_chk #(
 ) u_hk_job_end_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .effective(effective),
+    .staged(staged_q),
     .slot_addr(slot_addr)
 );

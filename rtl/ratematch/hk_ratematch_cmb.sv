@@ -235,7 +235,9 @@ module hk_ratematch_cmb
       };
   assign cols_start = cfg_write;
   assign unused_fields = ^{ctx_rsp_ctx, queue_count};
-  assign walk_start = rst_n && state_q == CMB_SETUP && !job_killed && cols_done;
+  // The walk registers that start loads are reset at the same edge, so start needs no reset
+  // term, which would put rst_n in front of the walk's next-position logic.
+  assign walk_start = state_q == CMB_SETUP && !job_killed && cols_done;
   assign walk_drop = state_q == CMB_DRAIN;
 
   hk_ratematch_cols #(

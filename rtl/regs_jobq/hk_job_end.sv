@@ -54,6 +54,9 @@ module hk_job_end
   logic                 pop;
   logic                 ordered_valid_q;
   entry_t               ordered_q;
+  logic   [SOURCES-1:0] staged_q;
+  logic   [ SLOT_W-1:0] staged_handle_q [SOURCES];
+  end_rec_t             staged_rec_q    [SOURCES];
 
   // first request per handle, only for a live job that has not ended
   always_comb begin
@@ -67,12 +70,29 @@ module hk_job_end
     end
   end
 
+  // The ends are registered before they take queue entries, because the event logic of the
+  // units ends in this cycle. The job table marks a job ended from effective at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else begin
+      staged_q <= effective;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SOURCES; i++) begin
+      staged_handle_q[i] <= src_handle[i];
+      staged_rec_q[i] <= src_rec[i];
+    end
+  end
+
   // ends of one cycle go in source order
   always_comb begin
     pushes = '0;
     for (int i = 0; i < SOURCES; i++) begin
       slot_addr[i] = tail_q + SLOT_W'(pushes);
-      pushes = pushes + PUSH_W'(effective[i]);
+      pushes = pushes + PUSH_W'(staged_q[i]);
     end
   end
 
@@ -83,10 +103,10 @@ module hk_job_end
       bank_row[b] = '0;
       bank_entry[b] = '0;
       for (int i = 0; i < SOURCES; i++) begin
-        if (effective[i] && (BANKS == 1 || BANK_W'(slot_addr[i]) == BANK_W'(b))) begin
+        if (staged_q[i] && (BANKS == 1 || BANK_W'(slot_addr[i]) == BANK_W'(b))) begin
           bank_we[b] = 1'b1;
           bank_row[b] = bank_row[b] | ROW_W'(slot_addr[i] >> BANK_W);
-          bank_entry[b] = bank_entry[b] | {src_handle[i], src_rec[i]};
+          bank_entry[b] = bank_entry[b] | {staged_handle_q[i], staged_rec_q[i]};
         end
       end
     end

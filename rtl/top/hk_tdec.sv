@@ -91,6 +91,33 @@ module hk_tdec
     $error("hk_tdec: RADIX must be 2 or 4");
   end
 
+  logic                 unit_rst_n;
+  logic                 unit_pready;
+  logic                 unit_s_axis_tready;
+  logic                 unit_m_axis_tvalid;
+  logic                 unit_m_axi_awvalid;
+  logic                 unit_m_axi_wvalid;
+  logic                 unit_m_axi_bready;
+  logic                 unit_m_axi_arvalid;
+  logic                 unit_m_axi_rready;
+  logic [NUM_RINGS-1:0] unit_irq;
+
+  // The units take the reset from a register, so that the reset terms of their handshakes are
+  // timed from a flop and not from the port. rst_n still holds every port quiet at once.
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
+  assign pready        = rst_n && unit_pready;
+  assign s_axis_tready = rst_n && unit_s_axis_tready;
+  assign m_axis_tvalid = rst_n && unit_m_axis_tvalid;
+  assign m_axi_awvalid = rst_n && unit_m_axi_awvalid;
+  assign m_axi_wvalid  = rst_n && unit_m_axi_wvalid;
+  assign m_axi_bready  = rst_n && unit_m_axi_bready;
+  assign m_axi_arvalid = rst_n && unit_m_axi_arvalid;
+  assign m_axi_rready  = rst_n && unit_m_axi_rready;
+  assign irq           = rst_n ? unit_irq : '0;
+
   // shared job control
   hk_ctx_if ctx[NUM_UNITS] ();
   hk_evt_if events[NUM_UNITS] ();
@@ -146,7 +173,7 @@ module hk_tdec
       .RADIX(RADIX)
   ) u_regs_jobq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -154,10 +181,10 @@ module hk_tdec
       .pwdata(pwdata),
       .pstrb(pstrb),
       .pprot(pprot),
-      .pready(pready),
+      .pready(unit_pready),
       .prdata(prdata),
       .pslverr(pslverr),
-      .irq(irq),
+      .irq(unit_irq),
       .ctx(ctx),
       .events(events),
       .kill(kill_vec),
@@ -172,7 +199,7 @@ module hk_tdec
 
   hk_dma u_dma (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .rd(dma_rd),
       .wr(dma_wr),
       .kill(kill_vec),
@@ -186,17 +213,17 @@ module hk_tdec
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot(m_axi_awprot),
       .m_axi_awqos(m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(unit_m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata(m_axi_wdata),
       .m_axi_wstrb(m_axi_wstrb),
       .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wvalid(unit_m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
+      .m_axi_bready(unit_m_axi_bready),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
@@ -206,23 +233,23 @@ module hk_tdec
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot(m_axi_arprot),
       .m_axi_arqos(m_axi_arqos),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(unit_m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready)
+      .m_axi_rready(unit_m_axi_rready)
   );
 
   hk_demap #(
       .LLR_W(LLR_W)
   ) u_demap (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
+      .s_axis_tready(unit_s_axis_tready),
       .s_axis_tdata(s_axis_tdata),
       .s_axis_tuser(s_axis_tuser),
       .s_axis_tlast(s_axis_tlast),
@@ -241,7 +268,7 @@ module hk_tdec
       .WORD_W(LOAD_WORD_W)
   ) u_ratematch (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .llr  (llr_stream),
       .cmb  (cmb),
       .sbrd (sbrd),
@@ -256,7 +283,7 @@ module hk_tdec
       .KMAX (KMAX)
   ) u_softbuf (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .binding(binding),
       .post(post),
       .cmb(cmb),
@@ -276,7 +303,7 @@ module hk_tdec
       .RADIX  (RADIX)
   ) u_qpp (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .addr (addr)
   );
 
@@ -287,7 +314,7 @@ module hk_tdec
         .RADIX(RADIX)
     ) u_map (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .eng  (eng[engine])
     );
   end
@@ -299,7 +326,7 @@ module hk_tdec
       .RADIX(RADIX)
   ) u_iter (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .load (load),
       .eng  (eng),
       .addr (addr),
@@ -317,7 +344,7 @@ module hk_tdec
       .BYTE_W (BYTE_W)
   ) u_crc_out (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .hd   (hd),
       .ctx  (ctx[UNIT_CRC_OUT]),
       .evt  (events[UNIT_CRC_OUT]),
@@ -330,8 +357,8 @@ module hk_tdec
       .KMAX(KMAX)
   ) u_enc (
       .clk(clk),
-      .rst_n(rst_n),
-      .m_axis_tvalid(m_axis_tvalid),
+      .rst_n(unit_rst_n),
+      .m_axis_tvalid(unit_m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tuser(m_axis_tuser),
