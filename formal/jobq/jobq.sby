@@ -38,9 +38,9 @@ live: abc bmc3
 live_cover: smtbmc yices
 
 [script]
-big: read_slang --top hk_jobq_formal -G SLOTS=4 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
-small: read_slang --top hk_jobq_formal -G SLOTS=2 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
-live_size: read_slang --top hk_jobq_formal -G SLOTS=2 -G LIVENESS=1 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
+big: read_slang --top hk_jobq_formal -G SLOTS=4 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_lowest_set.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
+small: read_slang --top hk_jobq_formal -G SLOTS=2 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_lowest_set.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
+live_size: read_slang --top hk_jobq_formal -G SLOTS=2 -G LIVENESS=1 hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_lowest_set.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_jobq_formal.sv
 prep -top hk_jobq_formal
 memory_map
 opt -fast
@@ -50,6 +50,7 @@ rtl/pkg/hk_pkg.sv
 rtl/common/hk_ram_macro_pkg.sv
 rtl/common/hk_ram_1r1w_macro.sv
 rtl/common/hk_ram_1r1w.sv
+rtl/common/hk_lowest_set.sv
 rtl/regs_jobq/hk_jobq_pkg.sv
 rtl/regs_jobq/hk_job_table.sv
 rtl/regs_jobq/hk_job_end.sv

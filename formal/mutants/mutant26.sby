@@ -23,7 +23,7 @@ cover: smtbmc bitwuzla
 
 [script]
 check: read_slang --top hk_mutant26_check_formal hk_pkg.sv hk_jobq_pkg.sv hk_prime_table.sv hk_desc_qpp.sv hk_desc_check.sv hk_mutant26_check_formal.sv
-miter: read_slang --top hk_mutant26_formal hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_mutant26_formal.sv
+miter: read_slang --top hk_mutant26_formal hk_pkg.sv hk_ram_macro_pkg.sv hk_ram_1r1w_macro.sv hk_ram_1r1w.sv hk_jobq_pkg.sv hk_lowest_set.sv hk_job_table.sv hk_job_end.sv hk_cpl_writer.sv hk_jobq_core.sv hk_mutant26_formal.sv
 check: prep -top hk_mutant26_check_formal
 miter: prep -top hk_mutant26_formal
 memory_map
@@ -34,6 +34,7 @@ rtl/pkg/hk_pkg.sv
 rtl/common/hk_ram_macro_pkg.sv
 rtl/common/hk_ram_1r1w_macro.sv
 rtl/common/hk_ram_1r1w.sv
+rtl/common/hk_lowest_set.sv
 rtl/regs_jobq/hk_jobq_pkg.sv
 rtl/regs_jobq/hk_prime_table.sv
 rtl/regs_jobq/hk_desc_qpp.sv

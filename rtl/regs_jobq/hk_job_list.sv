@@ -19,30 +19,11 @@ module hk_job_list #(
     output logic [SLOT_W-1:0] leave_handle
 );
 
-  localparam int GROUP = SLOTS < 8 ? SLOTS : 8;
-  localparam int GROUPS = SLOTS / GROUP;
-
   typedef logic [SLOTS-1:0] slots_t;
 
   function automatic slots_t decode(input logic valid, input logic [SLOT_W-1:0] handle);
     decode = '0;
     decode[handle] = valid;
-  endfunction
-
-  // lowest set bit, found in groups of eight to keep the chain short
-  function automatic slots_t lowest(input slots_t bits);
-    logic [GROUPS-1:0] any;
-    logic [GROUPS-1:0] first;
-    logic [ GROUP-1:0] part;
-    for (int g = 0; g < GROUPS; g++) begin
-      any[g] = bits[g*GROUP+:GROUP] != '0;
-    end
-    first  = any & (~any + 1'b1);
-    lowest = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      part = bits[g*GROUP+:GROUP];
-      lowest[g*GROUP+:GROUP] = first[g] ? part & (~part + 1'b1) : '0;
-    end
   endfunction
 
   slots_t              listed_q;
@@ -78,9 +59,16 @@ module hk_job_list #(
   // Next member to unlink. The head is left out while it is offered, and the pick of this cycle
   // is left out and kept while its unlink waits, so that the unit's ready reaches only the
   // select of the pick register.
+  assign stale = listed_q & ~live & ~decode(pick_valid_q, pick_q) & ~decode(head_valid, head_q);
+
+  hk_lowest_set #(
+      .WIDTH(SLOTS)
+  ) u_stale_pick (
+      .bits  (stale),
+      .lowest(stale_pick)
+  );
+
   always_comb begin
-    stale = listed_q & ~live & ~decode(pick_valid_q, pick_q) & ~decode(head_valid, head_q);
-    stale_pick = lowest(stale);
     stale_handle = '0;
     for (int h = 0; h < SLOTS; h++) begin
       stale_handle = stale_handle | (stale_pick[h] ? SLOT_W'(h) : '0);

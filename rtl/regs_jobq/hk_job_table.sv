@@ -79,30 +79,12 @@ module hk_job_table
 
   localparam logic [ECC_COUNT_W-1:0] ECC_LIMIT = '1;
   localparam int ECC_STEP_W = $clog2($countones(ECC_UNITS) + 1);
-  localparam int GROUP = SLOTS < 8 ? SLOTS : 8;
-  localparam int GROUPS = SLOTS / GROUP;
 
   typedef logic [SLOTS-1:0] slots_t;
 
   function automatic slots_t decode(input logic valid, input logic [SLOT_W-1:0] handle);
     decode = '0;
     decode[handle] = valid;
-  endfunction
-
-  // lowest set bit, found in groups of eight to keep the chain short
-  function automatic slots_t lowest(input slots_t bits);
-    logic [GROUPS-1:0] any;
-    logic [GROUPS-1:0] first;
-    logic [ GROUP-1:0] part;
-    for (int g = 0; g < GROUPS; g++) begin
-      any[g] = bits[g*GROUP+:GROUP] != '0;
-    end
-    first  = any & (~any + 1'b1);
-    lowest = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      part = bits[g*GROUP+:GROUP];
-      lowest[g*GROUP+:GROUP] = first[g] ? part & (~part + 1'b1) : '0;
-    end
   endfunction
 
   slots_t                     busy_q;
@@ -196,7 +178,12 @@ module hk_job_table
   end
 
   // one release per cycle, so that the job counts step by one
-  assign release_pick = lowest(release_slot);
+  hk_lowest_set #(
+      .WIDTH(SLOTS)
+  ) u_release_pick (
+      .bits  (release_slot),
+      .lowest(release_pick)
+  );
 
   // lowest free slot whose last job has left the reserved counts
   always_comb begin
@@ -342,12 +329,19 @@ module hk_job_table
   // Job and pending counts step on allocation, release and record. The reserved counts follow
   // the slots one change per cycle, and a ring does not fetch while a change of its own is
   // uncounted.
+  assign reserved_due = reserved ^ reserved_counted_q;
+
+  hk_lowest_set #(
+      .WIDTH(SLOTS)
+  ) u_reserved_pick (
+      .bits  (reserved_due),
+      .lowest(reserved_pick)
+  );
+
   always_comb begin
     release_ring  = '0;
     cpl_done_ring = '0;
     reserved_ring = '0;
-    reserved_due  = reserved ^ reserved_counted_q;
-    reserved_pick = lowest(reserved_due);
     for (int h = 0; h < SLOTS; h++) begin
       release_ring  = release_ring | (release_pick[h] ? ring_q[h] : '0);
       cpl_done_ring = cpl_done_ring | (cpl_done_hit[h] ? ring_q[h] : '0);
