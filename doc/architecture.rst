@@ -511,7 +511,10 @@ hk_fifo (in flops, or in hk_ram_1r1w above 4,096 bits), hk_skid, the
 SECDED coder hk_secded_enc and hk_secded_dec, the kill register hk_kill_reg of
 hk_ratematch, hk_ratematch_cmb, hk_ratematch_load and hk_softbuf_ctrl, and
 hk_ecc_arm, which holds an ECC_INJECT arming for hk_softbuf_data and
-hk_iter_ext. ``rtl/macros`` holds the
+hk_iter_ext. The lowest-set-bit pick of hk_job_table and hk_job_list,
+hk_lowest_set, is there too. It finds the lowest group of eight bits with a
+bit set before the lowest bit inside it, to keep the carry chains short.
+``rtl/macros`` holds the
 simulation models of the platform macros, built on hk_macro_sp_model and
 hk_macro_rf_model.
 
