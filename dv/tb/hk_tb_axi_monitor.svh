@@ -31,6 +31,8 @@ class hk_tb_axi_monitor;
   local bit write_open[int];
   local hk_tb_write owed[$];
   local int w_idle;
+  // rst_n at the last sampled edge; the block leaves reset one cycle after rst_n rises
+  local bit rst_n_seen;
 
   // bytes of the largest image that a job fetched since reset may spill, by SPILL_ADDR
   local longint unsigned spill_limit[longint unsigned];
@@ -82,7 +84,10 @@ class hk_tb_axi_monitor;
   endtask
 
   local function void sample ();
-    if (!vif.rst_n) begin
+    bit in_reset;
+    in_reset = !vif.rst_n || !rst_n_seen;
+    rst_n_seen = vif.rst_n;
+    if (in_reset) begin
       if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
         hk_tb_log::error($sformatf(
                          "AXI in reset: arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d",

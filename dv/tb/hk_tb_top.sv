@@ -99,6 +99,14 @@ module hk_tb_top #(
       .irq          (ctl.irq)
   );
 
+  // The units take their reset from a register of rst_n, whose value is unknown until the first
+  // clock edge, so their checkers start after that edge.
+  initial begin
+    $assertoff(0, u_tdec);
+    @(negedge clk);
+    $asserton(0, u_tdec);
+  end
+
   initial begin
     hk_tb_env env;
     hk_top_tests tests;
