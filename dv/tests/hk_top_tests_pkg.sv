@@ -100,6 +100,7 @@ package hk_top_tests_pkg;
   typedef class hk_read_kill_watch;
   typedef class hk_enc_watch;
   typedef class hk_slow_watch;
+  typedef class hk_ring_watch;
 
   class hk_top_tests;
 
@@ -199,6 +200,9 @@ package hk_top_tests_pkg;
         "binary_couple": binary_couple();
         "short_reset": short_reset();
         "timeout_raise": timeout_raise();
+        "enc_ring_abort": enc_ring_abort();
+        "enc_ring_error": enc_ring_error();
+        "enc_ring_reuse": enc_ring_reuse();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -456,6 +460,23 @@ package hk_top_tests_pkg;
     extern task short_reset();
     extern task timeout_raise();
 
+    // encode jobs of one ring against a killed payload read of another
+    extern task enc_ring_start(output hk_ring_watch watch);
+    extern task enc_ring_post(hk_ring_watch watch, hk_tb_job job, output longint unsigned posted,
+                              output longint unsigned recorded);
+    extern task enc_ring_reference(hk_ring_watch watch, output longint span,
+                                   output longint read_lead);
+    extern function void enc_ring_judge(string what, longint unsigned posted,
+                                        longint unsigned recorded, longint idle_span);
+    extern function void enc_ring_record_late(hk_ring_watch watch, string what,
+                                              longint unsigned event_cycle,
+                                              longint unsigned reads[$]);
+    extern task enc_ring_kill(hk_ring_watch watch, int answer_delay, output hk_tb_job killed,
+                              output longint unsigned issued);
+    extern task enc_ring_abort();
+    extern task enc_ring_error();
+    extern task enc_ring_reuse();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -490,5 +511,6 @@ package hk_top_tests_pkg;
   `include "hk_test_kill_reads.svh"
   `include "hk_test_legal.svh"
   `include "hk_test_enc_kill.svh"
+  `include "hk_test_enc_ring.svh"
 
 endpackage
