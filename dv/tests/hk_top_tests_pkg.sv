@@ -101,6 +101,7 @@ package hk_top_tests_pkg;
   typedef class hk_enc_watch;
   typedef class hk_slow_watch;
   typedef class hk_ring_watch;
+  typedef class hk_reset_watch;
 
   class hk_top_tests;
 
@@ -203,6 +204,7 @@ package hk_top_tests_pkg;
         "enc_ring_abort": enc_ring_abort();
         "enc_ring_error": enc_ring_error();
         "enc_ring_reuse": enc_ring_reuse();
+        "reset_ports": reset_ports();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -477,6 +479,12 @@ package hk_top_tests_pkg;
     extern task enc_ring_error();
     extern task enc_ring_reuse();
 
+    // handshake ports and first accesses around resets
+    extern task reset_first_cycle(hk_reset_watch watch, int n, bit write, string what);
+    extern task reset_jobs(string what);
+    extern task reset_in_traffic(hk_reset_watch watch, int cycles, int round);
+    extern task reset_ports();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -512,5 +520,6 @@ package hk_top_tests_pkg;
   `include "hk_test_legal.svh"
   `include "hk_test_enc_kill.svh"
   `include "hk_test_enc_ring.svh"
+  `include "hk_test_reset_ports.svh"
 
 endpackage

@@ -256,3 +256,9 @@ $(foreach cycles,1 2,\
 TESTS += top_r4_map8_binary_couple
 UNCOUNTED_TESTS += top_r4_map8_binary_couple
 $(eval $(call top_test,top_r4_map8_binary_couple,$(BUILD_DIR)/top_r4_map8/obj/sim,binary_couple +RADIX=4,1))
+
+# Resets of one, two and three cycles from power-up and in traffic, against the handshake ports
+# and the first APB access and symbol beat after each
+TESTS += $(addprefix top_reset_ports_,1 2 3)
+$(foreach cycles,1 2 3,\
+  $(eval $(call top_test,top_reset_ports_$(cycles),$(TOP_SIM),reset_ports +RESET_CYCLES=$(cycles),1)))
