@@ -2,7 +2,10 @@
 localparam int ENC_RING_K = 1024;
 localparam int ENC_RING_E = 2048;
 localparam int ENC_RING_DMA_TIMEOUT = 20000;
+
+// the killed read answers this many cycles after its address, unless +LATE says otherwise
 localparam int ENC_RING_LATE = 3000;
+
 localparam int ENC_RING_ABORT_AFTER = 50;
 localparam int ENC_RING_POST_AFTER = 10;
 localparam int ENC_RING_SECOND_LATE = 300;
@@ -51,7 +54,7 @@ class hk_ring_watch;
         aw_held = 1'b0;
         continue;
       end
-      sample();
+      sample ();
     end
   endtask
 
@@ -65,9 +68,9 @@ class hk_ring_watch;
     return -1;
   endfunction
 
-  local function void sample();
+  local function void sample ();
     virtual hk_axi_bus_if bus;
-    virtual hk_tb_apb_if apb;
+    virtual hk_tb_apb_if  apb;
     bus = env.bus;
     apb = env.apb_vif;
 
@@ -127,11 +130,11 @@ task hk_top_tests::enc_ring_start(output hk_ring_watch watch);
   env.power_up();
   env.slave_cfg.ar_ready_pct = 100;
   env.slave_cfg.aw_ready_pct = 100;
-  env.slave_cfg.w_ready_pct  = 100;
-  env.slave_cfg.r_valid_pct  = 100;
-  env.slave_cfg.b_valid_pct  = 100;
-  env.slave_cfg.latency_min  = ENC_RING_BUS_LATENCY;
-  env.slave_cfg.latency_max  = ENC_RING_BUS_LATENCY;
+  env.slave_cfg.w_ready_pct = 100;
+  env.slave_cfg.r_valid_pct = 100;
+  env.slave_cfg.b_valid_pct = 100;
+  env.slave_cfg.latency_min = ENC_RING_BUS_LATENCY;
+  env.slave_cfg.latency_max = ENC_RING_BUS_LATENCY;
   env.sink.ready_pct = 100;
   watch = new(env);
   watch.start();
@@ -154,9 +157,12 @@ task hk_top_tests::enc_ring_post(hk_ring_watch watch, hk_tb_job job, output long
   hk_tb_log::note($sformatf(
                   "%s: payload address %0d, first payload beat %0d and record %0d cycles after RING_TAIL",
                   job.name(),
-                  longint'(watch.issued(longint'(job.cfg.data_addr))) - longint'(posted),
-                  longint'(watch.read_first.exists(longint'(job.cfg.data_addr)) ?
-                      watch.read_first[longint'(job.cfg.data_addr)] : 0) - longint'(posted),
+                  longint'(watch.issued(
+                      longint'(job.cfg.data_addr)
+                  )) - longint'(posted),
+                  longint'(watch.read_first.exists(
+                      longint'(job.cfg.data_addr)
+                  ) ? watch.read_first[longint'(job.cfg.data_addr)] : 0) - longint'(posted),
                   longint'(recorded) - longint'(posted)
                   ));
   hk_tb_log::check(job.done && job.labels_done && !job.labels_closed, $sformatf(
@@ -203,9 +209,8 @@ function void hk_top_tests::enc_ring_judge(string what, longint unsigned posted,
 endfunction
 
 // The killed job's record must follow the last R beat of each of its reads.
-function void hk_top_tests::enc_ring_record_late(hk_ring_watch watch, string what,
-                                                 longint unsigned event_cycle,
-                                                 longint unsigned reads[$]);
+function void hk_top_tests::enc_ring_record_late(
+    hk_ring_watch watch, string what, longint unsigned event_cycle, longint unsigned reads[$]);
   longint unsigned recorded;
   recorded = watch.record_after(0, event_cycle);
   hk_tb_log::check(recorded != 0, $sformatf("%s: ring 0 wrote no record", what));
@@ -239,8 +244,13 @@ task hk_top_tests::enc_ring_kill(hk_ring_watch watch, int answer_delay, output h
 
   ring = env.rings[0];
   killed = killed_slot_job(ENC_RING_K, ENC_RING_E);
-  late = new(longint'(killed.cfg.data_addr), longint'(ENC_RING_K / 8), REGION_LATE, answer_delay,
-             answer_delay);
+  late = new(
+      longint'(killed.cfg.data_addr),
+      longint'(ENC_RING_K / 8),
+      REGION_LATE,
+      answer_delay,
+      answer_delay
+  );
   env.slave.add_region(late);
   env.submit(killed, 0);
   limit = watch.now + ENC_RING_JOB_LIMIT;
@@ -298,31 +308,38 @@ task hk_top_tests::enc_ring_abort();
   first = slot_job(ENC_RING_K, ENC_RING_E);
   enc_ring_post(watch, first, posted, recorded);
   enc_ring_judge("abort", posted, recorded, idle_span);
-  hk_tb_log::check(recorded != 0 && recorded < answer,
-                   $sformatf(
-                   "ring 1's record address in cycle %0d, ring 0's payload answered from cycle %0d",
-                   recorded,
-                   answer
-                   ));
+
+  // A shorter LATE can leave ring 0's read answered before ring 1's job could end.
+  if (answer > posted + longint'(idle_span + ENC_RING_RELEASE)) begin
+    hk_tb_log::check(recorded != 0 && recorded < answer, $sformatf(
+                     "ring 1's record address in cycle %0d, ring 0's payload answered from cycle %0d",
+                     recorded,
+                     answer
+                     ));
+  end
 
   // The second job's payload is answered in the cycle in which the killed
   // read is, and the slave switches reads at every beat it can.
-  second = slot_job(ENC_RING_K, ENC_RING_E);
+  second  = slot_job(ENC_RING_K, ENC_RING_E);
   payload = longint'(second.cfg.data_addr);
-  delay = longint'(answer) - longint'(watch.now) - read_lead;
+  delay   = longint'(answer) - longint'(watch.now) - read_lead;
   if (delay < 1) delay = 1;
   beside = new(payload, longint'(ENC_RING_K / 8), REGION_LATE, int'(delay), int'(delay));
   env.slave.add_region(beside);
   env.slave_cfg.switch_pct = 100;
   enc_ring_post(watch, second, posted, recorded);
   payload_first = watch.read_first.exists(payload) ? watch.read_first[payload] : 0;
-  payload_last = watch.ended(payload);
+  payload_last  = watch.ended(payload);
   hk_tb_log::note($sformatf(
                   "second job's payload beats in cycles %0d to %0d, the killed read's in %0d to %0d",
                   payload_first,
                   payload_last,
-                  watch.read_first.exists(old_payload) ? watch.read_first[old_payload] : 0,
-                  watch.ended(old_payload)
+                  watch.read_first.exists(
+                      old_payload
+                  ) ? watch.read_first[old_payload] : 0,
+                  watch.ended(
+                      old_payload
+                  )
                   ));
 
   batch = {killed};
@@ -361,8 +378,13 @@ task hk_top_tests::enc_ring_error();
   page = (area + KILL_READ_SPLIT + KILL_READ_PAGE - 1) & ~longint'(KILL_READ_PAGE - 1);
   failing = kill_read_job(ENC_RING_K, page - KILL_READ_SPLIT, ST_AXI_ERR);
   first_half = new(page - KILL_READ_SPLIT, KILL_READ_SPLIT, REGION_SLVERR);
-  second_half = new(page, longint'(ENC_RING_K / 8 - KILL_READ_SPLIT), REGION_LATE,
-                    ENC_RING_SECOND_LATE, ENC_RING_SECOND_LATE);
+  second_half = new(
+      page,
+      longint'(ENC_RING_K / 8 - KILL_READ_SPLIT),
+      REGION_LATE,
+      ENC_RING_SECOND_LATE,
+      ENC_RING_SECOND_LATE
+  );
   env.slave.add_region(first_half);
   env.slave.add_region(second_half);
   env.submit(failing, 0);
@@ -371,10 +393,12 @@ task hk_top_tests::enc_ring_error();
   while (!watch.error_at.exists(page - KILL_READ_SPLIT) && watch.now < limit) env.wait_cycles(1);
   hk_tb_log::check(watch.error_at.exists(page - KILL_READ_SPLIT),
                    "ring 0's first payload burst gave no SLVERR beat");
-  failed = watch.error_at.exists(page - KILL_READ_SPLIT) ? watch.error_at[page - KILL_READ_SPLIT] : 0;
+  failed = watch.error_at.exists(page - KILL_READ_SPLIT) ? watch.error_at[page-KILL_READ_SPLIT] : 0;
   hk_tb_log::check(watch.issued(page) != 0 && watch.ended(page) == 0, $sformatf(
                    "bench: ring 0's second payload burst %s at the SLVERR beat",
-                   watch.issued(page) == 0 ? "not issued" : "already answered"
+                   watch.issued(
+                       page
+                   ) == 0 ? "not issued" : "already answered"
                    ));
 
   while (watch.now < failed + ENC_RING_POST_AFTER) env.wait_cycles(1);
@@ -425,7 +449,9 @@ task hk_top_tests::enc_ring_reuse();
                    ));
   hk_tb_log::note($sformatf(
                   "ring 0's next job: record %0d cycles after RING_TAIL",
-                  longint'(watch.record_after(0, posted)) - longint'(posted)
+                  longint'(watch.record_after(
+                      0, posted
+                  )) - longint'(posted)
                   ));
 
   // a stray block or record of the killed job would arrive by now

@@ -52,7 +52,7 @@ class hk_reset_watch;
   local task run();
     forever begin
       @(posedge env.ctl.clk);
-      sample();
+      sample ();
       now++;
     end
   endtask
@@ -64,15 +64,27 @@ class hk_reset_watch;
     hk_tb_log::checks++;
     if (ok || failed.exists(key)) return;
     failed[key] = 1'b1;
-    hk_tb_log::error($sformatf("reset %0d of %0d cycles, edge %0d: %s", resets, length,
-                               int'(now - edge0), text));
+    hk_tb_log::error(
+        $sformatf("reset %0d of %0d cycles, edge %0d: %s", resets, length, int'(now - edge0), text
+        ));
   endfunction
 
   local function string ports();
     return $sformatf(
-        "pready %0d s_axis_tready %0d m_axi_rready %0d m_axi_bready %0d m_axis_tvalid %0d m_axi_arvalid %0d m_axi_awvalid %0d m_axi_wvalid %0d irq %02h",
-        env.apb_vif.pready, env.sym_vif.tready, env.bus.rready, env.bus.bready, env.lbl_vif.tvalid,
-        env.bus.arvalid, env.bus.awvalid, env.bus.wvalid, env.ctl.irq);
+        {
+          "pready %0d s_axis_tready %0d m_axi_rready %0d m_axi_bready %0d m_axis_tvalid %0d ",
+          "m_axi_arvalid %0d m_axi_awvalid %0d m_axi_wvalid %0d irq %02h"
+        },
+        env.apb_vif.pready,
+        env.sym_vif.tready,
+        env.bus.rready,
+        env.bus.bready,
+        env.lbl_vif.tvalid,
+        env.bus.arvalid,
+        env.bus.awvalid,
+        env.bus.wvalid,
+        env.ctl.irq
+    );
   endfunction
 
   local function bit all_low();
@@ -86,7 +98,7 @@ class hk_reset_watch;
         env.ctl.irq == 0;
   endfunction
 
-  local function void sample();
+  local function void sample ();
     int k;
 
     // edge 0 of a reset
@@ -96,17 +108,17 @@ class hk_reset_watch;
       length = -1;
       resets++;
       setup_valid = 1'b0;
-      setup_edge = -1;
-      done_edge = -1;
-      beat_edge = -1;
-      beat_at_n = 1'b0;
-      write_edge = -1;
+      setup_edge  = -1;
+      done_edge   = -1;
+      beat_edge   = -1;
+      beat_at_n   = 1'b0;
+      write_edge  = -1;
     end
     if (resets == 0) return;
     k = int'(now - edge0);
     if (env.ctl.rst_n && in_reset) begin
       in_reset = 1'b0;
-      length = k;
+      length   = k;
     end
 
     // handshake ports
@@ -122,8 +134,8 @@ class hk_reset_watch;
       rule(env.bus.rready && env.bus.bready, "ready", {
            "m_axi_rready or m_axi_bready low from edge n + 1 on: ", ports()});
       if (write_edge < 0) begin
-        rule(job_outputs_low(), "jobs", {"a job output is high before any register write: ", ports(
-             )});
+        rule(job_outputs_low(), "jobs", {"a job output is high before any register write: ", ports()
+             });
       end
     end
     if (k == length) beat_at_n = env.sym_vif.tvalid;
@@ -141,7 +153,7 @@ class hk_reset_watch;
         int waits;
         int setup_k;
         setup_k = int'(setup_at - edge0);
-        waits = int'(now - setup_at) - 1;
+        waits   = int'(now - setup_at) - 1;
         accesses++;
         rule(waits == (setup_k == length ? 1 : 0), $sformatf("waits %0d", accesses), $sformatf(
              "APB access with its setup phase at edge %0d has %0d wait states", setup_k, waits));
@@ -228,7 +240,7 @@ endtask
 // one decode and one encode job, each to its record
 task hk_top_tests::reset_jobs(string what);
   hk_job_cfg cfg;
-  hk_tb_job batch[$];
+  hk_tb_job  batch[$];
   env.setup_ring(0, 8, 8);
   env.setup_ring(1, 8, 8);
   cfg = fixed_decode_cfg();
