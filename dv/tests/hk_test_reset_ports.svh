@@ -46,7 +46,19 @@ class hk_reset_watch;
   task start();
     fork
       run();
+      run_falling();
     join_none
+  endtask
+
+  // The ports follow rst_n itself, so they are low at the falling edge after rst_n falls, before
+  // edge 0 samples it, and still in the first cycle after it rises.
+  local task run_falling();
+    forever begin
+      @(negedge env.ctl.clk);
+      if (!env.ctl.rst_n || in_reset) begin
+        rule(all_low(), "falling", {"a handshake port is high between edges: ", ports()});
+      end
+    end
   endtask
 
   local task run();
