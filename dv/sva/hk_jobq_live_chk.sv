@@ -12,16 +12,21 @@ module hk_jobq_live_chk
     input logic                    alloc_valid,
     input handle_t                 alloc_handle,
     input logic                    cpl_done_valid,
-    input handle_t                 cpl_done_handle
+    input handle_t                 cpl_done_handle,
+    input logic    [         15:0] dma_timeout
 );
 
-  localparam int AGE_W = $clog2(ABORT_LIMIT + 2);
+  // A DMA_TIMEOUT above its reset value lets the reads and writes of a killed job, which its
+  // record waits for, run that much longer, so the bound grows by the largest excess since reset.
+  localparam int AGE_W = $clog2(ABORT_LIMIT + 2 + 65536);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   logic [JOB_SLOTS-1:0] recorded_q;
   logic [JOB_SLOTS-1:0] waiting;
   logic [JOB_SLOTS-1:0] counting;
   logic [    AGE_W-1:0] abort_age_q[JOB_SLOTS];
+  logic [         15:0] timeout_max_q;
+  logic [    AGE_W-1:0] limit;
 
   // a job of an aborting ring whose record is not yet written
   always_comb begin
@@ -31,6 +36,16 @@ module hk_jobq_live_chk
       counting[h] = waiting[h] && !cq_blocked[ring_of[h]];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_max_q <= 16'(DMA_TIMEOUT_DEFAULT);
+    end else if (dma_timeout > timeout_max_q) begin
+      timeout_max_q <= dma_timeout;
+    end
+  end
+
+  assign limit = AGE_W'(ABORT_LIMIT) + AGE_W'(timeout_max_q) - AGE_W'(DMA_TIMEOUT_DEFAULT);
 
   // cycles of the abort while the queue has space
   always_ff @(posedge clk) begin
@@ -55,7 +70,7 @@ module hk_jobq_live_chk
 
   for (genvar h = 0; h < JOB_SLOTS; h++) begin : g_slot
     a_abort_record_in_time :
-    assert property (@(posedge clk) disable iff (!rst_n) abort_age_q[h] <= AGE_W'(ABORT_LIMIT));
+    assert property (@(posedge clk) disable iff (!rst_n) abort_age_q[h] <= limit);
   end
 
 endmodule
@@ -70,5 +85,6 @@ bind hk_regs_jobq hk_jobq_live_chk u_hk_jobq_live_chk (
     .alloc_valid(alloc_valid),
     .alloc_handle(alloc_handle),
     .cpl_done_valid(cpl_done_valid),
-    .cpl_done_handle(cpl_done_handle)
+    .cpl_done_handle(cpl_done_handle),
+    .dma_timeout(csr.dma_timeout)
 );
