@@ -48,26 +48,30 @@ module hk_dma_chk
     input logic                         rvalid,
     input logic                         rready,
     // transaction slots
-    input slot_state_e                  rd_state     [   AXI_RD_LIVE],
-    input handle_t                      rd_handle    [   AXI_RD_LIVE],
-    input logic        [           1:0] rd_client    [   AXI_RD_LIVE],
-    input slot_state_e                  wr_state     [   AXI_WR_LIVE],
-    input handle_t                      wr_handle    [   AXI_WR_LIVE],
-    input logic                         wr_job       [   AXI_WR_LIVE],
-    input logic        [           1:0] wr_client    [   AXI_WR_LIVE],
+    input slot_state_e                  rd_state      [   AXI_RD_LIVE],
+    input handle_t                      rd_handle     [   AXI_RD_LIVE],
+    input logic        [           1:0] rd_client     [   AXI_RD_LIVE],
+    input slot_state_e                  wr_state      [   AXI_WR_LIVE],
+    input handle_t                      wr_handle     [   AXI_WR_LIVE],
+    input logic                         wr_job        [   AXI_WR_LIVE],
+    input logic        [           1:0] wr_client     [   AXI_WR_LIVE],
     // client handshakes
-    input logic                         rd_req_valid [DMA_RD_CLIENTS],
-    input logic                         rd_req_ready [DMA_RD_CLIENTS],
-    input logic        [ DMA_LEN_W-1:0] rd_req_beats [DMA_RD_CLIENTS],
-    input logic                         rd_data_valid[DMA_RD_CLIENTS],
-    input logic                         rd_done_valid[DMA_RD_CLIENTS],
-    input logic                         wr_req_valid [DMA_WR_CLIENTS],
-    input logic                         wr_req_ready [DMA_WR_CLIENTS],
-    input logic        [ DMA_LEN_W-1:0] wr_req_beats [DMA_WR_CLIENTS],
-    input logic                         wr_data_valid[DMA_WR_CLIENTS],
-    input logic                         wr_data_ready[DMA_WR_CLIENTS],
-    input logic                         wr_data_last [DMA_WR_CLIENTS],
-    input logic                         wr_done_valid[DMA_WR_CLIENTS],
+    input logic                         rd_req_valid  [DMA_RD_CLIENTS],
+    input logic                         rd_req_ready  [DMA_RD_CLIENTS],
+    input logic        [ DMA_LEN_W-1:0] rd_req_beats  [DMA_RD_CLIENTS],
+    input handle_t                      rd_req_handle [DMA_RD_CLIENTS],
+    input logic                         rd_data_valid [DMA_RD_CLIENTS],
+    input handle_t                      rd_data_handle,
+    input logic                         rd_done_valid [DMA_RD_CLIENTS],
+    input handle_t                      rd_done_handle[DMA_RD_CLIENTS],
+    input logic        [ JOB_SLOTS-1:0] rd_pending,
+    input logic                         wr_req_valid  [DMA_WR_CLIENTS],
+    input logic                         wr_req_ready  [DMA_WR_CLIENTS],
+    input logic        [ DMA_LEN_W-1:0] wr_req_beats  [DMA_WR_CLIENTS],
+    input logic                         wr_data_valid [DMA_WR_CLIENTS],
+    input logic                         wr_data_ready [DMA_WR_CLIENTS],
+    input logic                         wr_data_last  [DMA_WR_CLIENTS],
+    input logic                         wr_done_valid [DMA_WR_CLIENTS],
     input logic                         dma_idle
 );
 
@@ -364,6 +368,48 @@ module hk_dma_chk
 
     a_rd_beats :
     assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid[c] |-> rd_req_beats[c] != '0);
+
+    a_rd_beat_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_data_valid[c] |-> rd_pending[rd_data_handle]);
+  end
+
+  // Reads of each job from the request handshake to the done. The pending vector rises in the
+  // cycle after the handshake and falls in the cycle of the done, so it must equal this count
+  // less the dones of the cycle.
+  int rd_job_open_q  [JOB_SLOTS];
+  int rd_job_open_now[JOB_SLOTS];
+
+  always_comb begin
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      rd_job_open_now[h] = rd_job_open_q[h];
+      for (int c = 0; c < DMA_RD_CLIENTS; c++) begin
+        if (rd_done_valid[c] && rd_done_handle[c] == HANDLE_W'(h)) begin
+          rd_job_open_now[h]--;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < JOB_SLOTS; h++) begin
+      int accepted;
+      accepted = 0;
+      for (int c = 0; c < DMA_RD_CLIENTS; c++) begin
+        if (rd_req_valid[c] && rd_req_ready[c] && rd_req_handle[c] == HANDLE_W'(h)) begin
+          accepted++;
+        end
+      end
+      rd_job_open_q[h] <= rst_n ? rd_job_open_now[h] + accepted : 0;
+    end
+  end
+
+  for (genvar h = 0; h < JOB_SLOTS; h++) begin : g_rd_pending
+    a_rd_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_pending[h] == (rd_job_open_now[h] > 0));
+
+    a_rd_open_count :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_job_open_now[h] >= 0);
   end
 
   for (genvar c = 0; c < DMA_WR_CLIENTS; c++) begin : g_wr_client
@@ -453,8 +499,12 @@ bind hk_dma hk_dma_chk u_hk_dma_chk (
     .rd_req_valid(rd_req_valid),
     .rd_req_ready(rd_req_ready),
     .rd_req_beats(rd_req_beats),
+    .rd_req_handle(rd_req_handle),
     .rd_data_valid(rd_data_valid),
+    .rd_data_handle(rd_data_handle),
     .rd_done_valid(rd_done_valid),
+    .rd_done_handle(rd_done_handle),
+    .rd_pending(csr.job_rd_pending),
     .wr_req_valid(wr_req_valid),
     .wr_req_ready(wr_req_ready),
     .wr_req_beats(wr_req_beats),

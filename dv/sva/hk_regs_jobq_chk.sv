@@ -59,6 +59,7 @@ module hk_regs_jobq_chk
     input logic                       wr_data_ready,
     input logic      [AXI_DATA_W-1:0] wr_data,
     input logic      [ JOB_SLOTS-1:0] wr_pending,
+    input logic      [ JOB_SLOTS-1:0] rd_pending,
     // job table
     input logic      [ JOB_SLOTS-1:0] busy,
     input logic      [ JOB_SLOTS-1:0] ended,
@@ -120,6 +121,7 @@ module hk_regs_jobq_chk
   logic    [JOB_SLOTS-1:0] busy_q;
   logic    [JOB_SLOTS-1:0] killed_q;
   logic    [JOB_SLOTS-1:0] wr_pending_q;
+  logic    [JOB_SLOTS-1:0] rd_pending_q;
   logic    [NUM_UNITS-1:0] shadow_hold_q[JOB_SLOTS];
   logic    [NUM_UNITS-1:0] ctx_grant_q;
   handle_t                 ctx_handle_q [NUM_UNITS];
@@ -185,6 +187,7 @@ module hk_regs_jobq_chk
       busy_q <= '0;
       killed_q <= '0;
       wr_pending_q <= '0;
+      rd_pending_q <= '0;
       ctx_grant_q <= '0;
     end else begin
       apb_setup_q <= psel && !penable;
@@ -195,6 +198,7 @@ module hk_regs_jobq_chk
       busy_q <= busy;
       killed_q <= killed;
       wr_pending_q <= wr_pending;
+      rd_pending_q <= rd_pending;
       ctx_grant_q <= ctx_req_valid & ctx_req_ready;
     end
     shadow_hold_q <= shadow_hold;
@@ -561,7 +565,8 @@ module hk_regs_jobq_chk
   // exactly one completion per accepted descriptor, handles reused only when released
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> !busy[alloc_handle] && shadow_hold[alloc_handle] == '0 && !wr_in_flight[alloc_handle]);
+      alloc_valid |-> !busy[alloc_handle] && shadow_hold[alloc_handle] == '0 && !wr_in_flight[alloc_handle]
+      && !rd_pending[alloc_handle] && !wr_pending[alloc_handle]);
 
   a_cpl_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -574,7 +579,7 @@ module hk_regs_jobq_chk
   a_cpl_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       wr_req_valid
-  ) |-> !wr_pending[wr_req_handle]);
+  ) |-> !wr_pending[wr_req_handle] && !rd_pending[wr_req_handle]);
 
   a_cpl_done_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -584,7 +589,7 @@ module hk_regs_jobq_chk
     a_free_after_one_cpl :
     assert property (@(posedge clk) disable iff (!rst_n)
         busy_q[h] && !busy[h] |-> cpl_requests[h] == 2'd1 && cpl_finished[h]
-        && shadow_hold_q[h] == '0 && !wr_pending_q[h]);
+        && shadow_hold_q[h] == '0 && !wr_pending_q[h] && !rd_pending_q[h]);
 
     a_kill_until_free :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -706,6 +711,7 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .wr_data_ready(cpl_wr.data_ready),
     .wr_data(cpl_wr.data),
     .wr_pending(csr.job_wr_pending),
+    .rd_pending(csr.job_rd_pending),
     .busy(busy),
     .ended(ended),
     .killed(killed),

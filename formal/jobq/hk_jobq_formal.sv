@@ -43,6 +43,7 @@ module hk_jobq_formal
     input logic                       wr_done_req,
     input logic      [RING_SEL_W-1:0] wr_done_ring,
     input logic                       wr_done_err,
+    input logic      [     SLOTS-1:0] rd_pending,
     input logic      [     SLOTS-1:0] wr_pending
 );
 
@@ -98,6 +99,7 @@ module hk_jobq_formal
   logic      [      SLOTS-1:0] busy_q;
   logic      [      SLOTS-1:0] kill_q;
   logic      [      SLOTS-1:0] pending_q;
+  logic      [      SLOTS-1:0] rd_pending_q;
   logic      [  NUM_UNITS-1:0] hold_prev_q      [      SLOTS];
   logic      [            1:0] cpl_count_q      [      SLOTS];
   logic      [      SLOTS-1:0] cpl_seen_q;
@@ -211,6 +213,7 @@ module hk_jobq_formal
       .abort_kill_handle(sweep_handle),
       .end_kill_valid(end_kill_valid),
       .end_kill_handle(end_handle[END_UNIT+int'(UNIT_ENC)]),
+      .rd_pending(rd_pending),
       .wr_pending(wr_pending),
       .ordered_valid(ordered_valid),
       .ordered_handle(ordered_handle),
@@ -248,6 +251,7 @@ module hk_jobq_formal
       busy_q <= '0;
       kill_q <= '0;
       pending_q <= '0;
+      rd_pending_q <= '0;
       cpl_seen_q <= '0;
       writing_q <= '0;
       data_owed_q <= 1'b0;
@@ -260,6 +264,7 @@ module hk_jobq_formal
       busy_q <= busy;
       kill_q <= kill;
       pending_q <= wr_pending;
+      rd_pending_q <= rd_pending;
       for (int h = 0; h < SLOTS; h++) begin
         hold_prev_q[h] <= hold_q[h];
         for (int u = 0; u < NUM_UNITS; u++) begin
@@ -310,7 +315,8 @@ module hk_jobq_formal
         a_release_after_record :
         assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
         a_release_unheld :
-        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
+        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]
+            && !rd_pending_q[h]));
         a_kill_until_release : assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
         a_free_slot_unheld : assert (busy[h] || hold_q[h] == '0);
       end
@@ -412,8 +418,8 @@ module hk_jobq_formal
     always_comb begin
       if (rst_n) begin
         for (int h = 0; h < SLOTS; h++) begin
-          assume (end_age_q[h] < AGE_W'(RELEASE_LIMIT) || (hold_q[h] == '0 && !wr_pending[h]
-              && !fetching_q[h] && !queued[h]));
+          assume (end_age_q[h] < AGE_W'(RELEASE_LIMIT) || (hold_q[h] == '0 && !rd_pending[h]
+              && !wr_pending[h] && !fetching_q[h] && !queued[h]));
         end
         assume (req_wait_q < AGE_W'(READY_LIMIT) || wr_req_ready || !wr_req_valid);
         assume (data_wait_q < AGE_W'(READY_LIMIT) || wr_data_ready || !wr_data_valid);

@@ -32,6 +32,7 @@ module hk_mutant26_formal
     input logic [SLOT_W-1:0] abort_kill_handle,
     input logic end_kill_valid,
     input logic [SLOT_W-1:0] end_kill_handle,
+    input logic [SLOTS-1:0] rd_pending,
     input logic [SLOTS-1:0] wr_pending,
     input logic [RINGS-1:0] cq_blocked,
     input logic [AXI_ADDR_W-1:0] cq_addr[RINGS],

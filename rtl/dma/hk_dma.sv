@@ -161,6 +161,7 @@ module hk_dma
       .kill(kill.kill),
       .ids_exhausted(csr.rd_ids_exhausted),
       .quiet(rd_quiet),
+      .job_pending(csr.job_rd_pending),
       .req_valid(rd_req_valid),
       .req_ready(rd_req_ready),
       .req_addr(rd_req_addr),

@@ -10,6 +10,7 @@ module hk_dma_rd
     input  logic    [  JOB_SLOTS-1:0] kill,
     output logic                      ids_exhausted,
     output logic                      quiet,
+    output logic    [  JOB_SLOTS-1:0] job_pending,
     // clients
     input  logic                      req_valid    [DMA_RD_CLIENTS],
     output logic                      req_ready    [DMA_RD_CLIENTS],
@@ -85,7 +86,6 @@ module hk_dma_rd
   handle_t                   alloc_handle       [CLIENTS];
   logic                      alloc_job          [CLIENTS];
   logic    [        CTX-1:0] ctx_failed;
-  logic    [  JOB_SLOTS-1:0] unused_job_pending;
   logic                      ctx_empty;
   logic                      ids_free;
 
@@ -122,7 +122,7 @@ module hk_dma_rd
     assign req_ready[c] = rst_n && !active_q[c] && alloc_ready[c];
     assign alloc_valid[c] = req_valid[c] && req_ready[c];
     assign alloc_handle[c] = req_handle[c];
-    assign alloc_job[c] = 1'b0;
+    assign alloc_job[c] = 1'b1;
     assign alloc_info[c] = req_tag[c];
 
     assign cand_len[c] = burst_beats(addr_q[c][PAGE_BEATS_W-1:0], remaining_q[c]);
@@ -192,7 +192,7 @@ module hk_dma_rd
       .end_index(end_index),
       .end_err(end_err),
       .failed(ctx_failed),
-      .job_pending(unused_job_pending),
+      .job_pending(job_pending),
       .empty(ctx_empty),
       .done_valid(done_valid),
       .done_handle(done_handle),

@@ -52,6 +52,7 @@ module hk_job_table
     input  logic                        cpl_done_valid,
     input  logic      [     SLOT_W-1:0] cpl_done_handle,
     output proc_t                       cpl_done_proc,
+    input  logic      [      SLOTS-1:0] rd_pending,
     input  logic      [      SLOTS-1:0] wr_pending,
     // state seen by the other blocks
     output logic      [      SLOTS-1:0] busy,
@@ -181,15 +182,17 @@ module hk_job_table
   end
 
   // A take needs the posted or queued phase or a holder in its own cycle, and a completable job
-  // has neither, so it can never be taken again while its record is written.
+  // has neither, so it can never be taken again while its record is written. A read or write that
+  // hk_dma has accepted for the job and not ended keeps both the record and the slot, so a unit
+  // can let a killed job go at once and no later job gets the handle while beats of the read come.
   always_comb begin
     for (int h = 0; h < SLOTS; h++) begin
       held[h] = hold_q[h] != '0;
       release_slot[h] = busy_q[h] && cpl_done_q[h] && phase_q[h] == PHASE_NONE && !held[h]
-          && !wr_pending[h] && !enc_queued_q[h] && !post_queued_q[h];
+          && !rd_pending[h] && !wr_pending[h] && !enc_queued_q[h] && !post_queued_q[h];
       reserved[h] = busy_q[h] && (phase_q[h] != PHASE_NONE || (ended_q[h] && !cpl_done_q[h]));
       completable[h] = busy_q[h] && ended_q[h] && !cpl_done_q[h] && phase_q[h] == PHASE_NONE
-          && !held[h] && !wr_pending[h];
+          && !held[h] && !rd_pending[h] && !wr_pending[h];
       posted[h] = phase_q[h] == PHASE_POSTED && !kill_q[h] && !ended_q[h];
       queued[h] = phase_q[h] == PHASE_QUEUED && !kill_q[h];
     end

@@ -478,6 +478,7 @@ module hk_regs_jobq
       .cpl_done_valid(cpl_done_valid),
       .cpl_done_handle(cpl_done_handle),
       .cpl_done_proc(cpl_done_proc),
+      .rd_pending(csr.job_rd_pending),
       .wr_pending(csr.job_wr_pending),
       .busy(busy),
       .ended(ended),

@@ -202,6 +202,7 @@ package hk_dma_env_pkg;
     int max_wr_job;
     int max_spill_live;
     int rd_exhausted_cycles;
+    int rd_pending_cycles[DMA_RD_CLIENTS];
     int wr_exhausted_cycles;
     int zombie_beats;
     bit debug = 0;
@@ -1037,6 +1038,25 @@ package hk_dma_env_pkg;
         if (csr_vif.job_wr_pending[h] != expected) begin
           error($sformatf(
                 "job_wr_pending[%0d] is %0d, expected %0d", h, csr_vif.job_wr_pending[h], expected
+                ));
+        end
+      end
+      checks++;
+
+      // pending reads per job, of every client, in the same cycles
+      for (int h = 0; h < JOB_SLOTS; h++) begin
+        expected = 1'b0;
+        for (int c = 0; c < DMA_RD_CLIENTS; c++) begin
+          foreach (rd_flight[c][i]) begin
+            if (rd_flight[c][i].handle == h && rd_flight[c][i].accept_cycle < cycle) begin
+              expected = 1'b1;
+              rd_pending_cycles[c]++;
+            end
+          end
+        end
+        if (csr_vif.job_rd_pending[h] != expected) begin
+          error($sformatf(
+                "job_rd_pending[%0d] is %0d, expected %0d", h, csr_vif.job_rd_pending[h], expected
                 ));
         end
       end

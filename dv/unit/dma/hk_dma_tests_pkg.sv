@@ -165,6 +165,10 @@ package hk_dma_tests_pkg;
       env.check(env.slave.interleaved > 0, "random: no interleaved read data");
       env.check(env.slave.reordered > 0, "random: no response out of order");
       env.check(env.max_rd_live > 8 && env.max_wr_live > 4, "random: little concurrency");
+      for (int c = 0; c < DMA_RD_CLIENTS; c++) begin
+        env.check(env.rd_pending_cycles[c] > 0, $sformatf(
+                  "random: no pending read of client %0d was checked", c));
+      end
     endtask
 
     // SLVERR and DECERR, including requests that run from good memory into an error region
@@ -368,6 +372,7 @@ package hk_dma_tests_pkg;
       dma_request late;
       longint kill_at;
       longint pending_end;
+      longint read_end;
       env.cfg.latency_min = 100;
       env.cfg.latency_max = 200;
       env.data_gap_pct = 60;
@@ -386,10 +391,15 @@ package hk_dma_tests_pkg;
       // a request made after the kill is dropped without reaching the bus
       late = read(int'(DMA_RD_DESC), NORMAL_BASE, DESC_BEATS, JOB);
       pending_end = -1;
+      read_end = -1;
+      env.check(env.csr_vif.job_rd_pending[JOB], "kill: no read of the job pending at the kill");
       while (!env.idle()) begin
         env.tick();
         if (pending_end < 0 && !env.csr_vif.job_wr_pending[JOB]) begin
           pending_end = env.cycle;
+        end
+        if (read_end < 0 && !env.csr_vif.job_rd_pending[JOB]) begin
+          read_end = env.cycle;
         end
         if (env.cycle - kill_at > 10000) begin
           env.error("kill: requests still open");
@@ -400,6 +410,11 @@ package hk_dma_tests_pkg;
                pending_end - kill_at);
       env.check(pending_end - kill_at <= longint'(env.limit + DONE_SLACK),
                 "kill: writes pending too long");
+      $display("kill: reads of the killed job pending for %0d cycles after the kill",
+               read_end - kill_at);
+      env.check(read_end > kill_at && read_end - kill_at <= longint'(env.limit + DONE_SLACK),
+                "kill: reads pending too long");
+      env.check(!env.csr_vif.job_rd_pending[JOB], "kill: read still pending when idle");
       foreach (victim[i]) begin
         env.check(victim[i].finished, "kill: request of the killed job not done");
       end

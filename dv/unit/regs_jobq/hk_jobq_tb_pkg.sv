@@ -523,6 +523,7 @@ package hk_jobq_tb_pkg;
     bit              nonconv;
     int              half_iters;
     int              pending_tail;
+    int              read_tail;
     int              hold_stage;
     int              proc_slot;
     // outcome known to the bench
@@ -547,6 +548,7 @@ package hk_jobq_tb_pkg;
       ecc_percent = 0;
       half_iters = 1;
       pending_tail = 0;
+      read_tail = 0;
       hold_stage = -1;
       proc_slot = -1;
       has_override = 0;

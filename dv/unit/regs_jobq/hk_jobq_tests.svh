@@ -2092,6 +2092,42 @@ task automatic test_kill_release();
   wait_all_completed(40000);
   check(waiting.completed && waiting.record_status == ST_OK, "offered encode job of ring 0");
   check(notice.completed, "posted decode job of ring 0");
+
+  // An encode job is aborted while the encoder fetches its payload, and the encoder lets it go
+  // at once while the read runs 600 cycles more. Its record and its slot wait for the read, and
+  // ring 3 runs meanwhile.
+  begin
+    hk_jobq_tb_job reading;
+    longint aborted_at;
+    longint read_end;
+    int others_before;
+    job_ready_pct = 100;
+    reading = make_job(2, 1'b0, 'hA80, 0);
+    reading.hold_stage = ENC_STAGE;
+    reading.read_tail = 600;
+    submit(reading);
+    while (!reading.dispatched) @(posedge clk);
+    wait_cycles(20);
+    others_before = records_ok[3];
+    abort_ring(2);
+    aborted_at = cycle;
+    for (int i = 0; i < 6; i++) submit(make_job(3, 1'b0, 'hA90 + i, 0));
+    while (unit_rd_pending_tb[reading.handle] && cycle - aborted_at < 2000) @(posedge clk);
+    read_end = cycle;
+    check(!read_held[reading.handle], "payload read of the aborted job never ended");
+    check(read_end - aborted_at >= 600, $sformatf(
+          "payload read ended %0d cycles after the abort", read_end - aborted_at));
+    check(!reading.completed, "record written while the payload read of the aborted job ran");
+    check(records_ok[3] > others_before, "ring 3 stopped while the aborted job's read ran");
+    wait_completed(reading, 200);
+    check(reading.record_status == ST_ABORTED, $sformatf(
+          "aborted encode job recorded with status %0d", reading.record_status));
+    $display("record of an encode job aborted during its payload read %0d cycles after the abort",
+             cycle - aborted_at);
+    reenable_after_abort(2);
+    job_ready_pct = 60;
+    wait_all_completed(20000);
+  end
   check_idle();
   check_stats();
 endtask

@@ -102,6 +102,7 @@ module hk_regs_jobq_lint
     input  logic                      ext_ecc_uncorr,
     input  logic                      rd_ids_exhausted,
     input  logic                      wr_ids_exhausted,
+    input  logic     [ JOB_SLOTS-1:0] job_rd_pending,
     input  logic     [ JOB_SLOTS-1:0] job_wr_pending,
     // statistics
     output logic                      upd_valid,
@@ -246,6 +247,7 @@ module hk_regs_jobq_lint
   assign csr_if.ext_ecc_uncorr = ext_ecc_uncorr;
   assign csr_if.rd_ids_exhausted = rd_ids_exhausted;
   assign csr_if.wr_ids_exhausted = wr_ids_exhausted;
+  assign csr_if.job_rd_pending = job_rd_pending;
   assign csr_if.job_wr_pending = job_wr_pending;
 
   assign upd_valid = stat_if.upd_valid;

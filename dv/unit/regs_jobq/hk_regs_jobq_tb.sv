@@ -325,6 +325,7 @@ module hk_regs_jobq_tb;
     job.nonconv = 1'($urandom);
     job.half_iters = urange(1, 63);
     job.pending_tail = urange(0, 20);
+    job.read_tail = urange(0, 20);
     return job;
   endfunction
 
@@ -365,11 +366,14 @@ module hk_regs_jobq_tb;
   // a test may hold the read ends and let one go in a chosen cycle
   bit rd_done_hold;
   bit rd_done_release_now;
+  // descriptor reads from the cycle after their handshake to the cycle of their done
+  logic [JOB_SLOTS-1:0] desc_rd_pending_tb;
 
   initial begin
     rd_if.req_ready  = 1'b0;
     rd_if.data_valid = 1'b0;
     rd_if.done_valid = 1'b0;
+    desc_rd_pending_tb = '0;
     forever begin
       @(posedge clk);
       #1;
@@ -424,6 +428,12 @@ module hk_regs_jobq_tb;
           end
         end
         while (reads.size() > 0 && reads[0].finished) void'(reads.pop_front());
+      end
+      desc_rd_pending_tb = '0;
+      if (rst_n) begin
+        foreach (reads[i]) begin
+          if (!reads[i].finished) desc_rd_pending_tb[reads[i].handle] = 1'b1;
+        end
       end
       @(negedge clk);
       if (rst_n && rd_if.req_valid && rd_if.req_ready) begin
@@ -698,6 +708,9 @@ module hk_regs_jobq_tb;
   longint                        pending_until [JOB_SLOTS];
   bit                            pending_held  [JOB_SLOTS];
   logic          [JOB_SLOTS-1:0] wr_pending_tb;
+  longint                        read_until    [JOB_SLOTS];
+  bit                            read_held     [JOB_SLOTS];
+  logic          [JOB_SLOTS-1:0] unit_rd_pending_tb;
   // context reads
   int                            ctx_todo      [NUM_UNITS] [        $];
   hk_jobq_tb_job                 ctx_todo_job  [NUM_UNITS] [        $];
@@ -713,6 +726,7 @@ module hk_regs_jobq_tb;
   int                            post_seen     [JOB_SLOTS];
 
   assign csr_if.job_wr_pending = wr_pending_tb;
+  assign csr_if.job_rd_pending = desc_rd_pending_tb | unit_rd_pending_tb;
 
   function automatic void clear_units();
     for (int u = 0; u < NUM_UNITS; u++) begin
@@ -729,12 +743,15 @@ module hk_regs_jobq_tb;
       um_killed[h] = 1'b0;
       pending_held[h] = 1'b0;
       pending_until[h] = -1;
+      read_held[h] = 1'b0;
+      read_until[h] = -1;
       for (int u = 0; u < NUM_UNITS; u++) begin
         um_held[h][u] = 1'b0;
         um_release_at[h][u] = -1;
       end
     end
     wr_pending_tb = '0;
+    unit_rd_pending_tb = '0;
     burst_tags.delete();
     burst_due.delete();
     burst_job.delete();
@@ -774,6 +791,10 @@ module hk_regs_jobq_tb;
     um_held[h][unit] = 1'b1;
     start_stage(h, unit);
     queue_ctx_read(unit, job);
+    if (unit == UNIT_ENC) begin
+      read_held[h]  = 1'b1;
+      read_until[h] = -1;
+    end
   endfunction
 
   // stage progress, run once per cycle before events go out
@@ -878,6 +899,9 @@ module hk_regs_jobq_tb;
         if (pending_held[h]) begin
           pending_until[h] = cycle + um_job[h].pending_tail;
         end
+        if (u == UNIT_ENC && read_held[h]) begin
+          read_until[h] = cycle;
+        end
       end
       EVT_ERROR: begin
         if (!um_job[h].end_known) begin
@@ -890,6 +914,10 @@ module hk_regs_jobq_tb;
         um_held[h][u] = 1'b0;
         if (u == UNIT_CRC_OUT && pending_held[h]) begin
           pending_until[h] = cycle + um_job[h].pending_tail;
+        end
+        // the payload read of a released encode job runs on for its tail
+        if (u == UNIT_ENC && read_held[h]) begin
+          read_until[h] = cycle + um_job[h].read_tail;
         end
       end
       default:  um_job[h].ecc_sent++;
@@ -930,6 +958,10 @@ module hk_regs_jobq_tb;
         pending_held[h] = 1'b0;
       end
       wr_pending_tb[h] = pending_held[h];
+      if (read_held[h] && read_until[h] >= 0 && read_until[h] <= cycle) begin
+        read_held[h] = 1'b0;
+      end
+      unit_rd_pending_tb[h] = read_held[h];
       if (!um_active[h]) continue;
       any = 1'b0;
       for (int u = 0; u < NUM_UNITS; u++) any = any | um_held[h][u];
@@ -960,6 +992,7 @@ module hk_regs_jobq_tb;
         job_if.ready = 1'b0;
         post_if.ready = 1'b0;
         wr_pending_tb = '0;
+        unit_rd_pending_tb = '0;
         // stopped units still hold their context requests until they are taken or reset
         if (rst_n) drive_ctx_requests(1'b0);
         else ctx_req_valid_tb = '0;
