@@ -36,6 +36,8 @@ module hk_enc_chk
     input logic     [           3:0] req_tag,
     input logic                      fill,
     input logic     [ DMA_OFS_W-1:0] fill_ofs,
+    input handle_t                   fill_handle,
+    input logic     [           3:0] fill_tag,
     input logic                      done_valid,
     input handle_t                   done_handle,
     input logic     [           3:0] done_tag,
@@ -75,7 +77,7 @@ module hk_enc_chk
   localparam logic [1:0] BACK_IDLE = 2'd0;
 
   // a kill is answered within this many cycles, well inside the 200 the job rules allow, not
-  // counting cycles spent waiting for an owed context answer or for a payload read to end
+  // counting cycles spent waiting for an owed context answer
   localparam int RELEASE_LIMIT = 2;
 
   logic                    prev_valid_q;
@@ -100,6 +102,10 @@ module hk_enc_chk
   logic    [          3:0] read_tag_q;
   logic                    read_open_q;
   logic                    read_end;
+  handle_t                 left_handle_q;
+  logic    [          3:0] left_tag_q;
+  logic                    left_open_q;
+  logic                    left_end;
   logic                    back_killed_q;
   int                      front_kill_age_q;
   int                      back_kill_age_q;
@@ -163,7 +169,7 @@ module hk_enc_chk
     end
   end
 
-  // payload read from its request to its done
+  // payload read of the front job, from its request to its done or to the release of the job
   assign read_end = read_open_q && done_valid && done_handle == read_handle_q
       && done_tag == read_tag_q;
 
@@ -172,7 +178,7 @@ module hk_enc_chk
       read_open_q <= 1'b0;
     end else if (req_valid && req_ready) begin
       read_open_q <= 1'b1;
-    end else if (read_end) begin
+    end else if (read_end || front_release) begin
       read_open_q <= 1'b0;
     end
   end
@@ -184,13 +190,34 @@ module hk_enc_chk
     end
   end
 
+  // latest read left running by a released job
+  assign left_end = left_open_q && done_valid && done_handle == left_handle_q
+      && done_tag == left_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_open_q <= 1'b0;
+    end else if (front_release && read_open_q && !read_end) begin
+      left_open_q <= 1'b1;
+    end else if (left_end) begin
+      left_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_release && read_open_q) begin
+      left_handle_q <= read_handle_q;
+      left_tag_q <= read_tag_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       front_kill_age_q <= 0;
       back_kill_age_q  <= 0;
     end else begin
       if (front_state != FRONT_IDLE && kill[front_handle] && !front_release) begin
-        front_kill_age_q <= front_kill_age_q + int'(front_state != FRONT_CTX_WAIT && !read_open_q);
+        front_kill_age_q <= front_kill_age_q + int'(front_state != FRONT_CTX_WAIT);
       end else begin
         front_kill_age_q <= 0;
       end
@@ -287,11 +314,7 @@ module hk_enc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       back_done |-> back_state != BACK_IDLE && evt.handle == back_handle);
 
-  // the job of a payload read is held until the read has ended
-  a_release_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_open_q && evt_valid && evt.handle == read_handle_q |-> evt.kind == EVT_ERROR);
-
+  // the job of an open payload read is the front job
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_open_q |-> front_state != FRONT_IDLE && front_handle == read_handle_q);
@@ -308,8 +331,7 @@ module hk_enc_chk
 
   // job intake and context reads
   a_job_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_ready |-> front_state == FRONT_IDLE && !read_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> front_state == FRONT_IDLE);
 
   a_ctx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -354,6 +376,15 @@ module hk_enc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fill |-> front_state == FRONT_FETCH && read_open_q && 32'(fill_ofs) < 32'(fetch_beats_q));
 
+  // a beat fills only for the read of the front job, never for one left by a released job
+  a_fill_own_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill |-> fill_handle == read_handle_q && fill_tag == read_tag_q);
+
+  a_left_handle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      left_open_q && read_open_q |-> read_handle_q != left_handle_q);
+
   // the two banks of the coded buffer are never shared
   a_bank_split :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -395,11 +426,17 @@ module hk_enc_chk
   c_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) code_we && code_re);
 
-  c_kill_during_read :
-  cover property (@(posedge clk) disable iff (!rst_n) read_end && kill[read_handle_q]);
+  c_release_during_read :
+  cover property (@(posedge clk) disable iff (!rst_n) front_release && read_open_q && !read_end);
+
+  c_take_during_left_read :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && left_open_q);
+
+  c_fill_during_left_read :
+  cover property (@(posedge clk) disable iff (!rst_n) fill && left_open_q);
 
   logic unused_inputs;
-  assign unused_inputs = ^{job_valid, job_handle};
+  assign unused_inputs = ^job_handle;
 
 endmodule
 
@@ -432,6 +469,8 @@ bind hk_enc hk_enc_chk #(
     .req_tag(payload.req_tag),
     .fill(fill),
     .fill_ofs(payload.data_ofs),
+    .fill_handle(payload.data_handle),
+    .fill_tag(payload.data_tag),
     .done_valid(payload.done_valid),
     .done_handle(payload.done_handle),
     .done_tag(payload.done_tag),

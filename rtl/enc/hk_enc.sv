@@ -60,7 +60,6 @@ module hk_enc
   logic                                        front_release;
   logic                                        front_flush;
   logic         [    DMA_TAG_W-1:0]            fetch_tag_q;
-  logic                                        fetch_open_q;
   logic                                        fetch_end;
   logic                                        beat;
   logic                                        beat_error;
@@ -181,6 +180,9 @@ module hk_enc
   assign payload.req_handle = front_handle_q;
   assign payload.req_tag = fetch_tag_q;
 
+  // A killed or failed job is let go while its read may still run, and the beats and done of that
+  // read are dropped here by handle. The job table gives the handle to no later job before
+  // hk_dma has ended the read, so they can never match the front job.
   assign beat = payload.data_valid && front_q == FRONT_FETCH && !front_killed
       && payload.data_tag == fetch_tag_q && payload.data_handle == front_handle_q;
   assign beat_error = beat && payload.data_err;
@@ -188,19 +190,6 @@ module hk_enc
   assign fetch_end = payload.done_valid && payload.done_tag == fetch_tag_q
       && payload.done_handle == front_handle_q;
   assign fetch_done = fetch_end && front_q == FRONT_FETCH && !front_killed;
-
-  // A read stays open from its request to its done, which hk_dma gives after the last R beat or
-  // the time limit of every burst it issued. A killed or failed job is not let go before then, so
-  // its record waits for the read and no beat of it reaches a later job.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_open_q <= 1'b0;
-    end else if (payload.req_valid && payload.req_ready) begin
-      fetch_open_q <= 1'b1;
-    end else if (fetch_end) begin
-      fetch_open_q <= 1'b0;
-    end
-  end
 
   assign handoff = front_q == FRONT_HANDOFF && !front_killed && back_q == BACK_IDLE;
 
@@ -511,10 +500,10 @@ module hk_enc
 
   assign back_evt = back_q != BACK_IDLE && (back_killed || back_q == BACK_END);
 
-  // A context read in flight is answered, and a payload read ended, before the job is let go. The
-  // error event leaves the job held, so it goes out at once and the status is recorded then.
+  // A context read in flight is answered before the job is let go. The error event leaves the job
+  // held, so it goes out at once and the status is recorded then.
   assign front_evt = (front_q == FRONT_ERROR && !front_killed)
-      || (front_killed && front_q != FRONT_IDLE && front_q != FRONT_CTX_WAIT && !fetch_open_q);
+      || (front_killed && front_q != FRONT_IDLE && front_q != FRONT_CTX_WAIT);
 
   assign back_grant = back_evt && evt.ready && rst_n;
   assign front_grant = front_evt && !back_evt && evt.ready && rst_n;

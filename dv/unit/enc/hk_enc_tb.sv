@@ -86,7 +86,9 @@ module hk_enc_tb;
   int db_labels_checked;
   int db_closings_checked;
   int db_jobs_done;
-  int read_waits;
+  int left_releases;
+  int left_takes;
+  int left_beats;
   int stalled_kills;
   int done_kills;
   int jobs_done;
@@ -458,9 +460,15 @@ module hk_enc_tb;
       rd_bus.data_handle = handle_t'(b.handle);
       rd_bus.data_tag = 4'(b.tag);
       rd_bus.data_err = b.slverr && (!b.slverr_first || b.sent == 0);
-      // the read's job must still be held, or the beat could reach a later job
-      check(held[b.handle] != null && held[b.handle].id == b.job_id, $sformatf(
-            "beat of a read of job %0d on handle %0d after its release", b.job_id, b.handle));
+      // A beat may come after the release of its job, but the handle must not have gone to a
+      // later job, which the job table prevents until the read has ended.
+      check(held[b.handle] == null || held[b.handle].id == b.job_id, $sformatf(
+            "beat of a read of job %0d on handle %0d, which job %0d holds",
+            b.job_id,
+            b.handle,
+            held[b.handle] != null ? held[b.handle].id : -1
+            ));
+      if (held[b.handle] == null) left_beats++;
       if (b.slverr) begin
         foreach (requests[i]) if (requests[i].id == b.request) requests[i].failed = 1;
       end
@@ -497,8 +505,10 @@ module hk_enc_tb;
   always @(negedge clk) begin
     // handles of ended jobs are freed, as the job queue does after the completion
     for (int h = 0; h < JOB_SLOTS; h++) begin
-      if (handle_busy[h] && held[h] == null && presenting_handle() != h
-          && cycle >= free_after[h]) begin
+      bit releasable;
+      // a handle stays taken while a read of it is open, as in the job table
+      releasable = held[h] == null && presenting_handle() != h && !reading(h);
+      if (handle_busy[h] && releasable && cycle >= free_after[h]) begin
         kill_vec[h] = 1'b0;
         handle_busy[h] = 0;
         freed.push_back(h);
@@ -590,6 +600,17 @@ module hk_enc_tb;
     return presenting != null ? presenting.handle : -1;
   endfunction
 
+  // a payload read of the handle has been accepted and has not given its done
+  function automatic bit reading(int handle);
+    foreach (requests[i]) if (requests[i].handle == handle) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit left_reading();
+    foreach (requests[i]) if (held[requests[i].handle] == null) return 1;
+    return 0;
+  endfunction
+
   // monitors, on the edge
 
   always @(posedge clk) begin
@@ -609,9 +630,7 @@ module hk_enc_tb;
 
   task automatic monitor_intake();
     if (job_bus.valid && job_bus.ready) begin
-      check(requests.size() == 0, $sformatf(
-            "%s taken while a payload read of an earlier job is outstanding", presenting.describe()
-            ));
+      if (left_reading()) left_takes++;
       presenting.taken = 1;
       presenting.taken_cycle = cycle;
       presenting = null;
@@ -761,15 +780,9 @@ module hk_enc_tb;
       EVT_RELEASED: begin
         check(j.killed && j.kill_cycle <= cycle, $sformatf(
               "release without a kill, %s", j.describe()));
-        check(j.request == null || (j.request.done_cycle >= 0 && j.request.done_cycle < cycle),
-              $sformatf("release while the payload read is outstanding, %s", j.describe()));
-        // The deadline runs from the kill, from the take of a job killed while offered, or from
-        // the end of a payload read that outlived the kill.
+        // the deadline runs from the kill, or from the take of a job killed while offered
         held_from = j.kill_cycle > j.taken_cycle ? j.kill_cycle : j.taken_cycle;
-        if (j.request != null && j.request.done_cycle > held_from) begin
-          held_from = j.request.done_cycle;
-          read_waits++;
-        end
+        if (j.request != null && j.request.done_cycle < 0) left_releases++;
         j.release_cycle = cycle;
         check(cycle - held_from <= RELEASE_LIMIT, $sformatf(
               "release %0d cycles after the kill, %s", cycle - held_from, j.describe()));
@@ -993,13 +1006,17 @@ module hk_enc_tb;
              done_kills - kills_before);
   endtask
 
-  // killed reads whose beats arrive late, with the next job waiting to reuse the handle
+  // killed reads whose beats arrive late, while the next job is taken and fetches
   task automatic test_stale(int count);
-    int waits_before;
+    int releases_before;
+    int takes_before;
+    int beats_before;
     test_name = "stale";
     knobs(80, 0, 90, 1);
     reuse_pct = 100;
-    waits_before = read_waits;
+    releases_before = left_releases;
+    takes_before = left_takes;
+    beats_before = left_beats;
     repeat (count) begin
       enc_job killed;
       enc_job j;
@@ -1014,17 +1031,21 @@ module hk_enc_tb;
       pending.push_back(j);
     end
     drain();
-    check(read_waits > waits_before, "no release waited for a payload read");
-    $display("hk_enc_tb: %0d releases waited for the end of a payload read",
-             read_waits - waits_before);
+    check(left_releases > releases_before, "no job was released during its payload read");
+    check(left_takes > takes_before, "no job was taken during the read of a released job");
+    check(left_beats > beats_before, "no beat came after the release of its job");
+    $display(
+        "hk_enc_tb: %0d releases during a payload read, %0d takes and %0d beats after such a release",
+        left_releases - releases_before, left_takes - takes_before, left_beats - beats_before);
   endtask
 
   // A read split at a 4 KB page whose first burst fails on beat 0 and whose second answers 100 to
   // 400 cycles later, and a read that is killed 20 to 80 cycles after its bursts are issued and
-  // before they answer. Each release must follow the last beat of the read.
+  // before they answer. Each job is released within the limit of its kill, before the last beat
+  // of its read, and the next job is taken while the read still runs.
   task automatic test_read_end(int count);
     enc_job jobs[$];
-    int waited;
+    int overlaps;
     test_name = "read_end";
     knobs(90, 10, 100, 1);
     repeat (count) begin
@@ -1053,7 +1074,7 @@ module hk_enc_tb;
       jobs.push_back(j);
     end
     drain();
-    waited = 0;
+    overlaps = 0;
     foreach (jobs[i]) begin
       enc_job j;
       j = jobs[i];
@@ -1065,18 +1086,22 @@ module hk_enc_tb;
         check(j.request.bursts.size() == 2, $sformatf(
               "read of %0d bursts, %s", j.request.bursts.size(), j.describe()));
       end
-      check(j.request.last_beat_cycle > j.kill_cycle && j.release_cycle > j.request.last_beat_cycle,
+      check(j.request.last_beat_cycle > j.kill_cycle && j.release_cycle < j.request.last_beat_cycle,
             $sformatf(
-            "kill %0d, last beat %0d, release %0d, %s",
+            "kill %0d, release %0d, last beat %0d, %s",
             j.kill_cycle,
-            j.request.last_beat_cycle,
             j.release_cycle,
+            j.request.last_beat_cycle,
             j.describe()
             ));
-      if (j.release_cycle > j.request.last_beat_cycle) waited++;
+      if (i + 1 < jobs.size() && jobs[i+1].taken_cycle >= 0
+          && jobs[i+1].taken_cycle < j.request.done_cycle) begin
+        overlaps++;
+      end
     end
-    $display("hk_enc_tb: %0d of %0d releases after the last beat of a read that outlived its kill",
-             waited, jobs.size());
+    check(overlaps > 0, "no job was taken while the read of the job before it ran");
+    $display("hk_enc_tb: %0d of %0d jobs taken while the read of the released job before them ran",
+             overlaps, jobs.size() - 1);
   endtask
 
   // reset in mid-block, then a job offered in the first cycle after reset
@@ -1168,6 +1193,20 @@ module hk_enc_tb;
     drain();
   endtask
 
+  // a DB block killed after some of its labels, so that a DB closing beat is always compared
+  task automatic test_db_kill();
+    enc_job j;
+    test_name = "db_kill";
+    knobs(60, 0, 100, 0);
+    j = new_job(random_cfg(64, KMAX, 1));
+    j.kill_mode = KILL_BEATS;
+    j.kill_after = rand_range(1, (j.labels.size() + 1) / 2);
+    j.hold_ready = chance(50) ? rand_range(20, 400) : 0;
+    pending.push_back(j);
+    drain();
+    check(j.closing_owed, $sformatf("no closing beat owed, %s", j.describe()));
+  endtask
+
   // the same block shapes as binary and as DB jobs, back to back with the stream always ready
   task automatic test_db_stream(int count);
     enc_job jobs[2][$];
@@ -1230,6 +1269,7 @@ module hk_enc_tb;
     db_pct = 50;
     test_random(count);
     test_kill(count / 2 + 1);
+    test_db_kill();
     test_stale(count / 4 + 1);
     test_reset(count / 8 + 1);
     db_pct = 0;
@@ -1245,7 +1285,9 @@ module hk_enc_tb;
     cycle = 0;
     job_ids = 0;
     request_ids = 0;
-    read_waits = 0;
+    left_releases = 0;
+    left_takes = 0;
+    left_beats = 0;
     stalled_kills = 0;
     done_kills = 0;
     db_labels_checked = 0;
