@@ -68,6 +68,13 @@ module hk_mutant26_formal
     end
   endfunction
 
+  // Synthesis turns the staged CRC_OK of END_CHECK into a constant on each side, because its input
+  // is one, so the two sides are compared without it from power-up.
+  function automatic end_rec_t without_crc(input end_rec_t rec);
+    without_crc = rec;
+    without_crc.crc_ok = 1'b0;
+  endfunction
+
   // the END_CHECK row of the end sources as the row's old and new text set it
   end_rec_t rec_gold  [END_SOURCES];
   end_rec_t rec_mutant[END_SOURCES];
@@ -169,6 +176,12 @@ module hk_mutant26_formal
       assume (u_end_gold.count_q == u_end_mutant.count_q);
       assume (u_end_gold.ordered_valid_q == u_end_mutant.ordered_valid_q);
       assume (u_end_gold.ordered_q == u_end_mutant.ordered_q);
+      assume (u_end_gold.staged_q == u_end_mutant.staged_q);
+      assume (u_end_gold.staged_handle_q == u_end_mutant.staged_handle_q);
+      for (int i = 0; i < END_SOURCES; i++) begin
+        assume (without_crc(u_end_gold.staged_rec_q[i]) ==
+                without_crc(u_end_mutant.staged_rec_q[i]));
+      end
       assume (u_gold.u_job_table.busy_q == u_mutant.u_job_table.busy_q);
       assume (u_gold.u_job_table.ended_q == u_mutant.u_job_table.ended_q);
       assume (u_gold.u_job_table.kill_q == u_mutant.u_job_table.kill_q);
@@ -220,6 +233,9 @@ module hk_mutant26_formal
       a_same_end_tail_q : assert (u_end_gold.tail_q == u_end_mutant.tail_q);
       a_same_end_count_q : assert (u_end_gold.count_q == u_end_mutant.count_q);
       a_same_end_valid_q : assert (u_end_gold.ordered_valid_q == u_end_mutant.ordered_valid_q);
+      a_same_end_staged_q : assert (u_end_gold.staged_q == u_end_mutant.staged_q);
+      a_end_queue_shape :
+      assert (SLOT_W'(u_end_gold.head_q + u_end_gold.count_q) == u_end_gold.tail_q);
       a_same_end_handle_q : assert (u_end_gold.ordered_q.handle == u_end_mutant.ordered_q.handle);
       a_same_end_rec_q :
       assert (seen_rec(u_end_gold.ordered_q.rec) == seen_rec(u_end_mutant.ordered_q.rec));
@@ -271,6 +287,23 @@ module hk_mutant26_formal
     end
   end
 
+  // the staged end of a source, which the two sides register from their own records
+  for (genvar i = 0; i < END_SOURCES; i++) begin : g_source
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_staged_handle :
+        assert (!u_end_gold.staged_q[i]
+            || u_end_gold.staged_handle_q[i] == u_end_mutant.staged_handle_q[i]);
+        a_staged_unseen :
+        assert (!u_end_gold.staged_q[i] || seen_rec(
+            u_end_gold.staged_rec_q[i]
+        ) == seen_rec(
+            u_end_mutant.staged_rec_q[i]
+        ));
+      end
+    end
+  end
+
   for (genvar h = 0; h < SLOTS; h++) begin : g_slot
     always_ff @(posedge clk) begin
       if (rst_n) begin
@@ -280,14 +313,21 @@ module hk_mutant26_formal
     end
   end
 
+  // The records are compared in the entries that the queue holds. The power-up ends staged in
+  // the reset cycle can write any entry, which the queue then no longer holds.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      localparam logic [SLOT_W-1:0] ENTRY = SLOT_W'(r * BANKS + b);
+
+      logic held;
+      assign held = int'(SLOT_W'(ENTRY - u_end_gold.head_q)) < int'(u_end_gold.count_q);
+
       always_ff @(posedge clk) begin
         if (rst_n) begin
           a_entry_handle :
           assert (u_end_gold.entry_q[b][r].handle == u_end_mutant.entry_q[b][r].handle);
           a_entry_unseen :
-          assert (seen_rec(
+          assert (!held || seen_rec(
               u_end_gold.entry_q[b][r].rec
           ) == seen_rec(
               u_end_mutant.entry_q[b][r].rec
