@@ -2112,12 +2112,14 @@ task automatic test_kill_release();
     abort_ring(2);
     aborted_at = cycle;
     for (int i = 0; i < 6; i++) submit(make_job(3, 1'b0, 'hA90 + i, 0));
-    while (unit_rd_pending_tb[reading.handle] && cycle - aborted_at < 2000) @(posedge clk);
+    while (unit_rd_pending_tb[reading.handle] && !reading.completed && cycle - aborted_at < 2000) begin
+      @(posedge clk);
+    end
     read_end = cycle;
+    check(!reading.completed, "record written while the payload read of the aborted job ran");
     check(!read_held[reading.handle], "payload read of the aborted job never ended");
     check(read_end - aborted_at >= 600, $sformatf(
           "payload read ended %0d cycles after the abort", read_end - aborted_at));
-    check(!reading.completed, "record written while the payload read of the aborted job ran");
     check(records_ok[3] > others_before, "ring 3 stopped while the aborted job's read ran");
     wait_completed(reading, 200);
     check(reading.record_status == ST_ABORTED, $sformatf(
