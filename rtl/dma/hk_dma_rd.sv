@@ -57,46 +57,46 @@ module hk_dma_rd
   localparam int END_TIMEOUT = 1;
 
   // request registers, one per client
-  logic                      active_q           [CLIENTS];
-  logic    [BEAT_ADDR_W-1:0] addr_q             [CLIENTS];
-  logic    [  DMA_LEN_W-1:0] remaining_q        [CLIENTS];
-  logic    [  DMA_OFS_W-1:0] ofs_q              [CLIENTS];
-  handle_t                   handle_q           [CLIENTS];
-  logic    [            3:0] tag_q              [CLIENTS];
-  logic    [      CTX_W-1:0] ctx_q              [CLIENTS];
+  logic                      active_q         [CLIENTS];
+  logic    [BEAT_ADDR_W-1:0] addr_q           [CLIENTS];
+  logic    [  DMA_LEN_W-1:0] remaining_q      [CLIENTS];
+  logic    [  DMA_OFS_W-1:0] ofs_q            [CLIENTS];
+  handle_t                   handle_q         [CLIENTS];
+  logic    [            3:0] tag_q            [CLIENTS];
+  logic    [      CTX_W-1:0] ctx_q            [CLIENTS];
 
   // per slot beat position
-  logic    [  DMA_OFS_W-1:0] slot_ofs_q         [  SLOTS];
-  logic    [     BEAT_W-1:0] slot_beat_q        [  SLOTS];
-  logic    [            3:0] slot_tag_q         [  SLOTS];
+  logic    [  DMA_OFS_W-1:0] slot_ofs_q       [  SLOTS];
+  logic    [     BEAT_W-1:0] slot_beat_q      [  SLOTS];
+  logic    [            3:0] slot_tag_q       [  SLOTS];
 
   // context table
-  logic                      alloc_ready        [CLIENTS];
-  logic    [      CTX_W-1:0] alloc_index        [CLIENTS];
-  logic                      alloc_valid        [CLIENTS];
-  logic    [     INFO_W-1:0] alloc_info         [CLIENTS];
-  logic                      create_valid       [CLIENTS];
-  logic    [      CTX_W-1:0] create_index       [CLIENTS];
-  logic                      close_valid        [CLIENTS];
-  logic    [      CTX_W-1:0] close_index        [CLIENTS];
-  logic                      close_err          [CLIENTS];
-  logic                      end_valid          [   ENDS];
-  logic    [      CTX_W-1:0] end_index          [   ENDS];
-  logic                      end_err            [   ENDS];
-  handle_t                   alloc_handle       [CLIENTS];
-  logic                      alloc_job          [CLIENTS];
+  logic                      alloc_ready      [CLIENTS];
+  logic    [      CTX_W-1:0] alloc_index      [CLIENTS];
+  logic                      alloc_valid      [CLIENTS];
+  logic    [     INFO_W-1:0] alloc_info       [CLIENTS];
+  logic                      create_valid     [CLIENTS];
+  logic    [      CTX_W-1:0] create_index     [CLIENTS];
+  logic                      close_valid      [CLIENTS];
+  logic    [      CTX_W-1:0] close_index      [CLIENTS];
+  logic                      close_err        [CLIENTS];
+  logic                      end_valid        [   ENDS];
+  logic    [      CTX_W-1:0] end_index        [   ENDS];
+  logic                      end_err          [   ENDS];
+  handle_t                   alloc_handle     [CLIENTS];
+  logic                      alloc_job        [CLIENTS];
   logic    [        CTX-1:0] ctx_failed;
   logic                      ctx_empty;
   logic                      ids_free;
 
   // issue
-  logic    [      LEN_W-1:0] cand_len           [CLIENTS];
-  logic                      cand_final         [CLIENTS];
-  logic                      cand_valid         [CLIENTS];
-  logic                      cand_job           [CLIENTS];
-  logic                      stop               [CLIENTS];
-  logic                      grant              [CLIENTS];
-  handle_t                   handle_next        [CLIENTS];
+  logic    [      LEN_W-1:0] cand_len         [CLIENTS];
+  logic                      cand_final       [CLIENTS];
+  logic                      cand_valid       [CLIENTS];
+  logic                      cand_job         [CLIENTS];
+  logic                      stop             [CLIENTS];
+  logic                      grant            [CLIENTS];
+  handle_t                   handle_next      [CLIENTS];
   logic    [   CLIENT_W-1:0] grant_client;
   logic                      issue;
   logic    [     SLOT_W-1:0] slot_pick;
@@ -109,7 +109,7 @@ module hk_dma_rd
   logic                      beat_err;
   logic    [   CLIENT_W-1:0] beat_client;
   handle_t                   beat_handle;
-  logic                      out_valid_q        [CLIENTS];
+  logic                      out_valid_q      [CLIENTS];
   logic    [ AXI_DATA_W-1:0] out_data_q;
   logic    [  DMA_OFS_W-1:0] out_ofs_q;
   handle_t                   out_handle_q;

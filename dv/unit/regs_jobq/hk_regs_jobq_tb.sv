@@ -370,7 +370,7 @@ module hk_regs_jobq_tb;
   logic [JOB_SLOTS-1:0] desc_rd_pending_tb;
 
   initial begin
-    rd_if.req_ready  = 1'b0;
+    rd_if.req_ready = 1'b0;
     rd_if.data_valid = 1'b0;
     rd_if.done_valid = 1'b0;
     desc_rd_pending_tb = '0;
@@ -694,36 +694,36 @@ module hk_regs_jobq_tb;
 
   // ------------------------------------------------------------------
   // unit models
-  tb_evt_t                       evq           [NUM_UNITS] [        $];
-  bit                            um_active     [JOB_SLOTS];
-  hk_jobq_tb_job                 um_job        [JOB_SLOTS];
-  int                            um_stage      [JOB_SLOTS];
-  int                            um_timer      [JOB_SLOTS];
-  bit                            um_held       [JOB_SLOTS] [NUM_UNITS];
-  bit                            um_stalled    [JOB_SLOTS];
-  bit                            um_finished   [JOB_SLOTS];
-  bit                            um_killed     [JOB_SLOTS];
-  longint                        um_killed_at  [JOB_SLOTS];
-  longint                        um_release_at [JOB_SLOTS] [NUM_UNITS];
-  longint                        pending_until [JOB_SLOTS];
-  bit                            pending_held  [JOB_SLOTS];
+  tb_evt_t                       evq                [NUM_UNITS] [        $];
+  bit                            um_active          [JOB_SLOTS];
+  hk_jobq_tb_job                 um_job             [JOB_SLOTS];
+  int                            um_stage           [JOB_SLOTS];
+  int                            um_timer           [JOB_SLOTS];
+  bit                            um_held            [JOB_SLOTS] [NUM_UNITS];
+  bit                            um_stalled         [JOB_SLOTS];
+  bit                            um_finished        [JOB_SLOTS];
+  bit                            um_killed          [JOB_SLOTS];
+  longint                        um_killed_at       [JOB_SLOTS];
+  longint                        um_release_at      [JOB_SLOTS] [NUM_UNITS];
+  longint                        pending_until      [JOB_SLOTS];
+  bit                            pending_held       [JOB_SLOTS];
   logic          [JOB_SLOTS-1:0] wr_pending_tb;
-  longint                        read_until    [JOB_SLOTS];
-  bit                            read_held     [JOB_SLOTS];
+  longint                        read_until         [JOB_SLOTS];
+  bit                            read_held          [JOB_SLOTS];
   logic          [JOB_SLOTS-1:0] unit_rd_pending_tb;
   // context reads
-  int                            ctx_todo      [NUM_UNITS] [        $];
-  hk_jobq_tb_job                 ctx_todo_job  [NUM_UNITS] [        $];
-  hk_jobq_tb_job                 ctx_owed      [NUM_UNITS] [        $];
+  int                            ctx_todo           [NUM_UNITS] [        $];
+  hk_jobq_tb_job                 ctx_todo_job       [NUM_UNITS] [        $];
+  hk_jobq_tb_job                 ctx_owed           [NUM_UNITS] [        $];
   // bursts
-  int                            burst_tags    [        $];
-  longint                        burst_due     [        $];
-  hk_jobq_tb_job                 burst_job     [        $];
+  int                            burst_tags         [        $];
+  longint                        burst_due          [        $];
+  hk_jobq_tb_job                 burst_job          [        $];
   bit                            lookup_busy;
   int                            lookup_stage;
   tag_t                          lookup_tag_q;
   bit                            drop_pulse;
-  int                            post_seen     [JOB_SLOTS];
+  int                            post_seen          [JOB_SLOTS];
 
   assign csr_if.job_wr_pending = wr_pending_tb;
   assign csr_if.job_rd_pending = desc_rd_pending_tb | unit_rd_pending_tb;
