@@ -43,6 +43,7 @@ module hk_jobq_formal
     input logic                       wr_done_req,
     input logic      [RING_SEL_W-1:0] wr_done_ring,
     input logic                       wr_done_err,
+    input logic      [     SLOTS-1:0] rd_pending,
     input logic      [     SLOTS-1:0] wr_pending
 );
 
@@ -98,6 +99,7 @@ module hk_jobq_formal
   logic      [      SLOTS-1:0] busy_q;
   logic      [      SLOTS-1:0] kill_q;
   logic      [      SLOTS-1:0] pending_q;
+  logic      [      SLOTS-1:0] rd_pending_q;
   logic      [  NUM_UNITS-1:0] hold_prev_q      [      SLOTS];
   logic      [            1:0] cpl_count_q      [      SLOTS];
   logic      [      SLOTS-1:0] cpl_seen_q;
@@ -211,6 +213,7 @@ module hk_jobq_formal
       .abort_kill_handle(sweep_handle),
       .end_kill_valid(end_kill_valid),
       .end_kill_handle(end_handle[END_UNIT+int'(UNIT_ENC)]),
+      .rd_pending(rd_pending),
       .wr_pending(wr_pending),
       .ordered_valid(ordered_valid),
       .ordered_handle(ordered_handle),
@@ -248,6 +251,7 @@ module hk_jobq_formal
       busy_q <= '0;
       kill_q <= '0;
       pending_q <= '0;
+      rd_pending_q <= '0;
       cpl_seen_q <= '0;
       writing_q <= '0;
       data_owed_q <= 1'b0;
@@ -260,6 +264,7 @@ module hk_jobq_formal
       busy_q <= busy;
       kill_q <= kill;
       pending_q <= wr_pending;
+      rd_pending_q <= rd_pending;
       for (int h = 0; h < SLOTS; h++) begin
         hold_prev_q[h] <= hold_q[h];
         for (int u = 0; u < NUM_UNITS; u++) begin
@@ -310,7 +315,8 @@ module hk_jobq_formal
         a_release_after_record :
         assert (!(busy_q[h] && !busy[h]) || (cpl_count_q[h] == 2'd1 && cpl_seen_q[h]));
         a_release_unheld :
-        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]));
+        assert (!(busy_q[h] && !busy[h]) || (hold_prev_q[h] == '0 && !pending_q[h]
+            && !rd_pending_q[h]));
         a_kill_until_release : assert (!(kill_q[h] && !kill[h]) || (busy_q[h] && !busy[h]));
         a_free_slot_unheld : assert (busy[h] || hold_q[h] == '0);
       end
@@ -350,13 +356,15 @@ module hk_jobq_formal
     localparam int FULL_LIMIT = 1;
 
     // At two slots at most one job of the same ring ended before this one. Both are released
-    // and listed within SETTLE cycles of the end. A record takes WRITE_TIME cycles from its
-    // pick to its response, and the next record of the ring waits a cycle for the ring to
-    // clear and up to FULL_LIMIT cycles for queue space. A record of the other ring can go
-    // first only when no job of this ring is ahead, which costs less than that.
+    // and listed within SETTLE cycles of the end, plus the cycle in which hk_job_end stages the
+    // end before it takes a queue entry. A record takes WRITE_TIME cycles from its pick to its
+    // response, and the next record of the ring waits a cycle for the ring to clear and up to
+    // FULL_LIMIT cycles for queue space. A record of the other ring can go first only when no
+    // job of this ring is ahead, which costs less than that.
     localparam int SETTLE = RELEASE_LIMIT + 1 > SLOTS ? RELEASE_LIMIT + 1 : SLOTS;
+    localparam int STAGE = 1;
     localparam int WRITE_TIME = 4 + 2 * READY_LIMIT + RESPONSE_LIMIT;
-    localparam int RECORD_LIMIT = SETTLE + 2 * WRITE_TIME + FULL_LIMIT + 1;
+    localparam int RECORD_LIMIT = SETTLE + STAGE + 2 * WRITE_TIME + FULL_LIMIT + 1;
 
     if (SLOTS != 2 || FULL_LIMIT > SETTLE) begin : g_size
       $error("RECORD_LIMIT holds at two slots only");
@@ -412,8 +420,8 @@ module hk_jobq_formal
     always_comb begin
       if (rst_n) begin
         for (int h = 0; h < SLOTS; h++) begin
-          assume (end_age_q[h] < AGE_W'(RELEASE_LIMIT) || (hold_q[h] == '0 && !wr_pending[h]
-              && !fetching_q[h] && !queued[h]));
+          assume (end_age_q[h] < AGE_W'(RELEASE_LIMIT) || (hold_q[h] == '0 && !rd_pending[h]
+              && !wr_pending[h] && !fetching_q[h] && !queued[h]));
         end
         assume (req_wait_q < AGE_W'(READY_LIMIT) || wr_req_ready || !wr_req_valid);
         assume (data_wait_q < AGE_W'(READY_LIMIT) || wr_data_ready || !wr_data_valid);
