@@ -278,10 +278,11 @@ module hk_iter_lint
   assign csr.rd_ids_exhausted = 1'b0;
   assign csr.wr_ids_exhausted = 1'b0;
   assign csr.job_wr_pending = '0;
+  assign csr.job_rd_pending = '0;
   assign csr.dma_idle = 1'b1;
   assign unused_csr = ^{csr.dma_timeout, csr.sb_ecc_armed, csr.sb_ecc_corr,
                         csr.sb_ecc_uncorr, csr.rd_ids_exhausted, csr.wr_ids_exhausted,
-                        csr.job_wr_pending, csr.dma_idle};
+                        csr.job_wr_pending, csr.job_rd_pending, csr.dma_idle};
 
   hk_iter #(
       .NUM_MAP(NUM_MAP),

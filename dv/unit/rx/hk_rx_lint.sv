@@ -268,11 +268,12 @@ module hk_rx_lint
   assign csr_bus.rd_ids_exhausted = 1'b0;
   assign csr_bus.wr_ids_exhausted = 1'b0;
   assign csr_bus.job_wr_pending = '0;
+  assign csr_bus.job_rd_pending = '0;
   assign csr_bus.dma_idle = 1'b1;
   assign unused_fields = ^{csr_bus.dma_timeout, csr_bus.ext_ecc_armed,
                            csr_bus.ext_ecc_corr, csr_bus.ext_ecc_uncorr, csr_bus.rd_ids_exhausted,
-                           csr_bus.wr_ids_exhausted, csr_bus.job_wr_pending, csr_bus.dma_idle,
-                           rm_evt_bus.ready, sb_evt_bus.ready};
+                           csr_bus.wr_ids_exhausted, csr_bus.job_wr_pending, csr_bus.job_rd_pending,
+                           csr_bus.dma_idle, rm_evt_bus.ready, sb_evt_bus.ready};
 
   hk_ratematch #(
       .LLR_W (LLR_W),
