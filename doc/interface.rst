@@ -83,23 +83,61 @@ Clock and reset
 
 The block has one clock, ``clk`` (480 MHz target), and one synchronous
 active-low reset, ``rst_n``. Every port is synchronous to ``clk``. There is no
-other clock or reset domain. A reset of one cycle (``rst_n`` low at one rising
-edge of ``clk``) is a full reset.
+other clock or reset domain.
 
-While ``rst_n`` is low the block drives ``pready``, ``s_axis_tready``,
-``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_tvalid`` and
-``irq`` low, and ``m_axi_rready`` and ``m_axi_bready`` low. Reset clears every
-register to its reset value, every ring and completion queue pointer, every job
-and every counter. AXI transactions outstanding at reset are abandoned, so the
-AXI interconnect and slaves must be reset together with the block. A burst in
-progress on the symbol stream at reset is forgotten, and the first beat after
-reset is taken as the first beat of a burst. Memory contents inside the block
-are not cleared, and no word is read before it has been written since reset.
-Reset leaves every combining process without an image, so the first
-retransmission of a process after reset combines into zeros.
+The logic is reset from a register of ``rst_n``, one edge after the port. Edges
+are counted from the first rising edge of ``clk`` at which ``rst_n`` is low.
+When ``rst_n`` is low at edges 0 to n − 1 and high at edge n, the logic is
+reset at edges 1 to n and runs normally from edge n + 1. A reset of one cycle
+(``rst_n`` low at one rising edge, n = 1) is a full reset. The logic still
+steps at edge 0, but no handshake port shows that step, and the reset at edge 1
+clears it.
 
-The first cycle after ``rst_n`` rises is a normal cycle. An APB access or a
-symbol beat presented in that cycle completes normally.
+Reset clears every register to its reset value, every ring and completion queue
+pointer, every job and every counter. AXI transactions outstanding at reset are
+abandoned, so the AXI interconnect and slaves must be reset together with the
+block. A burst in progress on the symbol stream at reset is forgotten, and the
+first beat after reset is taken as the first beat of a burst. Memory contents
+inside the block are not cleared, and no word is read before it has been
+written since reset. Reset leaves every combining process without an image, so
+the first retransmission of a process after reset combines into zeros.
+
+The handshake ports below are gated by ``rst_n`` itself, so each is low as soon
+as ``rst_n`` falls, before the edge that samples it, and stays low while
+``rst_n`` is low. Each is also low in the first cycle after ``rst_n`` rises
+(edge n), in which the logic is still in reset. No transfer therefore completes
+on any port at edges 0 to n. The other outputs carry no meaning while the
+handshake that qualifies them is low.
+
+.. list-table:: Handshake ports after reset
+   :header-rows: 1
+
+   * - Port
+     - Low at edges
+     - Afterwards
+   * - pready
+     - 0 to n + 1
+     - high until the next reset
+   * - s_axis_tready
+     - 0 to n
+     - high at edge n + 1, then whenever the demapper can take a beat
+   * - m_axi_rready, m_axi_bready
+     - 0 to n
+     - high until the next reset
+   * - m_axis_tvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid
+     - 0 to n at least
+     - raised only for jobs posted after the reset
+   * - irq
+     - 0 to n at least
+     - raised only for events after the reset
+
+An APB access whose setup phase is in the first cycle after ``rst_n`` rises
+(``psel`` high and ``penable`` low at edge n) has exactly one wait state.
+``pready`` is low at edge n + 1 and high at edge n + 2, where the access
+completes normally. An access whose setup phase is at edge n + 1 or later has
+no wait state. A symbol beat presented in the first cycle after ``rst_n`` rises
+(``s_axis_tvalid`` high at edge n) waits one cycle and is taken at edge n + 1,
+as the first beat of a burst.
 
 Ports
 -----
@@ -607,7 +645,8 @@ At most 16 read and 8 write transactions are live at a time, and each takes an
 ID that no other outstanding transaction holds, from 64 read IDs and 32 write IDs
 (write IDs are 0 to 31). Responses may therefore return in any order, and read
 data of different IDs may interleave. ``m_axi_rready`` and ``m_axi_bready`` are
-high whenever the block is out of reset. Write data of a transaction is sent
+high from the second cycle after ``rst_n`` rises until the next reset (Clock
+and reset). Write data of a transaction is sent
 only after its address has been issued or in the same cycle, and
 ``m_axi_awvalid`` is raised only when the whole burst's data is held in the
 block. While write data is owed for an issued address, ``m_axi_wvalid`` is low
