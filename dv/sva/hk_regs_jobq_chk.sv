@@ -177,7 +177,6 @@ module hk_regs_jobq_chk
   // previous cycle, kept by hand because $past is not kept apart per generate instance
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      apb_setup_q <= 1'b0;
       apb_access_q <= 1'b0;
       lookup_q <= 1'b0;
       lookup_q2 <= 1'b0;
@@ -187,7 +186,6 @@ module hk_regs_jobq_chk
       wr_pending_q <= '0;
       ctx_grant_q <= '0;
     end else begin
-      apb_setup_q <= psel && !penable;
       apb_access_q <= psel && penable;
       lookup_q <= lookup_valid && lookup_ready;
       lookup_q2 <= lookup_q;
@@ -198,6 +196,10 @@ module hk_regs_jobq_chk
       ctx_grant_q <= ctx_req_valid & ctx_req_ready;
     end
     shadow_hold_q <= shadow_hold;
+
+    // The unit leaves reset a cycle after the port, so the setup phase of an access may fall in
+    // its last reset cycle.
+    apb_setup_q <= psel && !penable;
     ctx_handle_q  <= ctx_req_handle;
   end
 

@@ -31,6 +31,7 @@ class hk_tb_axi_monitor;
   local bit write_open[int];
   local hk_tb_write owed[$];
   local int w_idle;
+  local bit first_edge;
 
   // bytes of the largest image that a job fetched since reset may spill, by SPILL_ADDR
   local longint unsigned spill_limit[longint unsigned];
@@ -94,6 +95,24 @@ class hk_tb_axi_monitor;
                          ));
       end
       clear();
+      first_edge = 1'b1;
+      return;
+    end
+
+    // the logic is still in reset at the first edge after rst_n rises
+    if (first_edge) begin
+      first_edge = 1'b0;
+      if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
+        hk_tb_log::error($sformatf(
+                         {"AXI in the first cycle after reset: arvalid %0d awvalid %0d wvalid %0d ",
+                          "rready %0d bready %0d"},
+                         vif.arvalid,
+                         vif.awvalid,
+                         vif.wvalid,
+                         vif.rready,
+                         vif.bready
+                         ));
+      end
       return;
     end
     if (!vif.rready || !vif.bready) begin

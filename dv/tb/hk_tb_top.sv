@@ -13,6 +13,15 @@ module hk_tb_top #(
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // The units take their reset from a register, which holds a random value until the first edge,
+  // so the units make one step from their random power-up state there. Their checkers and cover
+  // points start after that edge, from which on the units are in reset.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #0.5 $asserton;
+  end
+
   hk_tb_ctl_if ctl (.clk(clk));
   hk_tb_apb_if apb (
       .clk  (clk),
