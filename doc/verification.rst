@@ -810,7 +810,11 @@ A failing test that is listed in
 ``dv/known_failures.tsv`` with its reason is reported as a known failure and
 does not fail ``make test``. Every simulation is built with assertions on
 and starts from random flop and memory contents (``--x-initial unique`` and
-``+verilator+rand+reset+2``). Expected values come from the bit-exact model in
+``+verilator+rand+reset+2``). In hk_tdec the units take their reset from a
+register of ``rst_n``, which also starts random, so at the first edge of a
+top-level run the units take one step from their random state. The top-level
+bench therefore turns assertions and cover points on only after that edge,
+from which on the units are in reset. Expected values come from the bit-exact model in
 ``dv/model``, which is written from the specification, or from a reference in
 the bench itself (a bit-serial CRC, the interleaver polynomial, a register
 model of the statistics counters), and never from the design.
