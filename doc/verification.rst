@@ -3779,11 +3779,24 @@ netlist again, and the first run alone took 5.1 GB.
 
 ``make gate-reset`` starts the netlist in Icarus Verilog from X, with every
 flop and macro word unknown and the inputs idle at zero. It holds ``rst_n`` low
-for 16 cycles with the clock running, releases it, and checks in each of the
-next 32 cycles that ``pready``, ``pslverr``, ``s_axis_tready``,
+for one cycle with the clock running, the shortest full reset of the interface
+specification (Clock and reset), and releases it. Every output is taken
+mid-cycle, from the start until 32 cycles after the first edge at which
+``rst_n`` is high (edge n). Up to edge n, ``pready``, ``s_axis_tready``,
 ``m_axis_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
-``m_axi_arvalid``, ``m_axi_rready`` and ``irq`` are known. The harness is
+``m_axi_arvalid``, ``m_axi_rready`` and ``irq`` must be 0. After it,
+``pready`` must be 0 at edge n + 1 and 1 later, ``s_axis_tready``,
+``m_axi_rready`` and ``m_axi_bready`` must be 1, and the valid ports and
+``irq`` must stay 0. ``pslverr`` must be 0 throughout. The harness is
 ``dv/gate/hk_gate_reset_tb.sv``.
+
+This harness passes on the netlist of hk_tdec at NUM_MAP = 1 and KMAX = 1,024
+on the RTL of commit f7b1f2a (``make gate-reset PNR_NUM_MAP=1 PNR_KMAX=1024``,
+24 min 46 s of synthesis beside other jobs, then 1 min 15 s of Icarus compile
+and 1 min 5 s of run). With ``rst_n`` never low it fails with 202 wrong or
+unknown outputs. It has not been run on the layout build. The runs in the
+table below used the former harness, which held ``rst_n`` low for 16 cycles
+and checked only that the outputs were known after it.
 
 .. list-table:: Gate-level runs on the RTL of commit 92635e6, wall times beside a layout on six threads and two simulation builds
    :header-rows: 1

@@ -4,7 +4,7 @@ module hk_gate_reset_tb;
 
   import hk_pkg::*;
 
-  localparam int RESET_CYCLES = 16;
+  localparam int RESET_CYCLES = 1;
   localparam int CHECK_CYCLES = 32;
 
   logic                   clk;
@@ -163,43 +163,61 @@ module hk_gate_reset_tb;
     m_axi_rvalid  = 1'b0;
   end
 
-  function automatic int unknown(input string name, input logic [NUM_RINGS-1:0] value);
-    if ($isunknown(value)) begin
-      $display("FAIL gate reset: %s is %b at %0t", name, value, $time);
+  function automatic int differs(input string name, input logic [NUM_RINGS-1:0] value,
+                                 input logic [NUM_RINGS-1:0] expected);
+    if (value !== expected) begin
+      $display("FAIL gate reset: %s is %b, not %b, at %0t", name, value, expected, $time);
       return 1;
     end
     return 0;
   endfunction
 
+  // Every value is taken mid-cycle, where it is the value that the next rising edge samples.
+  // Edge n is the first edge at which rst_n is high.
   initial begin
     int errors;
+    logic [NUM_RINGS-1:0] pready_expected;
     errors = 0;
 
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    for (int edge_index = 0; edge_index <= RESET_CYCLES + CHECK_CYCLES; edge_index++) begin
+      if (edge_index == 0) #0.5;
+      else @(negedge clk);
+      if (edge_index == RESET_CYCLES) rst_n = 1'b1;
+      #0.25;
 
-    // sample mid-cycle, away from the clock edge
-    repeat (CHECK_CYCLES) begin
-      @(negedge clk);
-      errors += unknown("pready", pready);
-      errors += unknown("pslverr", pslverr);
-      errors += unknown("s_axis_tready", s_axis_tready);
-      errors += unknown("m_axis_tvalid", m_axis_tvalid);
-      errors += unknown("m_axi_awvalid", m_axi_awvalid);
-      errors += unknown("m_axi_wvalid", m_axi_wvalid);
-      errors += unknown("m_axi_bready", m_axi_bready);
-      errors += unknown("m_axi_arvalid", m_axi_arvalid);
-      errors += unknown("m_axi_rready", m_axi_rready);
-      errors += unknown("irq", irq);
+      // the handshake ports follow rst_n from X, and stay low while the logic is in reset
+      if (edge_index <= RESET_CYCLES) begin
+        errors += differs("pready", pready, '0);
+        errors += differs("s_axis_tready", s_axis_tready, '0);
+        errors += differs("m_axis_tvalid", m_axis_tvalid, '0);
+        errors += differs("m_axi_awvalid", m_axi_awvalid, '0);
+        errors += differs("m_axi_wvalid", m_axi_wvalid, '0);
+        errors += differs("m_axi_bready", m_axi_bready, '0);
+        errors += differs("m_axi_arvalid", m_axi_arvalid, '0);
+        errors += differs("m_axi_rready", m_axi_rready, '0);
+        errors += differs("irq", irq, '0);
+      end else begin
+        // idle inputs, so nothing but the ready ports may rise
+        pready_expected = edge_index > RESET_CYCLES + 1 ? 1 : 0;
+        errors += differs("pready", pready, pready_expected);
+        errors += differs("s_axis_tready", s_axis_tready, 1);
+        errors += differs("m_axis_tvalid", m_axis_tvalid, '0);
+        errors += differs("m_axi_awvalid", m_axi_awvalid, '0);
+        errors += differs("m_axi_wvalid", m_axi_wvalid, '0);
+        errors += differs("m_axi_bready", m_axi_bready, 1);
+        errors += differs("m_axi_arvalid", m_axi_arvalid, '0);
+        errors += differs("m_axi_rready", m_axi_rready, 1);
+        errors += differs("irq", irq, '0);
+      end
+      errors += differs("pslverr", pslverr, '0);
     end
 
     if (errors != 0) begin
-      $display("FAIL gate reset: %0d unknown outputs", errors);
+      $display("FAIL gate reset: %0d wrong or unknown outputs", errors);
       $fatal(1);
     end
-    $display("PASS gate reset: 10 control outputs known for %0d cycles after %0d reset cycles",
-             CHECK_CYCLES, RESET_CYCLES);
+    $display({"PASS gate reset: 10 control outputs as specified from X through a reset of %0d ",
+              "cycles, the first cycle after it and %0d cycles more"}, RESET_CYCLES, CHECK_CYCLES);
     $finish;
   end
 
