@@ -199,7 +199,7 @@ module hk_regs_jobq_chk
 
     // The unit leaves reset a cycle after the port, so the setup phase of an access may fall in
     // its last reset cycle.
-    apb_setup_q <= psel && !penable;
+    apb_setup_q   <= psel && !penable;
     ctx_handle_q  <= ctx_req_handle;
   end
 
