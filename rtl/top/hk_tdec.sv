@@ -103,9 +103,9 @@ module hk_tdec
   logic [NUM_RINGS-1:0] unit_irq;
 
   // The units take the reset from a register, so that the reset terms of their handshakes are
-  // timed from a flop and not from the port. rst_n itself holds every handshake port low, which
-  // also hides the step that the units still take at the first edge of a reset, from their
-  // power-up state at the very first edge.
+  // timed from a flop and not from the port. rst_n itself holds every handshake port low. That
+  // also hides the step that the units still take at the first edge of every reset, which at
+  // power-up starts from an unknown state.
   always_ff @(posedge clk) begin
     unit_rst_n <= rst_n;
   end
