@@ -31,8 +31,7 @@ class hk_tb_axi_monitor;
   local bit write_open[int];
   local hk_tb_write owed[$];
   local int w_idle;
-  // rst_n at the last sampled edge; the block leaves reset one cycle after rst_n rises
-  local bit rst_n_seen;
+  local bit first_edge;
 
   // bytes of the largest image that a job fetched since reset may spill, by SPILL_ADDR
   local longint unsigned spill_limit[longint unsigned];
@@ -84,10 +83,7 @@ class hk_tb_axi_monitor;
   endtask
 
   local function void sample ();
-    bit in_reset;
-    in_reset = !vif.rst_n || !rst_n_seen;
-    rst_n_seen = vif.rst_n;
-    if (in_reset) begin
+    if (!vif.rst_n) begin
       if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
         hk_tb_log::error($sformatf(
                          "AXI in reset: arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d",
@@ -99,6 +95,24 @@ class hk_tb_axi_monitor;
                          ));
       end
       clear();
+      first_edge = 1'b1;
+      return;
+    end
+
+    // the logic is still in reset at the first edge after rst_n rises
+    if (first_edge) begin
+      first_edge = 1'b0;
+      if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
+        hk_tb_log::error($sformatf(
+                         {"AXI in the first cycle after reset: arvalid %0d awvalid %0d wvalid %0d ",
+                          "rready %0d bready %0d"},
+                         vif.arvalid,
+                         vif.awvalid,
+                         vif.wvalid,
+                         vif.rready,
+                         vif.bready
+                         ));
+      end
       return;
     end
     if (!vif.rready || !vif.bready) begin
