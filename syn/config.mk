@@ -50,6 +50,12 @@ export PDN_TCL = $(SYN_ROOT)/syn/pdn.tcl
 ifeq ($(SYN_DESIGN),hk_softbuf_data)
 export MACRO_PLACE_HALO = 4 4
 endif
+
+# With the macro grids of syn/pdn.tcl, the 2 um halo of hk_dma_wr left a 0.5 um channel beside a
+# macro that the grid could not fill with M2 rails (PDN-0179) on two runs.
+ifeq ($(SYN_DESIGN),hk_dma_wr)
+export MACRO_PLACE_HALO = 4 4
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # hk_iter at RADIX = 4 keeps its channel and parity banks in 128x64 register files, whose

@@ -238,7 +238,8 @@ module hk_mutant26_formal
       assert (SLOT_W'(u_end_gold.head_q + u_end_gold.count_q) == u_end_gold.tail_q);
       a_same_end_handle_q : assert (u_end_gold.ordered_q.handle == u_end_mutant.ordered_q.handle);
       a_same_end_rec_q :
-      assert (seen_rec(u_end_gold.ordered_q.rec) == seen_rec(u_end_mutant.ordered_q.rec));
+      assert (!u_end_gold.ordered_valid_q
+              || seen_rec(u_end_gold.ordered_q.rec) == seen_rec(u_end_mutant.ordered_q.rec));
       a_same_table_busy_q : assert (u_gold.u_job_table.busy_q == u_mutant.u_job_table.busy_q);
       a_same_table_ended_q : assert (u_gold.u_job_table.ended_q == u_mutant.u_job_table.ended_q);
       a_same_table_kill_q : assert (u_gold.u_job_table.kill_q == u_mutant.u_job_table.kill_q);

@@ -41,22 +41,23 @@ module hk_job_end
     end_rec_t          rec;
   } entry_t;
 
-  entry_t               entry_q         [  BANKS] [ROWS];
-  logic   [ SLOT_W-1:0] head_q;
-  logic   [ SLOT_W-1:0] tail_q;
-  logic   [COUNT_W-1:0] count_q;
-  logic   [ PUSH_W-1:0] pushes;
-  logic   [ SLOT_W-1:0] slot_addr       [SOURCES];
-  logic   [  BANKS-1:0] bank_we;
-  logic   [  ROW_W-1:0] bank_row        [  BANKS];
-  entry_t               bank_entry      [  BANKS];
-  entry_t               head_entry;
-  logic                 pop;
-  logic                 ordered_valid_q;
-  entry_t               ordered_q;
-  logic   [SOURCES-1:0] staged_q;
-  logic   [ SLOT_W-1:0] staged_handle_q [SOURCES];
-  end_rec_t             staged_rec_q    [SOURCES];
+  entry_t                 entry_q         [  BANKS] [ROWS];
+  logic     [ SLOT_W-1:0] head_q;
+  logic     [ SLOT_W-1:0] tail_q;
+  logic     [COUNT_W-1:0] count_q;
+  logic     [ PUSH_W-1:0] pushes;
+  logic     [ SLOT_W-1:0] slot_addr       [SOURCES];
+  logic     [  BANKS-1:0] bank_we;
+  logic     [  ROW_W-1:0] bank_row        [  BANKS];
+  entry_t                 bank_entry      [  BANKS];
+  entry_t                 head_entry;
+  logic                   pop;
+  logic                   ordered_valid_q;
+  entry_t                 ordered_q;
+  logic     [SOURCES-1:0] staged_q;
+  logic     [ SLOT_W-1:0] staged_handle_q [SOURCES];
+  end_rec_t               staged_rec_q    [SOURCES];
+  entry_t                 first_staged;
 
   // first request per handle, only for a live job that has not ended
   always_comb begin
@@ -124,7 +125,17 @@ module hk_job_end
   end
 
   assign head_entry = entry_q[BANKS==1?0 : BANK_W'(head_q)][ROW_W'(head_q>>BANK_W)];
-  assign pop = count_q != '0;
+
+  always_comb begin
+    first_staged = '0;
+    for (int i = SOURCES - 1; i >= 0; i--) begin
+      if (staged_q[i]) first_staged = {staged_handle_q[i], staged_rec_q[i]};
+    end
+  end
+
+  // An end staged while the queue is empty leaves in the cycle in which it is written, so the
+  // staging adds no cycle to its record.
+  assign pop = count_q != '0 || staged_q != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,7 +155,7 @@ module hk_job_end
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      ordered_q <= head_entry;
+      ordered_q <= count_q != '0 ? head_entry : first_staged;
     end
   end
 
