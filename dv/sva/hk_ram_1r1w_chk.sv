@@ -28,7 +28,7 @@ module hk_ram_1r1w_chk #(
   // a read on the edge of a write to the same word expects the old word
   always @(posedge clk) begin
     if (re) begin
-      known_q <= written[raddr];
+      known_q <= 32'(raddr) < DEPTH && written[raddr];
       expected_q <= shadow[raddr];
     end
     if (we) begin

@@ -27,7 +27,7 @@ module hk_ram_sp_chk #(
   // shadow array, compared only on words written since the start of simulation
   always @(posedge clk) begin
     if (en && !we) begin
-      known_q <= written[addr];
+      known_q <= 32'(addr) < DEPTH && written[addr];
       expected_q <= shadow[addr];
     end
     if (en && we) begin
