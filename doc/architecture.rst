@@ -89,8 +89,8 @@ the cycle in which the previous unit passes it on, so a live job always has a
 holder, and after a kill every holder reports the job released. A holder
 reports the corrected words of a job before it passes or releases it, also
 after a kill, so that the job's record counts every corrected read. A handle is
-reused only when every holder has released it, its writes have drained and its
-completion has been written.
+reused only when every holder has released it, its reads and writes have
+drained and its completion has been written.
 
 hk_ratematch and hk_softbuf register the kill vector before they use it, so
 that no input port reaches their walkers, queues or event ports. Both act on a
@@ -526,10 +526,19 @@ L_MAX = 1,024 and the longest circular buffer is 25,344 positions. Arrays above
 4,096 bits are built from the platform's RAM macros by the wrappers hk_ram_sp
 and hk_ram_1r1w, and smaller ones are kept in flops. For each shape the wrapper
 picks the macro whose tiling takes the least area, placement halo included.
-Every unit gates its RAM enables with ``rst_n``, because the addresses come
+Every unit gates its RAM enables with its reset, because the addresses come
 from control state that is unknown until reset has been seen. The wrappers take
-``rst_n`` as well, and their checkers assert that no RAM is read or written in
+the reset as well, and their checkers assert that no RAM is read or written in
 reset.
+
+hk_tdec registers ``rst_n`` once and gives the register to every unit, so the
+reset terms of the units' handshakes and RAM enables are timed from a flop
+rather than from the port, which has half the period of input delay. The
+handshake ports of hk_tdec are held low by ``rst_n`` itself as well, so no port
+completes a transfer in the cycle before the units see the reset. At power-up
+the register holds an unknown value until the first edge, so the units make one
+step from their power-up state there. No port shows it, and the reset at the
+next edge clears it.
 
 .. list-table::
    :header-rows: 1
@@ -642,9 +651,12 @@ never overflows. Its entries are interleaved over eight banks, and the ends of
 one cycle take consecutive entries, so each bank is written by at most one end
 per cycle. An elaboration check stops a build in which the ends of one cycle
 could outnumber the banks, and ``a_one_end_per_bank`` asserts the rule in
-simulation. One entry leaves the queue per cycle. The job table then writes the
-result into the slot, which is the only write of a slot's result, and
-hk_cpl_writer appends the job to its ring's list in the same cycle.
+simulation. The winning ends are registered before they take queue entries,
+so that the event logic of the units ends at that register, and an end
+registered while the queue is empty leaves it at once, so the register adds no
+cycle to a record. One entry leaves the queue per cycle. The job table then
+writes the result into the slot, which is the only write of a slot's result,
+and hk_cpl_writer appends the job to its ring's list in the same cycle.
 
 Only hk_softbuf and hk_iter report corrected words, and the job table counts
 corrected-word events from those two ports alone. An event adds one to the
@@ -678,14 +690,18 @@ The job table sets a job's kill bit on the abort walk, on an error event of a
 unit, and on the end of a job that is still posted. An expired job is therefore
 killed as an aborted one is, and keeps NO_BURST. The kill bit stays set until
 the slot is released. A slot is released once its record is written, no unit
-holds it, none of its writes is pending and it is on neither hand-over list.
+holds it, no read or write of it is pending and it is on neither hand-over
+list. hk_dma_rd keeps a pending bit for each job from the cycle after the
+handshake of a read request (descriptor, refill or payload) to the done of the
+request, which follows the last R beat or the time limit of every burst it
+issued.
 
 hk_cpl_writer lists the ended jobs of each ring through the slots, in the order
 in which they leave the end queue, which is the order in which they ended. One
 link is written per cycle, behind the tail of the ring that gains a job, and
 one is followed, from the head of the ring whose record write has ended. The
 head of a ring is written once no unit holds its job,
-its writes have drained and the ring's completion queue has room. Records of
+its reads and writes have drained and the ring's completion queue has room. Records of
 different rings are written one at a time, each as one 16-byte write on the
 completion client of hk_dma.
 
@@ -1313,11 +1329,12 @@ sends the labels (hk_enc_label). The payload memory has one read port, which
 gives the interleaved bits one per cycle from a single hk_qpp_lane and the
 natural order one word in 128 cycles.
 
-The front end keeps its payload read open from the request to the done of
-hk_dma, which follows the last R beat or the time limit of every burst that was
-issued. A job that is killed or fails meanwhile sends its error event at once
-but its released event only when the read has ended, and the front end takes no
-new job before then.
+A job that is killed or whose payload read fails leaves the front end at once,
+and the front end takes the next job while that read ends. Beats and the done
+of the old read still arrive and are dropped, because their handle and tag do
+not match the job in the front end. The job table gives that handle to no later
+job until the read has ended, so a beat of the old read can never be taken for
+a new job.
 
 A double-binary job takes the same path. hk_enc_payload runs hk_qpp_lane
 unchanged with N = K/2 as its modulus, so the lane steps through π(i) over

@@ -1948,7 +1948,9 @@ bits, forms the three streams with TERM as defined above, reads E bits from K0,
 and sends the E/Qm labels λ_i on the label stream. The block attaches no CRC.
 Any CRC is carried in the payload that software supplies. A payload read that
 fails ends the job with AXI_ERR. A block that has presented labels is then
-closed as given under Label output stream.
+closed as given under Label output stream. A killed encode job, or one whose
+payload read fails, leaves the encoder within the release time of a killed job
+(see Abort), and the encoder takes the next encode job while that read ends.
 
 An encode job with DB set codes its block with two double-binary encoders over
 couples, the couple interleaver with SWAP and the DB tails, as defined under

@@ -1187,8 +1187,9 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
      - hk_enc_tb
      - code shapes at the edges of the definition, the label rate, random
        jobs, payload read faults, kills with the stream held off, kills and
-       read errors while a payload read is outstanding, whose release must
-       follow the read's last beat (``read_end``), kills in the cycle after
+       read errors while a payload read is outstanding, which release the job
+       within the kill bound and take the next job while the read runs
+       (``read_end``, ``stale``), kills in the cycle after
        the done event, which owe a closing beat (``done_kill``), and reset in
        mid-block
 
@@ -1205,6 +1206,13 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_reset``
      - reset twice in mid-traffic, an APB access and a burst header in the
        first cycle after reset, then a clean job
+   * - ``top_reset_ports_1`` to ``top_reset_ports_3``
+     - resets of one, two and three cycles from random power-up state and in
+       mid-traffic: every handshake port low from the fall of ``rst_n`` to the
+       edges that Clock and reset gives, sampled at both clock edges, an APB
+       write and read and a symbol beat presented in the first cycle after
+       ``rst_n`` rises with their wait states counted exactly, and a job after
+       each reset checked against the model
    * - ``top_short_reset_1``, ``top_short_reset_2``
      - a reset of one or two cycles from random power-up state, then another
        halfway through a decode of eight fixed half-iterations on one engine,
@@ -1278,6 +1286,18 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        that never answers, each round's rings at JOBS 0 200 cycles after
        their abort, and a decode job of ring 7 fetched within 2,000 cycles and
        decoded. A lowered DMA_TIMEOUT then ends ring 0's job with AXI_ERR
+   * - ``top_enc_ring_abort``, ``top_enc_ring_error``
+     - an encode job of ring 0 aborted 50 cycles after its payload read was
+       issued (answered after 3,000 cycles, DMA_TIMEOUT 20,000), or failed by
+       SLVERR on the first of two payload bursts with the second answered 300
+       cycles later, and an encode job of ring 1 posted 10 cycles after the
+       abort or the error beat: ring 1's record within its time alone plus
+       200 cycles, labels from the model, and ring 0's record after the last
+       beat of its read
+   * - ``top_enc_ring_reuse``
+     - ring 0 enabled again after ABORT_DONE of such an abort and given a new
+       encode job, whose labels and record come from the model while the
+       killed read is still outstanding
    * - ``top_enc_kill_take``
      - an encode job of ring 1 offered while the encoder holds two jobs, the
        first with its last label held by the sink, and ring 1 aborted in

@@ -233,7 +233,6 @@ issues in detail).
 | hk_iter at NUM_MAP = 16 | its bank RAMs fall to flops in the wrapper at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, so that build of hk_iter has not been timed |
 | One completion per job | at most one record per job, no early slot reuse and a bounded record time are proved, but that every accepted job ends is shown in simulation only |
 | Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
-| Encoder after a killed payload read | the encoder takes no new job until the killed or failed job's payload read has ended, so the next encode job, of any ring, can wait up to DMA_TIMEOUT cycles |
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout has 14,978 cells against 7,236 with the former queues |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
