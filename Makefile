@@ -90,6 +90,8 @@ cover_units = $(sort $(patsubst rtl/%/,%,$(dir $(filter rtl/%.f,$(1) $(shell cat
 cover_files = $(wildcard $(addprefix dv/coverage/,$(addsuffix /*.sv,$(call cover_units,$(1)))))
 
 # $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)
+# The cover files are listed when the recipe runs, because each of the pool's 500 make calls
+# reads this file, and listing them on every read took 0.14 s of its 0.18 s of CPU time.
 define vl_test
 .PHONY: run-$(1)
 run-$(1):
@@ -97,7 +99,7 @@ run-$(1):
 	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
 	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(5) --top-module $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
-	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $(call cover_files,$(3))
+	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $$(call cover_files,$(3))
 	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(6)
 endef
 

@@ -30,7 +30,7 @@ $(BUILD_DIR)/dec_$(1)/obj/sim: $(DEC_DEPS)
 	$(VL_BUILD) $(VL_TEST_FLAGS) $(if $(call dec_counted,$(1)),$(VL_COVERAGE_FLAGS)) $(2) \
 	  --top-module hk_dec_tb --Mdir $(BUILD_DIR)/dec_$(1)/obj -o sim \
 	  $(addprefix -f ,$(DEC_FILES) $(MACRO_FILES) $(SVA_COMMON)) $(DEC_SOURCES) \
-	  $(if $(call dec_counted,$(1)),$(call cover_files,$(DEC_FILES)))
+	  $(if $(call dec_counted,$(1)),$$(call cover_files,$(DEC_FILES)))
 endef
 
 # $(call dec_run,test,build,run arguments)
