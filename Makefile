@@ -66,9 +66,8 @@ VL_BUILD = scripts/vl_build.sh $(VERILATOR)
 # their CI tests took 2,713 s of CPU time in all, against 3,835 s at -O0 and -O1.
 VL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-Og
 
-# The default top-level build and the eight-engine radix-4 build, which run most of the tests,
-# compile at -O1. At -Og they built in 131 s and 159 s of CPU time against 250 s and 263 s, but
-# 22 of their tests ran 715 s against 597 s, so over all their tests -Og would save little.
+# The default top-level build, whose tests take the most CPU time, compiles at -O1. At -Og it
+# built in 131 s of CPU time against 250 s, but its tests ran about a fifth longer.
 TOP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O1
 
 # Without the comments and spacing of its C++ (--no-decoration), top_map1 built in 81 s of CPU
