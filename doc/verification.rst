@@ -294,10 +294,10 @@ measured side by side.
 The figures of a whole ``make ci`` are not yet measured on this tree.
 
 Every simulation build compiles its C++ at -Og (``VL_OPT_FLAGS`` in the
-Makefile), except ``top`` and ``top_r4_map8``, which compile at -O1
-(``TOP_OPT_FLAGS``), and ``top_map1``, ``top_map3`` and ``top_map12``, which
-compile at -O0. Verilator compiles the slow-path files of every build, which
-hold the initialisation, without optimisation at any level. The level of each
+Makefile), except ``top``, which compiles at -O1 (``TOP_OPT_FLAGS``), and
+``top_map1``, ``top_map3`` and ``top_map12``, which compile at -O0. Verilator
+compiles the slow-path files of every build, which hold the initialisation,
+without optimisation at any level. The level of each
 build was chosen from its measured build and run CPU time. The tables below
 first compare -O0, -O1 and -Os, which set the levels until -Og was measured
 on commit cee4166 (see the -Og table further down).
@@ -488,8 +488,16 @@ build into one file per build job unless ``--output-groups`` is given, so a
 mutated module recompiles the whole file that holds it. The three crc_out
 mutants took 20 or 21 of their 22 compiles from the cache, and the two rx
 mutants above 23 of their 26. A mutated line that changes a generated header
-changes the precompiled header, and then nothing but the runtime objects comes
-from the cache.
+changes what every file of the build includes, and then nothing but the
+runtime objects comes from the cache.
+
+The fast-path files of a build that is not cut into 16 files include the
+plain header instead of a precompiled one (``scripts/vl_build.sh``), because
+the precompiled header served only two to four files and cost more CPU time
+to make than it saved. Built side by side with the old script, each on its
+own core and without ccache, ``qpp_m8`` built and ran in 30.0 s against 33.8 s
+(mean of four runs) and ``crc_out`` in 31.1 s against 34.1 s (two runs). The
+slow-path files keep theirs, where the same comparison gave no clear saving.
 
 Each elaboration item writes out only the buffers and the nets that they
 drive for the undriven check of ``scripts/elab_undriven.py``, where it wrote
@@ -632,7 +640,9 @@ and expiry sweeps, the crc_cost, stop_limit and qpp tests at both builds,
 ``top_spill``, ``top_refill_expire``, ``top_db_encode`` and the three radix-4
 target tests) ran 715 s against 597 s, 20 % longer. Their 99 CI tests took
 1,022 s at -O1, so -Og would cost about as much in the runs as it saves in
-the builds, and the two builds stay at -O1.
+the builds, and ``top`` stays at -O1. Measured alone on a later tree, the C++
+of ``top_r4_map8`` took 223 s at -Og against 329 s at -O1, and the 33 CI tests
+that run only on it 338 s against 272 s, so that build now compiles at -Og.
 
 The ``proc`` pass of each elaboration item skips its closing constant folding
 (``proc -noopt``), which only simplifies the netlist that ``check`` then
