@@ -641,8 +641,10 @@ and expiry sweeps, the crc_cost, stop_limit and qpp tests at both builds,
 target tests) ran 715 s against 597 s, 20 % longer. Their 99 CI tests took
 1,022 s at -O1, so -Og would cost about as much in the runs as it saves in
 the builds, and ``top`` stays at -O1. Measured alone on a later tree, the C++
-of ``top_r4_map8`` took 223 s at -Og against 329 s at -O1, and the 33 CI tests
-that run only on it 338 s against 272 s, so that build now compiles at -Og.
+of ``top_r4_map8`` took 329 s at -O1 and 223 s at -Og in 16 files, and 184 s
+at -Og in the files that Verilator makes by default, and the 33 CI tests that
+run only on it took 272 s, 338 s and 348 s. That build now compiles at -Og
+without ``--output-groups``.
 
 The ``proc`` pass of each elaboration item skips its closing constant folding
 (``proc -noopt``), which only simplifies the netlist that ``check`` then

@@ -22,9 +22,10 @@ RADIX_PARAMS_r4_map16 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=8 -GRADIX=4
 RADIX_PARAMS_r4_map1 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4
 RADIX_PARAMS_r4_small := $(TOP_SMALL_PARAMS) -GRADIX=4
 
-# The eight-engine build is cut into files as the default build is, but compiles at -Og. Its C++
-# took 223 s of CPU time against 329 s at -O1, and 33 of its tests ran 338 s against 272 s.
-RADIX_CFLAGS_r4_map8 := $(TOP_SPLIT_FLAGS)
+# The eight-engine build compiles at -Og in Verilator's own files, where its C++ took 184 s of
+# CPU time against 223 s at -Og and 329 s at -O1 in 16 files, and its 33 tests of its own ran
+# 348 s against 338 s and 272 s.
+RADIX_CFLAGS_r4_map8 :=
 
 RADIX_TESTS_r4_map8 := directed short crc_first saturate kmax stop_rules stop_mirror ecc \
   recover_ecc_ext reset crc_cost radix_throughput stop_limit qpp qpp_cases
