@@ -66,9 +66,8 @@ VL_BUILD = scripts/vl_build.sh $(VERILATOR)
 # their CI tests took 2,713 s of CPU time in all, against 3,835 s at -O0 and -O1.
 VL_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-Og
 
-# The default top-level build and the eight-engine radix-4 build, which run most of the tests,
-# compile at -O1. At -Og they built in 131 s and 159 s of CPU time against 250 s and 263 s, but
-# 22 of their tests ran 715 s against 597 s, so over all their tests -Og would save little.
+# The default top-level build, whose tests take the most CPU time, compiles at -O1. At -Og it
+# built in 131 s of CPU time against 250 s, but its tests ran about a fifth longer.
 TOP_OPT_FLAGS := -MAKEFLAGS OPT_FAST=-O1
 
 # Without the comments and spacing of its C++ (--no-decoration), top_map1 built in 81 s of CPU
@@ -90,6 +89,8 @@ cover_units = $(sort $(patsubst rtl/%/,%,$(dir $(filter rtl/%.f,$(1) $(shell cat
 cover_files = $(wildcard $(addprefix dv/coverage/,$(addsuffix /*.sv,$(call cover_units,$(1)))))
 
 # $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)
+# The cover files are listed when the recipe runs, because each of the pool's 500 make calls
+# reads this file, and listing them on every read took 0.14 s of its 0.18 s of CPU time.
 define vl_test
 .PHONY: run-$(1)
 run-$(1):
@@ -97,7 +98,7 @@ run-$(1):
 	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
 	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(5) --top-module $(2) \
 	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
-	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $(call cover_files,$(3))
+	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $$(call cover_files,$(3))
 	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(6)
 endef
 
