@@ -579,9 +579,14 @@ CI.
        read was outstanding and its job slot was given to a new job.
      - record before the job's reads end, beats of a killed read at a later
        job
-     - The encoder keeps a killed or failed job until hk_dma reports the end
-       of its payload read, and takes no new job before then.
-     - enc_kmax1024 (read_end), top_enc_kill_read
+     - hk_dma_rd keeps a pending bit per job for its open reads, and the job
+       table writes no record and releases no slot while it is set. The
+       encoder lets the job go at once and drops the late beats and done of
+       its read by handle and tag, so the next encode job of any ring does
+       not wait for that read.
+     - enc_kmax1024 (read_end, stale), jobq (kill_release),
+       top_enc_kill_read, top_enc_ring_abort, top_enc_ring_error,
+       top_enc_ring_reuse
    * - R18
      - A single-bit error is corrected by a soft buffer or extrinsic read a
        few cycles before the job is killed. The correction was counted in

@@ -3615,43 +3615,70 @@ nets, and times the placed design with placement parasitics
 (``sta_place.txt``). It does no setup repair, global placement is neither
 timing- nor routability-driven, and the clock is ideal, so it measures the
 paths between units as the RTL builds them rather than what a full flow could
-reach. It ran on tree bbba306 (before the mends of R15 to R19, which change no
-path between units other than those of hk_job_issue and hk_job_table) with
-four flow threads in 1 h 10 min, peak 5.2 GB, beside other layouts.
+reach. Paths inside one unit that miss here (hk_ratematch_cmb, hk_iter) pass
+in that unit's own layout, where setup repair runs.
 
-.. list-table:: Placed block, tree bbba306, WC unless named
+It has run twice. The first run (tree bbba306) found the worst register path
+in the event logic of hk_softbuf_ctrl running into the crossbar of the job-end
+queue, and paths from the ``rst_n`` port through the reset terms of the units'
+handshakes. The second run (tree 33ff44f) has the units on a register of
+``rst_n`` and the job ends staged before the queue. It took 1 h 44 min on four
+flow threads beside other layouts, with a peak of 5.1 GB.
+
+.. list-table:: Placed block, WC unless named
    :header-rows: 1
-   :widths: 40 20
+   :widths: 40 20 20
 
    * - Figure
-     - Value
+     - bbba306
+     - 33ff44f
    * - Cells, flops, macros
      - 497,534, 69,088, 107
+     - 503,070, 70,219, 107
    * - Setup slack, register to register
      - −1,294.7 ps
-   * - Setup slack, all paths (``rst_n`` included)
+     - −745.6 ps
+   * - Setup slack, all paths
      - −2,583.7 ps
+     - −2,009.8 ps
+   * - Setup slack, input to register
+     - −2,583.7 ps
+     - −1,595.0 ps
    * - Setup slack, register to output port
      - −215.3 ps
+     - −172.1 ps
+   * - Setup slack, input to output port
+     - −1,756.2 ps
+     - −2,009.8 ps
    * - Hold slack at BC, all paths
+     - −1.1 ps
      - −1.1 ps
    * - Setup slack at BC, all paths
      - −1,160.6 ps
+     - −1,162.3 ps
 
-The block does not close at 480 MHz. The worst register-to-register path runs
-from ``c4_valid_q`` of hk_softbuf_data through the event logic of
-hk_softbuf_ctrl into the queue of job ends of hk_job_end (``entry_q``), 45
-cells and 3,358 ps, most of it logic rather than wire. The path passes
-through hk_softbuf_ctrl from port to port, which no unit layout times. The worst paths
-of other units in the same report end in hk_ratematch_cmb (−882.4 ps, from
-``busy_handle`` to the walk's ``nxt_len_q``) and in hk_iter (−110.6 ps, from the
-check buffer select of hk_iter_stop to ``chk_rd_data`` of hk_iter_hd). The
-``rst_n`` input gates valid and grant signals in several units, and its paths
-through that logic (into ``entry_q`` again, and to ``m_axi_arvalid`` and
-``m_axis_tvalid``) miss by up to 2,583.7 ps with the half-period input budget.
-The register-to-register paths need registers at the unit boundaries they
-cross, and the reset gating needs a registered reset or a gate ahead of the
-registers, before the block can be signed off.
+The block does not close at 480 MHz. In the second run the worst register
+paths run from the abort flag of a ring in hk_ring_ctrl, and from the busy flags
+of the job table, into the kill and pending-count registers of hk_job_table
+(−745.6 ps and −734.0 ps), and from ``c4_valid_q`` of hk_softbuf_data through
+the event port into the kill registers (−714.2 ps). The next ones are inside
+hk_ratematch_cmb (−713.0 ps), from the head of the posting list of hk_job_issue
+into the read-ahead of the process table of hk_softbuf_ctrl (−467.1 ps), and
+inside hk_iter (−367.2 ps). The worst port paths are the APB read and write
+decode. ``paddr`` reaches ``prdata`` through the register read multiplexer
+(−2,009.8 ps) and the ring registers through the write decode (−1,595.0 ps),
+and each has half the period as its port budget on each side. No path from
+the ``rst_n`` port is among the twelve worst input paths of either kind, and
+the reset register reaches the handshake ports with +202.8 ps or more except
+``s_axis_tready`` (−28.4 ps, through the ready logic of hk_demap). The APB
+decode can
+be registered in the setup phase, where ``paddr`` is already stable, without a
+change at the ports, and the paths into the kill and count registers need a
+register at the hk_ring_ctrl and event boundaries of hk_job_table. Neither was
+done after the second run. The block was not placed again after the later
+changes of hk_job_end (a staged end passes straight to the record order when
+the queue is empty), hk_dma_rd, hk_job_table and hk_enc (the read-pending
+vector).
 
 Modules laid out more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

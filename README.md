@@ -170,7 +170,7 @@ under the present constraints on the tree in the last column. Rows with
 "30 %" passed under the former budget of 30 % of the period on each side of a
 port and have not been laid out again. Every row routed every net with no
 router DRC violation, and every row passed `make pnr-report` except
-hk_ratematch_cmb, whose path from `rst_n` misses setup at WC (Known issues). Slack is over all paths that
+hk_ratematch_cmb, whose input path from `job_perm` misses setup at WC (Known issues). Slack is over all paths that
 the constraints time, ports included. The method, the unit sizes and the
 figures behind this table are in `doc/verification.rst` (Layout).
 
@@ -183,8 +183,8 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_job_issue | 14,978 | +86.1 ps | +64.0 ps | +577.7 ps | +29.1 ps | half | c5757ea |
 | hk_job_sweep | 9,333 | +40.4 ps | +49.4 ps | +555.6 ps | +24.8 ps | half | 644ccd9 |
 | hk_dma_rd | 16,817 | +31.9 ps | +51.9 ps | +559.5 ps | +22.3 ps | half | c5757ea |
-| hk_ratematch_cmb | 12,028 | −368.4 ps | +50.0 ps | +370.4 ps | +23.2 ps | half | 644ccd9 |
-| hk_ratematch_load | 18,033 | +525.1 ps | +57.2 ps | +694.5 ps | +49.5 ps | 30 % | 03235ad |
+| hk_ratematch_cmb | 11,272 | −133.3 ps | +59.8 ps | +503.8 ps | +26.9 ps | half | cf44c20 |
+| hk_ratematch_load | 17,726 | +187.0 ps | +60.2 ps | +612.0 ps | +29.1 ps | half | 72475c8 |
 | hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 30 % | 03235ad |
 | hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 30 % | 0edf707 |
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 30 % | 0edf707 |
@@ -223,8 +223,8 @@ issues in detail).
 | --- | --- |
 | Layout at RADIX = 4 | hk_map_recursion and hk_map_llr were laid out before the engine took double-binary couples and before the half-period port budget, and the four radix-4 modules have not been laid out under that budget. After synthesis hk_map_recursion misses its input budget by 35.0 ps, and hk_map at RADIX = 4 misses its output budget by 102.9 ps at `out_le_third` (`doc/verification.rst`, Double-binary logic) |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,108 cells, 29.1 % more than without the couple path, against a target of about 15 %. The earlier figure of 88,413 cells came from a wrapper that tied those inputs to zero |
-| Timing of the whole block | the placed block (`make pnr-block`, tree bbba306) misses setup at WC by 1,294.7 ps register to register, from hk_softbuf_data through the event port of hk_softbuf_ctrl into the job-end queue of hk_regs_jobq, by 882.4 ps inside the combine path of hk_ratematch and by 110.6 ps in the check-lane read of hk_iter, and paths through the `rst_n` gating of valid and grant signals miss by up to 2,583.7 ps. The unit layouts leave port-to-port paths to this run, so the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
-| hk_ratematch_cmb under the half-period port budget | its layout misses setup at WC by 368.4 ps on a path from `rst_n`, which gates logic in front of the walk's `nxt_len_q` registers, and keeps +204.7 ps register to register. The reset gating is the same kind of path that fails in the placed block |
+| Timing of the whole block | the placed block (`make pnr-block`, tree 33ff44f, second run) misses setup at WC by 745.6 ps register to register, from the abort flags of hk_ring_ctrl and the event ports into the kill and count registers of hk_job_table, and by 2,009.8 ps on all paths, from `paddr` through the combinational APB read multiplexer to `prdata` (write decode into the ring registers −1,595.0 ps). The first run missed by 1,294.7 ps and 2,583.7 ps. After two runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
+| hk_ratematch_cmb under the half-period port budget | its second layout (tree cf44c20, with the reset term taken off the walk's start) misses setup at WC by 133.3 ps on the input path from `job_perm`, a register of hk_ratematch chosen by the combiner's own slot, into the walk's `cur_avail_q`, and keeps +58.5 ps register to register. The first layout missed by 368.4 ps from `rst_n`. After two layouts the miss stands |
 | Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. The others passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and several of them have changed since |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
