@@ -3853,9 +3853,12 @@ This harness passes on the netlist of hk_tdec at NUM_MAP = 1 and KMAX = 1,024
 on the RTL of commit f7b1f2a (``make gate-reset PNR_NUM_MAP=1 PNR_KMAX=1024``,
 24 min 46 s of synthesis beside other jobs, then 1 min 15 s of Icarus compile
 and 1 min 5 s of run). With ``rst_n`` never low it fails with 202 wrong or
-unknown outputs. It has not been run on the layout build. The runs in the
-table below used the former harness, which held ``rst_n`` low for 16 cycles
-and checked only that the outputs were known after it.
+unknown outputs. At the layout build it passes on the netlist of tree 33ff44f,
+the synthesis of the second placed-block run (539,341 cells, 71,631 flops, 107
+macros), with the harness of commit b266ace, in 1 min 57 s with a peak of
+5.4 GB. The runs in the table below used the former harness, which held
+``rst_n`` low for 16 cycles and checked only that the outputs were known after
+it.
 
 .. list-table:: Gate-level runs on the RTL of commit 92635e6, wall times beside a layout on six threads and two simulation builds
    :header-rows: 1
