@@ -3395,15 +3395,22 @@ Results
 
 Under the present constraints the modules in the first table below have been
 laid out. Each routed every net with no router DRC violation, and each passes
-``make pnr-report`` except hk_ratematch_cmb, whose worst path at WC runs from
-the ``rst_n`` input through reset gating into the walk's ``nxt_len_q`` and
-misses setup by 368.4 ps. The report lists only the five worst paths, all from
-``rst_n``, so the worst path from any other input is not known from it. The
-module needs a reset that no longer gates its logic, and a second layout. A layout of hk_cpl_writer on tree c5757ea was
-stopped in detail routing at the end of the session and gave no figure. They ran with ``make pnr-<module> SYN_CORES=2`` (hk_enc
-with four threads), two or three layouts at a time beside the placed block and
-simulation builds, so the run times are a guide only. The peak memory is the
-largest resident size of any process of the run.
+``make pnr-report`` except two. hk_ratematch_cmb missed setup at WC by 368.4 ps
+in its first layout (tree 644ccd9), on paths from ``rst_n`` through the reset
+term of the walk's start into ``nxt_len_q``. With that term taken out (the walk
+registers that the start loads are reset at the same edge), its second layout
+(tree cf44c20) misses by 133.3 ps on the input path from ``job_perm``, the
+permutation register of hk_ratematch that the combiner's own slot selects,
+into the walk's ``cur_avail_q``. hk_cpl_writer misses by 181.7 ps on the input
+path from ``completable``, through the ring pick and the head of the picked
+ring, into the read register of the record-field memory. hk_dma_wr stopped in
+the power grid step (PDN-0179, a 0.5 um channel beside a macro that the grid
+could not fill with M2 rails) on two runs with the 2 um macro halo, and passes
+with the 4 um halo that ``syn/config.mk`` now gives it. The layouts ran with
+``make pnr-<module> SYN_CORES=2`` (three threads for hk_ratematch_load and
+hk_cpl_writer, four for hk_enc), two to four at a time beside the placed block
+and simulation builds, so the run times are a guide only. The peak memory is
+the largest resident size of any process of the run.
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1
@@ -3459,12 +3466,12 @@ largest resident size of any process of the run.
      - 38 min 35 s
      - 5.1 GB
    * - hk_dma_rd
-     - 16,817
-     - +31.9
-     - +809.8
-     - c5757ea
-     - 32 min 36 s
-     - 5.7 GB
+     - 18,940
+     - +36.4
+     - +846.7
+     - 1c24df4
+     - 50 min 53 s
+     - 6.5 GB
    * - hk_ratematch_cmb
      - 12,028
      - −368.4
@@ -3472,6 +3479,34 @@ largest resident size of any process of the run.
      - 644ccd9
      - 29 min 52 s
      - 4.3 GB
+   * - hk_ratematch_cmb
+     - 11,272
+     - −133.3
+     - +58.5
+     - cf44c20
+     - 44 min 29 s
+     - 4.1 GB
+   * - hk_ratematch_load
+     - 17,726
+     - +187.0
+     - +797.5
+     - 72475c8
+     - 63 min 3 s
+     - 6.5 GB
+   * - hk_dma_wr
+     - 23,842
+     - +62.4
+     - +815.4
+     - 72475c8
+     - 66 min 5 s
+     - 8.1 GB
+   * - hk_cpl_writer
+     - 22,800
+     - −181.7
+     - +611.4
+     - 72475c8
+     - 82 min 56 s
+     - 8.0 GB
    * - hk_enc
      - 28,998
      - +39.2
@@ -3596,14 +3631,16 @@ threads on tree 5aad301, beside the early steps of another layout, with a peak
 of 3.5 GB. It passes with +461.3 ps setup and +87.0 ps hold at WC, +750.2 ps
 setup and +15.8 ps hold at BC and +776.2 ps register to register.
 
-Of the modules laid out under the former budget only, hk_crc_out, hk_dma_wr,
-hk_demap and hk_qpp at RADIX = 4 have no change in their RTL folder since
-their layouts (``git diff --stat <tree> HEAD -- rtl/<unit>``). hk_map,
-hk_map_recursion, hk_map_llr, hk_enc, hk_job_table, hk_iter, hk_ratematch_cmb
-and hk_ratematch_load have changed in their own files since, and
-hk_softbuf_ctrl, hk_softbuf_data and hk_cpl_writer in other files of their
-folders. Packages, interfaces and modules of ``rtl/common`` have changed for
-most of them.
+Of the modules laid out under the former budget only, hk_crc_out, hk_demap and
+hk_qpp at RADIX = 4 have no change in their RTL folder since their layouts
+(``git diff --stat <tree> HEAD -- rtl/<unit>``). hk_map, hk_map_recursion,
+hk_map_llr, hk_job_table and hk_iter have changed in their own files since, and
+hk_softbuf_ctrl and hk_softbuf_data in other files of their folders. Packages,
+interfaces and modules of ``rtl/common`` have changed for most of them. Of the
+modules laid out under the present budget, hk_enc has changed since its layout
+(it drops the beats of a killed read by handle and tag), and hk_job_issue takes
+the shared lowest-set-bit pick (``hk_lowest_set``), which eqy proved equivalent
+to its former logic at 64, 8, 4 and 2 slots.
 
 Placed block
 ~~~~~~~~~~~~

@@ -170,7 +170,7 @@ under the present constraints on the tree in the last column. Rows with
 "30 %" passed under the former budget of 30 % of the period on each side of a
 port and have not been laid out again. Every row routed every net with no
 router DRC violation, and every row passed `make pnr-report` except
-hk_ratematch_cmb, whose input path from `job_perm` misses setup at WC (Known issues). Slack is over all paths that
+hk_ratematch_cmb and hk_cpl_writer, whose input paths miss setup at WC (Known issues). Slack is over all paths that
 the constraints time, ports included. The method, the unit sizes and the
 figures behind this table are in `doc/verification.rst` (Layout).
 
@@ -182,14 +182,14 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_tag_cam | 6,561 | +222.2 ps | +47.2 ps | +646.0 ps | +18.4 ps | half | 644ccd9 |
 | hk_job_issue | 14,978 | +86.1 ps | +64.0 ps | +577.7 ps | +29.1 ps | half | c5757ea |
 | hk_job_sweep | 9,333 | +40.4 ps | +49.4 ps | +555.6 ps | +24.8 ps | half | 644ccd9 |
-| hk_dma_rd | 16,817 | +31.9 ps | +51.9 ps | +559.5 ps | +22.3 ps | half | c5757ea |
+| hk_dma_rd | 18,940 | +36.4 ps | +59.4 ps | +570.0 ps | +25.6 ps | half | 1c24df4 |
 | hk_ratematch_cmb | 11,272 | −133.3 ps | +59.8 ps | +503.8 ps | +26.9 ps | half | cf44c20 |
 | hk_ratematch_load | 17,726 | +187.0 ps | +60.2 ps | +612.0 ps | +29.1 ps | half | 72475c8 |
 | hk_crc_out | 23,750 | +51.4 ps | +78.7 ps | +475.8 ps | +43.5 ps | 30 % | 03235ad |
-| hk_dma_wr | 23,753 | +115.4 ps | +70.7 ps | +449.5 ps | +19.4 ps | 30 % | 0edf707 |
+| hk_dma_wr | 23,842 | +62.4 ps | +42.5 ps | +537.3 ps | +18.9 ps | half | 72475c8 |
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 30 % | 0edf707 |
 | hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | 30 % | d0be047 |
-| hk_cpl_writer | 22,105 | +28.1 ps | +103.3 ps | +427.1 ps | +50.8 ps | 30 % | d0be047 |
+| hk_cpl_writer | 22,800 | −181.7 ps | +53.9 ps | +453.9 ps | +22.6 ps | half | 72475c8 |
 | hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | 30 % | d0be047 |
 | hk_softbuf_data | 27,858 | +84.2 ps | +66.4 ps | +505.1 ps | +29.9 ps | 30 % | e47813d |
 | hk_enc | 28,998 | +39.2 ps | +54.8 ps | +566.8 ps | +11.3 ps | half | 2c236bb |
@@ -225,7 +225,8 @@ issues in detail).
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,108 cells, 29.1 % more than without the couple path, against a target of about 15 %. The earlier figure of 88,413 cells came from a wrapper that tied those inputs to zero |
 | Timing of the whole block | the placed block (`make pnr-block`, tree 33ff44f, second run) misses setup at WC by 745.6 ps register to register, from the abort flags of hk_ring_ctrl and the event ports into the kill and count registers of hk_job_table, and by 2,009.8 ps on all paths, from `paddr` through the combinational APB read multiplexer to `prdata` (write decode into the ring registers −1,595.0 ps). The first run missed by 1,294.7 ps and 2,583.7 ps. After two runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | hk_ratematch_cmb under the half-period port budget | its second layout (tree cf44c20, with the reset term taken off the walk's start) misses setup at WC by 133.3 ps on the input path from `job_perm`, a register of hk_ratematch chosen by the combiner's own slot, into the walk's `cur_avail_q`, and keeps +58.5 ps register to register. The first layout missed by 368.4 ps from `rst_n`. After two layouts the miss stands |
-| Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. The others passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and several of them have changed since |
+| hk_cpl_writer under the half-period port budget | its first layout under that budget (tree 72475c8) misses setup at WC by 181.7 ps on the input path from `completable`, through the ring pick and the head of the picked ring, into the read register of the record-field memory, and keeps +611.4 ps register to register |
+| Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_crc_out, hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap, hk_job_table, hk_iter and the four radix-4 modules passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_enc and hk_job_table have changed since their layouts (the read-pending vector), and hk_job_issue takes the shared lowest-set-bit pick, which eqy proved equivalent to its former logic |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
