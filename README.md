@@ -203,15 +203,17 @@ figures behind this table are in `doc/verification.rst` (Layout).
 ## Gate-level checks
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
-checks the netlist, outside CI, here on the RTL of commit 92635e6, the tree of
-the last layouts (times and memory in `doc/verification.rst`).
+checks the netlist, outside CI. `gate-reset` ran on the netlist of tree 33ff44f
+(the synthesis of the second `make pnr-block` run) with the harness of this
+tree. `gate-sim` last ran on the netlist of tree 92635e6, before the registered
+unit reset, and has not run on a later netlist (times and memory in
+`doc/verification.rst`).
 
 | Step | Result |
 | --- | --- |
-| `gate-synth` | 532,215 cells, 70,428 flops, 107 macros, 201 modules |
-| `gate-sim`, unit libraries and bench | built |
-| `gate-sim`, `top_directed` | PASS, 34 checks in as many cycles as at RTL, about 1,000 cycles per second |
-| `gate-reset`, Icarus from X | PASS, every control output known after reset |
+| `gate-synth`, tree 33ff44f | 539,341 cells, 71,631 flops, 107 macros |
+| `gate-reset`, Icarus from X, tree 33ff44f | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
+| `gate-sim`, `top_directed`, tree 92635e6 | PASS, 34 checks in as many cycles as at RTL, about 1,000 cycles per second |
 
 ## Known issues
 
