@@ -107,6 +107,19 @@ builds of ``top_r4_map16`` (261 s), ``top_r4_map8`` (245 s),
 elaboration configuration passed, and the 42 mutant rows gave 34 killed, 6
 equivalent and 2 waived.
 
+``.ci/run`` on a clean clone of commit 56fc5e5 with an empty HOME, on all
+eight cores of an otherwise idle machine, passed in 16 min 43 s with 122.0 min
+of user and 7.0 min of system time, 129.0 min in all. By kind the pool took
+50.6 min for the shared builds, 42.6 min for the tests, 18.1 min for the
+mutants, 6.8 min for the proofs, 6.2 min for elaboration and 3.9 min for lint.
+The same run on commit 713d993, with six tests fewer, took 133.3 min. The
+top-level build of ``top_r4_map8`` now compiles at -Og and is no longer cut
+into 16 files, and builds that are not cut compile their fast-path C++
+without a precompiled header. On two cores, from single builds and runs beside
+other work, these save about 6.5 min of CPU time against f75d664, which would
+put the two-core figure near 105.5 min. That estimate has not been checked by
+a two-core run of ``.ci/run``.
+
 ``.ci/run`` on a clean clone of commit bba5e7e with an empty HOME, on all
 eight cores of an otherwise idle machine, took 19 min 1 s with 139.2 min of
 user and 8.6 min of system time, 147.8 min in all, over the budget. By kind

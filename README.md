@@ -149,12 +149,12 @@ The recovery cases and the figures without a target of their own are in
 | hk_iter at RADIX = 4 with the double-binary third halves, full size | cells, macros and register-to-register slack given, no negative setup slack | 220,067 cells, 160 macros, +773.8 ps register to register, +198.8 ps over all paths but `rst_n` at WC, tree 5aad301 | `synth-unit UNIT=hk_iter RADIX=4` |
 | Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,745,441 cells, 180,906 flops, 317 macros, 305,494 µm², +22.2 ps at WC on tree 8e60713 (before hk_iter took DB jobs) | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 and 8 and in the backward recursion alone (commit 03235ad, with the slacks in `doc/verification.rst`, Synthesis) | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
-| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.0 % (3,370 of 3,405), branches 98.0 % (2,735 of 2,791), all 88 cover points hit, no exclusions | `coverage` |
+| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,364 of 3,392), branches 98.5 % (2,752 of 2,795), all 88 cover points hit, no exclusions | `coverage` |
 | hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8, 5 min 33 s with two jobs (commit d14af43, with the double-binary couple path) | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 43 rows: 35 killed, 6 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 25 entries pass | `formal` |
-| Tests | every test passes | 234 of 234, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
-| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 56 min 22 s on two cores (`taskset -c 0,1`), met, and 112.2 min CPU time (104.9 user, 7.3 system), missed by 2.2 min, on commit f75d664. On commit 713d993 on eight cores 17 min 30 s and 133.3 min CPU time (124.4 user, 8.8 system), which is not comparable with the two-core figure, because CPU time grows when eight jobs share the machine. The two-core run was not repeated on this tree | `.ci/run` |
+| Tests | every test passes | 240 of 240, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
+| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 56 min 22 s on two cores (`taskset -c 0,1`), met, and 112.2 min CPU time (104.9 user, 7.3 system), missed by 2.2 min, on commit f75d664. On commit 56fc5e5 on eight cores 16 min 43 s and 129.0 min CPU time (122.0 user, 7.0 system), against 133.3 min on eight cores for commit 713d993 with six tests fewer. Eight-core figures are not comparable with the two-core one, because CPU time grows when eight jobs share the machine, and the two-core run was not repeated | `.ci/run` |
 
 ## Layout
 
@@ -240,7 +240,7 @@ issues in detail).
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout has 14,978 cells against 7,236 with the former queues |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI CPU time | 112.2 min on two cores on commit f75d664, 2.2 min over the 110 min budget, with the wall time of 56 min 22 s within its 60 min. The 13 tests added since took 40 s of CPU time in the eight-core run, and mutant row 14 came back, so the two-core figure of this tree is likely a little higher. By kind the shared builds took 41.8 min, the tests 35.6 min, the mutants 15.1 min, the proofs 8.1 min, elaboration 6.8 min and lint 4.4 min (`doc/verification.rst`, CI run) |
+| CI CPU time | 112.2 min on two cores on commit f75d664, 2.2 min over the 110 min budget, with the wall time of 56 min 22 s within its 60 min. Since then the radix-4 top-level build compiles at -Og and the builds not cut into files compile their fast path without a precompiled header, estimated from single builds on two cores at 6.5 min less, and 19 tests were added. On eight cores the CI run of commit 56fc5e5 took 4.3 min less CPU time than that of commit 713d993. The two-core figure of this tree has not been measured (`doc/verification.rst`, CI run) |
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
 | Binary loopback of `top_encode` | on seed 1 none of its four blocks decodes to its payload, so the loop through AWGN is checked against the model only. `top_r4_map8_db_loopback` now sends half of its blocks at link settings that the decoder recovers |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
