@@ -117,8 +117,14 @@ top-level build of ``top_r4_map8`` now compiles at -Og and is no longer cut
 into 16 files, and builds that are not cut compile their fast-path C++
 without a precompiled header. On two cores, from single builds and runs beside
 other work, these save about 6.5 min of CPU time against f75d664, which would
-put the two-core figure near 105.5 min. That estimate has not been checked by
-a two-core run of ``.ci/run``.
+put the two-core figure near 105.5 min. A two-core run of ``.ci/run`` on
+commit 10bd7c2, set up as for f75d664, did not bear that out. After 50 min of
+wall time it had used 100.3 min of CPU time (43.9 min of shared builds, 43.1
+min of tests and 13.3 min of mutants) with 299 items done, and elaboration,
+lint, the proofs, the rest of the mutants and coverage still to run. It was
+stopped at the end of the session, so the tree is known to be over its CPU
+budget but its total was not measured. The tests took 7.5 min more than on
+f75d664, for 19 more tests and the radix-4 top-level tests at -Og.
 
 ``.ci/run`` on a clean clone of commit bba5e7e with an empty HOME, on all
 eight cores of an otherwise idle machine, took 19 min 1 s with 139.2 min of
