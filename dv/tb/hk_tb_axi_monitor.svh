@@ -83,29 +83,12 @@ class hk_tb_axi_monitor;
   endtask
 
   local function void sample ();
-    if (!vif.rst_n) begin
-      if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
-        hk_tb_log::error($sformatf(
-                         "AXI in reset: arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d",
-                         vif.arvalid,
-                         vif.awvalid,
-                         vif.wvalid,
-                         vif.rready,
-                         vif.bready
-                         ));
-      end
-      clear();
-      first_edge = 1'b1;
-      return;
-    end
-
     // the logic is still in reset at the first edge after rst_n rises
-    if (first_edge) begin
-      first_edge = 1'b0;
+    if (!vif.rst_n || first_edge) begin
       if (vif.arvalid || vif.awvalid || vif.wvalid || vif.rready || vif.bready) begin
         hk_tb_log::error($sformatf(
-                         {"AXI in the first cycle after reset: arvalid %0d awvalid %0d wvalid %0d ",
-                          "rready %0d bready %0d"},
+                         "AXI %s: arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d",
+                         vif.rst_n ? "in the first cycle after reset" : "in reset",
                          vif.arvalid,
                          vif.awvalid,
                          vif.wvalid,
@@ -113,6 +96,8 @@ class hk_tb_axi_monitor;
                          vif.bready
                          ));
       end
+      if (!vif.rst_n) clear();
+      first_edge = !vif.rst_n;
       return;
     end
     if (!vif.rready || !vif.bready) begin

@@ -57,7 +57,6 @@ module hk_job_end
   logic     [SOURCES-1:0] staged_q;
   logic     [ SLOT_W-1:0] staged_handle_q [SOURCES];
   end_rec_t               staged_rec_q    [SOURCES];
-  entry_t                 first_staged;
 
   // first request per handle, only for a live job that has not ended
   always_comb begin
@@ -126,15 +125,9 @@ module hk_job_end
 
   assign head_entry = entry_q[BANKS==1?0 : BANK_W'(head_q)][ROW_W'(head_q>>BANK_W)];
 
-  always_comb begin
-    first_staged = '0;
-    for (int i = SOURCES - 1; i >= 0; i--) begin
-      if (staged_q[i]) first_staged = {staged_handle_q[i], staged_rec_q[i]};
-    end
-  end
-
   // An end staged while the queue is empty leaves in the cycle in which it is written, so the
-  // staging adds no cycle to its record.
+  // staging adds no cycle to its record. The queue is empty only when head and tail meet, so
+  // that end is the one that the crossbar writes at the head.
   assign pop = count_q != '0 || staged_q != '0;
 
   always_ff @(posedge clk) begin
@@ -155,7 +148,7 @@ module hk_job_end
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      ordered_q <= count_q != '0 ? head_entry : first_staged;
+      ordered_q <= count_q != '0 ? head_entry : bank_entry[BANKS==1?0 : BANK_W'(head_q)];
     end
   end
 
