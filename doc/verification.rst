@@ -118,13 +118,14 @@ into 16 files, and builds that are not cut compile their fast-path C++
 without a precompiled header. On two cores, from single builds and runs beside
 other work, these save about 6.5 min of CPU time against f75d664, which would
 put the two-core figure near 105.5 min. A two-core run of ``.ci/run`` on
-commit 10bd7c2, set up as for f75d664, did not bear that out. After 50 min of
-wall time it had used 100.3 min of CPU time (43.9 min of shared builds, 43.1
-min of tests and 13.3 min of mutants) with 299 items done, and elaboration,
-lint, the proofs, the rest of the mutants and coverage still to run. It was
-stopped at the end of the session, so the tree is known to be over its CPU
-budget but its total was not measured. The tests took 7.5 min more than on
-f75d664, for 19 more tests and the radix-4 top-level tests at -Og.
+commit 10bd7c2, set up as for f75d664, did not bear that out. It passed in
+59 min 48 s with 112.6 min of user and 6.3 min of system time, 118.9 min in
+all, 8.9 min over the budget. Its last 20 minutes ran beside formal and
+simulation checks on the other six cores. By kind the pool took 43.9 min for
+the shared builds, 43.1 min for the tests, 15.8 min for the mutants, 6.1 min
+for the proofs, 5.8 min for elaboration and 3.4 min for lint. The tests took
+7.5 min more than on f75d664, for 19 more tests and the radix-4 top-level
+tests at -Og.
 
 ``.ci/run`` on a clean clone of commit bba5e7e with an empty HOME, on all
 eight cores of an otherwise idle machine, took 19 min 1 s with 139.2 min of

@@ -154,7 +154,7 @@ The recovery cases and the figures without a target of their own are in
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 43 rows: 35 killed, 6 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 25 entries pass | `formal` |
 | Tests | every test passes | 240 of 240, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
-| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 56 min 22 s on two cores (`taskset -c 0,1`), met, and 112.2 min CPU time (104.9 user, 7.3 system), missed by 2.2 min, on commit f75d664. On commit 56fc5e5 on eight cores 16 min 43 s and 129.0 min CPU time (122.0 user, 7.0 system), against 133.3 min on eight cores for commit 713d993 with six tests fewer. Eight-core figures are not comparable with the two-core one, because CPU time grows when eight jobs share the machine. A two-core run on commit 10bd7c2 was over the CPU budget before it ended (Known issues) | `.ci/run` |
+| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 59 min 48 s on two cores (`taskset -c 0,1`), met by 12 s, and 118.9 min CPU time (112.6 user, 6.3 system), missed by 8.9 min, on commit 10bd7c2. On eight cores commit 56fc5e5 took 16 min 43 s and 129.0 min CPU time | `.ci/run` |
 
 ## Layout
 
@@ -240,7 +240,7 @@ issues in detail).
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout has 14,978 cells against 7,236 with the former queues |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI CPU time | 112.2 min on two cores on commit f75d664, 2.2 min over the 110 min budget. A two-core run of `.ci/run` on commit 10bd7c2 (`taskset -c 0,1`, empty HOME, idle machine) had used 100.3 min of CPU time after 50 min of wall time, with 299 of its items done and the elaboration, lint, proofs, part of the mutants and coverage still to run, so this tree is over the CPU budget and likely over the 60 min wall time. The run was stopped at the end of the session. The tests took 43.1 min there against 35.6 min on f75d664, with 19 tests more, while the builds took 43.9 min against 41.8 min |
+| CI CPU time | `.ci/run` on a clean clone of commit 10bd7c2, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 59 min 48 s with 118.9 min of CPU time (112.6 user, 6.3 system), 8.9 min over the 110 min budget, with the wall time 12 s inside its 60 min. Its last 20 minutes ran beside checks on the other cores. The tests took 43.1 min against 35.6 min on f75d664, with 19 tests more, and the builds 43.9 min against 41.8 min (`doc/verification.rst`, CI run) |
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
 | Binary loopback of `top_encode` | on seed 1 none of its four blocks decodes to its payload, so the loop through AWGN is checked against the model only. `top_r4_map8_db_loopback` now sends half of its blocks at link settings that the decoder recovers |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
