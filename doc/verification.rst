@@ -3935,14 +3935,19 @@ again in every wait state, and ``prdata`` is an AND-OR of the registered
 selects over register values, so no APB input reaches ``prdata``. Values are
 still sampled at the access edge, so no outcome at the ports changes, and
 ``a_apb_stable_into_access`` flags a master that changes ``paddr``,
-``pwrite`` or the write data between setup and access. hk_ring_ctrl takes a
+``pwrite``, the write data or ``pstrb`` between setup and access. hk_ring_ctrl takes a
 one-hot word select in place of the offset. Synthesized alone
 (``make synth-unit UNIT=hk_regs_jobq``, with the port budgets of half a period),
 ``paddr`` into registers went from −161.5 ps to +742.8 ps and the worst path
 from any APB input to a register is +138.3 ps (``pstrb`` into the global
 counters). ``paddr`` still drives the read request of the statistics block in
-the setup phase, an input-to-register path into hk_stats of hk_crc_out, and
-``pslverr`` keeps short paths from ``psel``, ``penable`` and ``pstrb``.
+the setup phase, an input-to-register path into hk_stats of hk_crc_out.
+``pslverr`` is formed from registers alone. The unmapped offset and the partial
+write are registered with the decode in the setup phase, and the refusal of a
+ring write comes from the value checks that hk_ring_ctrl registers in the setup
+phase and from the ring's lock, its ENABLE bit and job count, in the access
+cycle. ``pslverr`` is therefore high only in the last cycle of an access, and
+``a_apb_error_in_access`` checks that.
 The kill and count registers of hk_job_table are now set from registers. The
 kill of an aborted or expired job comes from its end flag, its phase and the
 abort flag of the cycle before rather than from the walk of hk_job_sweep, error

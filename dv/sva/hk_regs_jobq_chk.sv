@@ -251,7 +251,8 @@ module hk_regs_jobq_chk
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !apb_access_q
       |-> apb_setup_q);
 
-  // the address decode and the value checks of a write are registered in the setup phase
+  // the address decode, the strobes and the value checks of a write are registered in the setup
+  // phase
   a_apb_stable_into_access :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
       paddr
@@ -259,6 +260,8 @@ module hk_regs_jobq_chk
       pwrite
   ) && (!pwrite || $stable(
       pwdata
+  ) && $stable(
+      pstrb
   )));
 
   a_apb_hold_while_waiting :
@@ -274,7 +277,7 @@ module hk_regs_jobq_chk
   ));
 
   a_apb_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
 
   a_apb_read_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && !pwrite)

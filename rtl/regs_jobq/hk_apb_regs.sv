@@ -70,7 +70,7 @@ module hk_apb_regs
   typedef struct packed {
     logic                   read;
     logic                   write;
-    logic                   unmapped;
+    logic                   error;
     logic [GLOBAL_REGS-1:0] global_word;
     logic [NUM_RINGS-1:0]   ring;
     logic [RING_REGS-1:0]   ring_word;
@@ -145,8 +145,8 @@ module hk_apb_regs
     decode.stat_counter = stat_sel && aligned && stat_offset[4:2] < 3'(STAT_COUNTERS);
     decode.stat_clear = stat_sel && stat_offset == STAT_CLEAR[4:0];
     decode.stat_ring = paddr[5+:RING_W];
-    decode.unmapped = decode.global_word == '0 && decode.ring == '0 && !decode.stat_counter
-        && !decode.stat_clear;
+    decode.error = (decode.global_word == '0 && decode.ring == '0 && !decode.stat_counter
+        && !decode.stat_clear) || (pwrite && pstrb != 4'hF);
   end
 
   // The decode is registered in the setup phase, and again in every wait state. An access set
@@ -161,10 +161,11 @@ module hk_apb_regs
     end
   end
 
-  // a refused or partial write completes with an error and changes nothing
+  // An unmapped access or a partial write is known in the setup phase. A ring refusal is
+  // formed from registers of the access cycle, so pslverr has no path from a port.
   assign refused = (decode_q.ring & ring_wr_refused) != '0;
-  assign pslverr = access && (decode_q.unmapped || (decode_q.write && (pstrb != 4'hF || refused)));
-  assign write = access && pready && decode_q.write && pstrb == 4'hF;
+  assign pslverr = decode_q.error || (decode_q.write && refused);
+  assign write = access && pready && decode_q.write && !decode_q.error;
 
   // only ring registers refuse, and each ring is gated by its own refusal alone
   assign ring_wr_en = {NUM_RINGS{write}} & decode_q.ring & ~ring_wr_refused;
