@@ -119,7 +119,9 @@ CI.
        throughput case found its descriptor unfetched and was dropped.
      - hang, missed target
      - The cap counts only jobs not yet bound to a burst.
-     - top_throughput (checks DROPPED = 0)
+     - jobq_cap (a bound job frees its place under the cap) and
+       top_cap_bound (bursts back to back on rings at CAP 4 and 1, some
+       coming before the record of the job CAP places ahead, DROPPED = 0)
    * - 10
      - NUM_MAP = 12 gave a bank depth of 688, too small for K = 8,192 at any
        power-of-two engine count.

@@ -1389,6 +1389,10 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_throughput``
      - target 1 (8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back
        jobs)
+   * - ``top_cap_bound``
+     - bursts sent back to back without waiting for their descriptors, on a
+       ring at CAP 4 and one at CAP 1, so that bursts come while the job CAP
+       places ahead still decodes, and every one finds its job posted
    * - ``top_encode``
      - encode jobs on the label stream, looped back through AWGN as decode
        bursts
@@ -1805,7 +1809,12 @@ and random tests, the double-binary tests other than ``db_short`` and
 ``db_saturate``, and the tests that measure a target at that build
 (``crc_cost`` at P = 16 and ``radix_throughput`` at NUM_MAP = 4). The other
 tests of those builds, marked (regress) below, run in ``make regress``, and
-``top_r4_small_global_regs`` runs in CI as well.
+``top_r4_small_global_regs`` runs in CI as well. ``spill_width`` runs in CI at
+map1, map3 and map16, so that spill and refill are seen at LLR_W = 8, where a
+beat holds one code word, at LLR_W = 7, the widest with two, and at LLR_W = 5.
+It keeps six images of K = 512 without a CRC, so at least two are spilled,
+and sends a retransmission of every process drawn so that a start from zeros
+would decode differently.
 
 .. list-table:: Top-level tests at other builds
    :header-rows: 1
@@ -1821,11 +1830,13 @@ tests of those builds, marked (regress) below, run in ``make regress``, and
    * - map1
      - NUM_MAP = 1, KMAX = 1,024, LLR_W = 8
      - ``top_map1_directed``, ``top_map1_random``, ``top_map1_saturate``
-       (regress), ``top_map1_global_regs`` (regress), ``top_map1_db_config``
+       (regress), ``top_map1_global_regs`` (regress), ``top_map1_db_config``,
+       ``top_map1_spill_width``
    * - map3
      - NUM_MAP = 3, KMAX = 4,096, LLR_W = 7
      - ``top_map3_directed``, ``top_map3_random``, ``top_map3_kmax``
-       (regress), ``top_map3_saturate`` (regress), ``top_map3_db_config``
+       (regress), ``top_map3_saturate`` (regress), ``top_map3_db_config``,
+       ``top_map3_spill_width``
    * - map12
      - NUM_MAP = 12, KMAX = 2,048, LLR_W = 6
      - ``top_map12_directed``, ``top_map12_random``, ``top_map12_kmax``
@@ -1835,7 +1846,8 @@ tests of those builds, marked (regress) below, run in ``make regress``, and
      - ``top_map16_directed``, ``top_map16_random``, ``top_map16_short``
        (regress), ``top_map16_crc_first`` (regress), ``top_map16_saturate``
        (regress), ``top_map16_global_regs`` (regress),
-       ``top_map16_crc_cost``, ``top_map16_db_config``
+       ``top_map16_crc_cost``, ``top_map16_db_config``,
+       ``top_map16_spill_width``
    * - r4_map8
      - NUM_MAP = 8, KMAX = 8,192, LLR_W = 6, RADIX = 4
      - ``top_r4_map8_directed``, ``top_r4_map8_random`` (seeds 1 to 3),

@@ -99,3 +99,69 @@ task hk_top_tests::short_b2b();
   env.wait_jobs(batch, 300000, "short jobs");
   env.finish();
 endtask
+
+// Bursts follow each other on their own schedule, so a ring's later bursts
+// arrive while its earlier jobs still decode. Bound decode jobs leave the
+// posting cap, so each burst finds its descriptor posted.
+task hk_top_tests::cap_bound();
+  localparam int CAP_RINGS = 2;
+  int caps[CAP_RINGS] = '{CAP_MAX, 1};
+  int counts[CAP_RINGS] = '{CAP_MAX + 3, 3};
+  hk_tb_job per_ring[CAP_RINGS][$];
+  hk_tb_job batch[$];
+  int most;
+  int early;
+
+  env.power_up();
+  foreach (caps[r]) env.setup_ring(r, 16, 16, caps[r]);
+
+  // 8PSK at rate 0.8, so that a burst is far shorter than a decode of 16 half-iterations
+  foreach (counts[r]) begin
+    for (int n = 0; n < counts[r]; n++) begin
+      hk_job_cfg cfg;
+      hk_tb_job  job;
+      cfg = env.decode_cfg(1024, engines(), 3, 1, 0.8);
+      cfg.stop_crc = 0;
+      cfg.stop_stab = 0;
+      cfg.max_half = 16;
+      job = env.decode_job(cfg, env.esn0_for(cfg, 3.0));
+      job.auto_burst = 1'b0;
+      env.submit(job, r);
+      per_ring[r].push_back(job);
+      batch.push_back(job);
+    end
+  end
+
+  // every burst is queued once each ring has its first CAP jobs posted
+  foreach (caps[r]) for (int n = 0; n < caps[r]; n++) env.wait_fetched(per_ring[r][n]);
+  most = counts[0] > counts[1] ? counts[0] : counts[1];
+  for (int n = 0; n < most; n++) begin
+    foreach (counts[r]) if (n < counts[r]) env.source.push(per_ring[r][n].burst);
+  end
+  env.wait_jobs(batch, 400000, "jobs with bursts back to back");
+
+  // The case is reached only when a burst came before the job CAP places
+  // ahead of it on its ring had its record.
+  foreach (counts[r]) begin
+    early = 0;
+    for (int n = caps[r]; n < counts[r]; n++) begin
+      hk_tb_job ahead;
+      ahead = per_ring[r][n-caps[r]];
+      if (per_ring[r][n].burst.header_cycle < ahead.done_cycle) early++;
+    end
+    hk_tb_log::note($sformatf(
+                    "ring %0d, CAP %0d: %0d of %0d bursts came before the record of the job %0d places ahead",
+                    r,
+                    caps[r],
+                    early,
+                    counts[r] - caps[r],
+                    caps[r]
+                    ));
+    hk_tb_log::check(early > 0, $sformatf(
+                     "ring %0d: no burst came while the job %0d places ahead was in flight",
+                     r,
+                     caps[r]
+                     ));
+  end
+  env.finish();
+endtask

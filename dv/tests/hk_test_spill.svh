@@ -2015,3 +2015,68 @@ task hk_top_tests::refill_window();
   env.wait_jobs(round, 100000, "retransmission after the kills");
   env.finish();
 endtask
+
+// More images than soft buffer slots at this build's LLR_W, so that some are
+// spilled, and a retransmission of every process that refills its image. Each
+// retransmission is drawn so that a start from zeros would decode differently.
+task hk_top_tests::spill_width();
+  hk_spill_bench bench;
+  hk_codeword words[$];
+  hk_tb_job round[$];
+  int count;
+  int p;
+
+  env.power_up();
+  bench = new(env);
+  bench.start();
+  env.source.gap_pct = 5;
+  env.setup_ring(0, 16, 16);
+  env.setup_ring(1, 16, 16);
+
+  // without a CRC an image is never released
+  p = engines() < 4 ? engines() : 4;
+  count = SB_SLOTS + 2;
+  for (int n = 0; n < count; n++) begin
+    hk_job_cfg cfg;
+    cfg = env.decode_cfg(512, p, 3, 0, 0.5);
+    cfg.crc_sel = 0;
+    cfg.stop_crc = 0;
+    cfg.stop_stab = 0;
+    cfg.max_half = 2;
+    words.push_back(bench.codeword(cfg));
+    round.push_back(bench.transmission(words[n], words[n].cfg, env.esn0_for(cfg, 1.0)));
+    env.submit(round[n], n % 2);
+  end
+  env.wait_jobs(round, 200000, "new data");
+  bench.settle();
+  hk_tb_log::check(bench.watch.areas_written() >= count - SB_SLOTS, $sformatf(
+                   "%0d of %0d images spilled at LLR_W %0d, at least %0d must be",
+                   bench.watch.areas_written(),
+                   count,
+                   env.llr_w,
+                   count - SB_SLOTS
+                   ));
+
+  round = {};
+  foreach (words[n]) begin
+    int zeros[$];
+    repeat (words[n].cfg.ncb()) zeros.push_back(0);
+    round.push_back(bench.unlike_image(words[n], zeros, env.esn0_for(words[n].cfg, 1.0)));
+    env.submit(round[n], (n + 1) % 2);
+  end
+  env.wait_jobs(round, 200000, "retransmissions");
+  bench.settle();
+  hk_tb_log::check(bench.watch.areas_read() >= count - SB_SLOTS, $sformatf(
+                   "%0d spill areas read back at LLR_W %0d, at least %0d must be",
+                   bench.watch.areas_read(),
+                   env.llr_w,
+                   count - SB_SLOTS
+                   ));
+  hk_tb_log::note($sformatf(
+                  "LLR_W %0d: %0d areas written, %0d read",
+                  env.llr_w,
+                  bench.watch.areas_written(),
+                  bench.watch.areas_read()
+                  ));
+  env.finish();
+endtask

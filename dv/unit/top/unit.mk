@@ -36,6 +36,7 @@ TOP_DIRECTED += binary_couple timeout_raise
 TOP_DIRECTED += enc_ring_abort enc_ring_error enc_ring_reuse
 TOP_DIRECTED += meet_w1c meet_count meet_tlast meet_round_robin meet_tail_abort
 TOP_DIRECTED += meet_abort_expiry
+TOP_DIRECTED += cap_bound
 TOP_RANDOM := random
 
 TOP_SMALL := directed random db_encode db_invalid
@@ -165,10 +166,10 @@ TOP_PARAMS_map1 := -GNUM_MAP=1 -GKMAX=1024 -GLLR_W=8
 TOP_PARAMS_map3 := -GNUM_MAP=3 -GKMAX=4096 -GLLR_W=7
 TOP_PARAMS_map12 := -GNUM_MAP=12 -GKMAX=2048 -GLLR_W=6
 TOP_PARAMS_map16 := -GNUM_MAP=16 -GKMAX=8192 -GLLR_W=5
-TOP_TESTS_map1 := directed random saturate global_regs
-TOP_TESTS_map3 := directed random kmax saturate
+TOP_TESTS_map1 := directed random saturate global_regs spill_width
+TOP_TESTS_map3 := directed random kmax saturate spill_width
 TOP_TESTS_map12 := directed random kmax
-TOP_TESTS_map16 := directed random short crc_first saturate global_regs
+TOP_TESTS_map16 := directed random short crc_first saturate global_regs spill_width
 
 # CI runs the directed and random tests of these builds, and make regress runs the rest
 TOP_REGRESS_map1 := saturate global_regs

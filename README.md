@@ -74,10 +74,10 @@ at both radices. The top-level tests run at eleven builds.
 | --- | --- | --- | --- | --- | --- | --- |
 | default | 8 | 8,192 | 6 | 2 | every top-level test of the default build, db_config among them | the long forms of the rings tests and of three abort and expiry sweeps |
 | small (the layout build) | 2 | 2,048 | 6 | 2 | directed, random, db_encode, db_invalid, db_config | |
-| map1 | 1 | 1,024 | 8 | 2 | directed, random, db_config | saturate, global_regs |
-| map3 | 3 | 4,096 | 7 | 2 | directed, random, db_config | kmax, saturate |
+| map1 | 1 | 1,024 | 8 | 2 | directed, random, db_config, spill_width | saturate, global_regs |
+| map3 | 3 | 4,096 | 7 | 2 | directed, random, db_config, spill_width | kmax, saturate |
 | map12 | 12 | 2,048 | 6 | 2 | directed, random, db_config | kmax |
-| map16 | 16 | 8,192 | 5 | 2 | directed, random, db_config, crc_cost | short, crc_first, saturate, global_regs, crc_cost_full |
+| map16 | 16 | 8,192 | 5 | 2 | directed, random, db_config, crc_cost, spill_width | short, crc_first, saturate, global_regs, crc_cost_full |
 | r4_map8 | 8 | 8,192 | 6 | 4 | directed, random, rings, short, crc_first, saturate, kmax, stop_rules, stop_mirror, stop_limit, qpp, qpp_cases, ecc, recover_ecc_ext, reset, crc_cost, radix_throughput, half_iter, and the DB tests directed, random, loopback, mixed, short, crc_first, puncture, saturate, abort_writes, refill_ecc, ecc, throughput and half_iter | the long forms of rings and db_random |
 | r4_map4 | 4 | 8,192 | 6 | 4 | directed, random, radix_throughput, db_directed | |
 | r4_map16 | 16 | 8,192 | 8 | 4 | directed, random, crc_cost, db_directed | short, crc_first, saturate, db_saturate, crc_cost_full |
