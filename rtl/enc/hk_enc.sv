@@ -246,8 +246,12 @@ module hk_enc
     end
   end
 
+  // The handles select the job's kill bit in every state, so they are reset to keep the kill
+  // selects known from reset on.
   always_ff @(posedge clk) begin
-    if (job.valid && job.ready) begin
+    if (!rst_n) begin
+      front_handle_q <= '0;
+    end else if (job.valid && job.ready) begin
       front_handle_q <= job.handle;
     end
   end
@@ -387,8 +391,15 @@ module hk_enc
   end
 
   always_ff @(posedge clk) begin
-    if (handoff) begin
+    if (!rst_n) begin
+      back_handle_q <= '0;
+    end else if (handoff) begin
       back_handle_q <= front_handle_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
       read_bank_q <= write_bank_q;
       out_filler_q <= filler_q;
       out_stream_len_q <= stream_len_q;

@@ -162,9 +162,10 @@ module hk_apb_regs
   end
 
   // An unmapped access or a partial write is known in the setup phase. A ring refusal is
-  // formed from registers of the access cycle, so pslverr has no path from a port.
+  // formed from registers of the access cycle, so pslverr has no path from a data port. It is
+  // gated by pready, which keeps it low in reset before the decode register has been cleared.
   assign refused = (decode_q.ring & ring_wr_refused) != '0;
-  assign pslverr = decode_q.error || (decode_q.write && refused);
+  assign pslverr = pready && (decode_q.error || (decode_q.write && refused));
   assign write = access && pready && decode_q.write && !decode_q.error;
 
   // only ring registers refuse, and each ring is gated by its own refusal alone
