@@ -105,6 +105,10 @@ module hk_map_chk
   a_out_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> active_q && !hi_start);
 
+  // the LLR unit selects its outputs by a copy of the couple mode one cycle late
+  a_out_start_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_start |=> !out_valid);
+
   // out_step names lane 0, an even step at RADIX = 4
   a_out_step_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -456,10 +460,10 @@ bind hk_map hk_map_chk #(
     .input_read_addr(u_input_buffer.raddr),
     .input_write_addr(u_input_buffer.waddr),
     .acs_step({u_bwd.step, u_fwd.step}),
-    .acs_load({u_bwd.load, u_fwd.load}),
+    .acs_load({u_bwd.load_q, u_fwd.load_q}),
     .acs_nu(u_ctrl.nu_q),
-    .acs_start({u_bwd.start_metric, u_fwd.start_metric}),
-    .acs_start_reach({u_bwd.start_reach, u_fwd.start_reach}),
+    .acs_start({u_bwd.start_metric_q, u_fwd.start_metric_q}),
+    .acs_start_reach({u_bwd.start_reach_q, u_fwd.start_reach_q}),
     .acs_gamma({u_bwd.g_radix.u_acs.gamma, u_fwd.g_radix.u_acs.gamma}),
     .acs_metric({u_bwd.metric_q, u_fwd.metric_q}),
     .acs_reach({u_bwd.reach_q, u_fwd.reach_q}),

@@ -157,6 +157,10 @@ module hk_map
     end
   end
 
+  // the forward recursion takes its load flag from stage 2
+  logic unused_f3_first;
+  assign unused_f3_first = f3_token_q.first;
+
   for (genvar lane = 0; lane < STEPS; lane++) begin : g_apriori
     logic signed [EXT_W:0] f1_sum;
 
@@ -220,8 +224,8 @@ module hk_map
   logic           [MAX_STATES-1:0]                   fwd_reach_q;
   metric_vector_t                                    fwd_metric_used;
   logic           [MAX_STATES-1:0]                   fwd_reach_used;
-  metric_vector_t                                    fwd_start_q;
-  logic           [MAX_STATES-1:0]                   fwd_start_reach_q;
+  metric_vector_t                                    fwd_start;
+  logic           [MAX_STATES-1:0]                   fwd_start_reach;
   logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] unused_fwd_step_gamma_q;
 
   hk_map_recursion #(
@@ -234,13 +238,14 @@ module hk_map
       .clk         (clk),
       .advance     (eng.en),
       .step        (eng.en && f3_valid_q),
-      .load        (f3_token_q.first),
+      .load        (f2_token_q.first),
+      .start_take  (1'b1),
+      .start_metric(fwd_start),
+      .start_reach (fwd_start_reach),
       .nu          (nu_q),
       .apriori_sum (f2_apriori_q),
       .parity      (f2_lp_q),
       .code        (fwd_code_q),
-      .start_metric(fwd_start_q),
-      .start_reach (fwd_start_reach_q),
       .db          (db_q),
       .couple_gamma(f2_couple_gamma_q),
       .pair        (fwd_pair_q),
@@ -373,7 +378,6 @@ module hk_map
   logic                                b2_valid_q;
   logic [     K_W-1:0]                 b2_step_q;
   logic [WINDOW_W-1:0]                 b2_window_q;
-  logic                                b2_first_q;
   logic                                b2_last_q;
   logic                                b2_tail_q;
   logic                                b2_single_q;
@@ -407,7 +411,6 @@ module hk_map
       b1_token_q <= bwd_token;
       b2_step_q <= b1_token_q.step;
       b2_window_q <= b1_token_q.window;
-      b2_first_q <= b1_token_q.first;
       b2_last_q <= b1_token_q.last;
       b2_tail_q <= b1_token_q.tail;
       b2_single_q <= b1_token_q.single;
@@ -423,8 +426,8 @@ module hk_map
     end
   end
 
-  metric_vector_t                                    seed_q;
-  logic           [MAX_STATES-1:0]                   seed_reach_q;
+  metric_vector_t                                    seed;
+  logic           [MAX_STATES-1:0]                   seed_reach;
   metric_vector_t                                    bwd_metric_q;
   logic           [MAX_STATES-1:0]                   bwd_reach_q;
   metric_vector_t                                    bwd_metric_used;
@@ -444,13 +447,14 @@ module hk_map
       .clk         (clk),
       .advance     (eng.en),
       .step        (bwd_step),
-      .load        (b2_first_q),
+      .load        (b1_token_q.first),
+      .start_take  (eng.en && b1_valid_q && b1_token_q.first),
+      .start_metric(seed),
+      .start_reach (seed_reach),
       .nu          (nu_q),
       .apriori_sum (b1_apriori),
       .parity      (b1_lp),
       .code        (branch_code_q),
-      .start_metric(seed_q),
-      .start_reach (seed_reach_q),
       .db          (db_q),
       .couple_gamma(b1_couple_gamma),
       .pair        (bwd_pair_q),
@@ -463,7 +467,7 @@ module hk_map
   );
 
   if (RADIX == 4) begin : g_allow
-    assign bwd_allow = (db_q && b2_tail_q) ? 4'b0001 : 4'b1111;
+    assign bwd_allow = (db_q && b1_token_q.tail) ? 4'b0001 : 4'b1111;
   end else begin : g_allow
     assign bwd_allow = '1;
   end
@@ -530,15 +534,14 @@ module hk_map
       .xchg_slot         (last_window_q),
       .alpha_in          (eng.alpha_in),
       .beta_in           (eng.beta_in),
-      .fwd_start_q       (fwd_start_q),
-      .fwd_start_reach_q (fwd_start_reach_q),
+      .fwd_start         (fwd_start),
+      .fwd_start_reach   (fwd_start_reach),
       .seed_read         (eng.en && bwd_valid && bwd_token.first && !bwd_token.tail),
       .seed_read_slot    (bwd_token.window),
-      .seed_load         (eng.en && b1_valid_q && b1_token_q.first),
       .seed_tail         (b1_token_q.tail),
       .seed_last_window  (b1_token_q.last_window),
-      .seed_q            (seed_q),
-      .seed_reach_q      (seed_reach_q),
+      .seed              (seed),
+      .seed_reach        (seed_reach),
       .bwd_capture       (eng.en && b3_valid_q && b3_last_q),
       .bwd_capture_tail  (b3_tail_q),
       .bwd_capture_window(b3_window_q),

@@ -146,12 +146,13 @@ module hk_map_llr
         .advance     (en),
         .step        (en),
         .load        (1'b1),
+        .start_take  (en),
+        .start_metric(in_alpha),
+        .start_reach (in_alpha_reach[0]),
         .nu          (nu),
         .apriori_sum (in_apriori_sum[0]),
         .parity      (in_parity[0]),
         .code        (fwd_code),
-        .start_metric(alpha_q),
-        .start_reach (alpha_reach_q[0]),
         .db          (1'b0),
         .couple_gamma('0),
         .pair        ('0),
@@ -175,12 +176,13 @@ module hk_map_llr
         .advance     (en),
         .step        (en),
         .load        (1'b1),
+        .start_take  (en),
+        .start_metric(in_beta),
+        .start_reach ('1),
         .nu          (nu),
         .apriori_sum (in_apriori_sum[1]),
         .parity      (in_parity[1]),
         .code        (code),
-        .start_metric(beta_q),
-        .start_reach ('1),
         .db          (1'b0),
         .couple_gamma('0),
         .pair        ('0),
@@ -293,13 +295,22 @@ module hk_map_llr
         .out_hd_q      (couple_hd_q)
     );
 
-    assign out_le_q[0] = db ? couple_le_q[0] : lane_le[0];
-    assign out_le_q[1] = db ? couple_le_q[1] : lane_le[1];
-    assign out_le_third_q = db ? couple_le_q[2] : '0;
-    assign out_hd_q = db ? couple_hd_q : lane_hd;
-    assign out_valid_q = db ? valid_q[COUPLE_STAGES-1] : valid_q[STAGES-1];
-    assign out_step_q = db ? step_q[COUPLE_STAGES-1] : step_q[STAGES-1];
-    assign out_final_q = db ? final_q[COUPLE_STAGES-1] : final_q[STAGES-1];
+    // The outputs choose by a copy of db, because db itself fans out across the engine and
+    // leaves no time after it at the port. The copy lags db by a cycle, which no output sees,
+    // since db changes only at hi_start and the first output comes W'/2 + 14 ticks later.
+    logic out_couple_q;
+
+    always_ff @(posedge clk) begin
+      out_couple_q <= db;
+    end
+
+    assign out_le_q[0] = out_couple_q ? couple_le_q[0] : lane_le[0];
+    assign out_le_q[1] = out_couple_q ? couple_le_q[1] : lane_le[1];
+    assign out_le_third_q = out_couple_q ? couple_le_q[2] : '0;
+    assign out_hd_q = out_couple_q ? couple_hd_q : lane_hd;
+    assign out_valid_q = out_couple_q ? valid_q[COUPLE_STAGES-1] : valid_q[STAGES-1];
+    assign out_step_q = out_couple_q ? step_q[COUPLE_STAGES-1] : step_q[STAGES-1];
+    assign out_final_q = out_couple_q ? final_q[COUPLE_STAGES-1] : final_q[STAGES-1];
   end else begin : g_middle
     logic unused_fwd_code;
     assign unused_fwd_code = ^{fwd_code, db, couple_code, in_couple_gamma, lane_beta_rel, lane_max};

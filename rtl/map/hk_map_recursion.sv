@@ -14,17 +14,20 @@ module hk_map_recursion
     input logic clk,
     input logic advance,
     input logic step,
-    input logic load,
+
+    // load and start vector of a run, a tick ahead of its first step
+    input logic                             load,
+    input logic                             start_take,
+    input logic [MAX_STATES-1:0][MET_W-1:0] start_metric,
+    input logic [MAX_STATES-1:0]            start_reach,
 
     // one step, or one step pair
     input logic         [           2:0]            nu,
     input logic         [     STEPS-1:0][EXT_W-1:0] apriori_sum,
     input logic         [     STEPS-1:0][LLR_W-1:0] parity,
     input branch_code_t [MAX_STATES-1:0][      1:0] code,
-    input logic         [MAX_STATES-1:0][MET_W-1:0] start_metric,
-    input logic         [MAX_STATES-1:0]            start_reach,
 
-    // couple steps, and the candidates a step may take, at RADIX = 4 only
+    // couple steps at RADIX = 4 only, and the candidates a step may take a tick ahead
     input logic                                        db,
     input logic         [           2:0][GAMMA_W-1:0]  couple_gamma,
     input pair_code_t   [MAX_STATES-1:0][      3:0]    pair,
@@ -38,10 +41,34 @@ module hk_map_recursion
     output logic [MAX_STATES-1:0][      1:0][GAMMA_W-1:0] step_gamma_q
 );
 
+  // the start of a run is registered here, so that no port feeds the ACS loop
+  logic                             load_q;
+  logic [CANDIDATES-1:0]            allow_q;
+  logic [MAX_STATES-1:0][MET_W-1:0] start_metric_q;
+  logic [MAX_STATES-1:0]            start_reach_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      load_q  <= load;
+      allow_q <= allow;
+    end
+    if (start_take) begin
+      start_metric_q <= start_metric;
+      start_reach_q  <= start_reach;
+    end
+  end
+
   if (RADIX == 4) begin : g_radix
     localparam int PAIR_GAMMA_W = GAMMA_W + 1;
 
     logic [MAX_STATES-1:0][1:0][1:0][PAIR_GAMMA_W-1:0] gamma_q;
+    logic [           2:0]                             nu_q;
+
+    // nu holds through a half-iteration, whose first step comes ticks after it is set, so a
+    // copy one cycle late keeps the port off the ACS loop
+    always_ff @(posedge clk) begin
+      nu_q <= nu;
+    end
 
     hk_map_bmu4 #(
         .BACKWARD(BACKWARD),
@@ -69,11 +96,11 @@ module hk_map_recursion
     ) u_acs (
         .clk         (clk),
         .step        (step),
-        .load        (load),
-        .nu          (nu),
-        .start_metric(start_metric),
-        .start_reach (start_reach),
-        .allow       (allow),
+        .load        (load_q),
+        .nu          (nu_q),
+        .start_metric(start_metric_q),
+        .start_reach (start_reach_q),
+        .allow       (allow_q),
         .gamma       (gamma_q),
         .metric_q    (metric_q),
         .reach_q     (reach_q),
@@ -82,7 +109,7 @@ module hk_map_recursion
     );
   end else begin : g_radix
     logic unused_couple;
-    assign unused_couple = ^{db, couple_gamma, pair, allow};
+    assign unused_couple = ^{db, couple_gamma, pair, allow_q};
 
     logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
 
@@ -106,10 +133,10 @@ module hk_map_recursion
     ) u_acs (
         .clk         (clk),
         .step        (step),
-        .load        (load),
+        .load        (load_q),
         .nu          (nu),
-        .start_metric(start_metric),
-        .start_reach (start_reach),
+        .start_metric(start_metric_q),
+        .start_reach (start_reach_q),
         .gamma       (gamma_q),
         .metric_q    (metric_q),
         .reach_q     (reach_q),

@@ -22,18 +22,17 @@ module hk_map_seed
     input logic [MAX_STATES-1:0][MET_W-1:0] alpha_in,
     input logic [MAX_STATES-1:0][MET_W-1:0] beta_in,
 
-    // forward start vector
-    output logic [MAX_STATES-1:0][MET_W-1:0] fwd_start_q,
-    output logic [MAX_STATES-1:0]            fwd_start_reach_q,
+    // forward start vector, registered in the recursion
+    output logic [MAX_STATES-1:0][MET_W-1:0] fwd_start,
+    output logic [MAX_STATES-1:0]            fwd_start_reach,
 
-    // backward seed, read one tick ahead of the select
+    // backward seed, read one tick ahead of the select and registered in the recursion
     input  logic                             seed_read,
     input  logic [  WINDOW_W-1:0]            seed_read_slot,
-    input  logic                             seed_load,
     input  logic                             seed_tail,
     input  logic                             seed_last_window,
-    output logic [MAX_STATES-1:0][MET_W-1:0] seed_q,
-    output logic [MAX_STATES-1:0]            seed_reach_q,
+    output logic [MAX_STATES-1:0][MET_W-1:0] seed,
+    output logic [MAX_STATES-1:0]            seed_reach,
 
     // metrics at window starts and segment ends
     input  logic                             bwd_capture,
@@ -68,14 +67,8 @@ module hk_map_seed
   end
 
   // settings are stable for the half-iteration, so this settles before the first step
-  always_ff @(posedge clk) begin
-    if (first || uniform) begin
-      fwd_start_q <= '0;
-    end else begin
-      fwd_start_q <= alpha_start_q[dec];
-    end
-    fwd_start_reach_q <= first ? KNOWN_STATE : ALL_REACHABLE;
-  end
+  assign fwd_start = (first || uniform) ? '0 : alpha_start_q[dec];
+  assign fwd_start_reach = first ? KNOWN_STATE : ALL_REACHABLE;
 
   // next-iteration seed store, one vector per decoder and window
   logic                    store_write;
@@ -134,21 +127,17 @@ module hk_map_seed
   end
 
   // seed select
-  always_ff @(posedge clk) begin
-    if (seed_load) begin
-      if (seed_tail) begin
-        seed_q <= '0;
-        seed_reach_q <= KNOWN_STATE;
-      end else if (seed_last_window && last) begin
-        seed_q <= term ? tail_seed_q : '0;
-        seed_reach_q <= ALL_REACHABLE;
-      end else if (uniform) begin
-        seed_q <= '0;
-        seed_reach_q <= ALL_REACHABLE;
-      end else begin
-        seed_q <= store_rdata;
-        seed_reach_q <= ALL_REACHABLE;
-      end
+  always_comb begin
+    seed_reach = ALL_REACHABLE;
+    if (seed_tail) begin
+      seed = '0;
+      seed_reach = KNOWN_STATE;
+    end else if (seed_last_window && last) begin
+      seed = term ? tail_seed_q : '0;
+    end else if (uniform) begin
+      seed = '0;
+    end else begin
+      seed = store_rdata;
     end
   end
 
