@@ -28,10 +28,10 @@ module hk_map_recursion
     input branch_code_t [MAX_STATES-1:0][      1:0] code,
 
     // couple steps at RADIX = 4 only, and the candidates a step may take a tick ahead
-    input logic                                        db,
-    input logic         [           2:0][GAMMA_W-1:0]  couple_gamma,
-    input pair_code_t   [MAX_STATES-1:0][      3:0]    pair,
-    input logic         [CANDIDATES-1:0]               allow,
+    input logic                                     db,
+    input logic       [           2:0][GAMMA_W-1:0] couple_gamma,
+    input pair_code_t [MAX_STATES-1:0][        3:0] pair,
+    input logic       [CANDIDATES-1:0]              allow,
 
     // state metrics, and the branch metrics of the even step alone
     output logic [MAX_STATES-1:0][MET_W-1:0]              metric_q,
