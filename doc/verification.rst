@@ -3337,6 +3337,16 @@ taken without ``rst_n``.
      - −102.9
      - 11 min 39 s
      - 952 MB
+   * - ``make synth-unit UNIT=hk_map RADIX=4 SYN_CORES=1``, double-binary
+       inputs free, commit 0e8847f
+     - 110,187
+     - 11,516
+     - 11
+     - 15,360
+     - +852.2
+     - +257.8
+     - 5 min 56 s
+     - 923 MB
    * - ``make synth-unit UNIT=hk_enc SYN_CORES=2``
      - 19,465
      - 3,116
@@ -3358,10 +3368,63 @@ ACS (``u_bwd.g_radix.u_acs.metric_q``) and starts at the register of the code me
 ``u_ctrl.nu_q``, so the ACS keeps +885.5 ps, more than the 208.3 ps required,
 and every other register-to-register path of the engine keeps at least as
 much. That target is met. The engine has 111,108 cells, 29.1 % more than its
-86,060 cells without DB, so the target of about 15 % is missed. The all-paths
-figure is that of the port budget of half a period: the output
-``out_le_third`` leaves the couple LLR unit through logic after the register
-``u_ctrl.db_q`` and misses its budget by 102.9 ps.
+86,060 cells without DB, so the target of about 15 % is missed. Its all-paths
+figure is that of the half-period port budget. The output ``out_le_third`` left
+the couple LLR unit through a multiplexer selected by ``u_ctrl.db_q``, which
+fans out across the engine, and missed that budget by 102.9 ps.
+
+From commit 0e8847f the outputs of hk_map_llr are selected by a copy of the
+couple mode held in the LLR unit, one cycle behind ``u_ctrl.db_q``. No output
+comes in the cycle after ``hi_start`` (``a_out_start_gap`` of hk_map_chk), so
+the copy always matches when an output is valid. On that commit the engine keeps
++257.8 ps over all paths but ``rst_n``, on the ``en`` port into the read
+register of the seed store, and +674.8 ps from a register to an output. The
+worst register-to-register path starts at the load flag of the backward
+recursion (``u_bwd.load_q``) and keeps +852.2 ps. The engine has 110,187
+cells, 28.0 % more than without DB, so the cell target is still missed.
+
+The backward recursion at the layout build (``make synth-unit
+UNIT=hk_map_recursion RADIX=4 NUM_MAP=2 KMAX=2048 LLR_W=6 SYN_CORES=1``)
+missed its input budget by 35.0 ps on tree 41ba59a, from the ``load`` port
+through the start-vector select and the ACS into a metric register. The
+``nu`` port came next at −33.4 ps and the start vector at +15.1 ps, both
+through the ACS as well (worst path from each port on the synthesized
+netlist). From commit 0e8847f the recursion registers the load flag, the
+allowed candidates and the start vector one tick ahead of the first step, and
+at RADIX = 4 it keeps a copy of ``nu`` one cycle late, which is safe because
+``nu`` holds through the half-iteration. The seed and forward start registers
+moved from hk_map_seed into the recursion for this. The results are below.
+
+.. list-table:: hk_map_recursion at RADIX = 4, layout build
+   :header-rows: 1
+   :widths: 14 10 8 14 14 14 14
+
+   * - Tree
+     - Cells
+     - Flops
+     - Input to register, WC (ps)
+     - Register to output, WC (ps)
+     - Register to register, WC (ps)
+     - Hold, BC (ps)
+   * - 41ba59a
+     - 22,435
+     - 1,012
+     - −35.0
+     - +724.9
+     - +960.6
+     - +33.5
+   * - 0e8847f
+     - 23,362
+     - 1,212
+     - +240.8
+     - +425.1
+     - +911.1
+     - −6.3
+
+On commit 0e8847f the worst input path runs from ``parity`` through the branch
+metric unit into ``gamma_q``. The hold figure is that of the ``nu`` port
+straight into its copy with an ideal clock, which the hold repair of the
+layout buffers. Each run took about 1.5 min to 3 min with a peak below 450 MB.
 
 The couple step of hk_enc_rsc forms both register inputs, the next state and
 both parities in one cycle. In the hk_enc netlist above the worst path into a
