@@ -157,10 +157,6 @@ module hk_map
     end
   end
 
-  // the forward recursion takes its load flag from stage 2
-  logic unused_f3_first;
-  assign unused_f3_first = f3_token_q.first;
-
   for (genvar lane = 0; lane < STEPS; lane++) begin : g_apriori
     logic signed [EXT_W:0] f1_sum;
 
@@ -226,7 +222,18 @@ module hk_map
   logic           [MAX_STATES-1:0]                   fwd_reach_used;
   metric_vector_t                                    fwd_start;
   logic           [MAX_STATES-1:0]                   fwd_start_reach;
+  logic                                              fwd_load;
   logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] unused_fwd_step_gamma_q;
+
+  // at RADIX = 4 the recursions register the start of a run, so they take it a tick ahead
+  if (RADIX == 4) begin : g_fwd_load
+    logic unused_f3_first;
+    assign unused_f3_first = f3_token_q.first;
+
+    assign fwd_load = f2_token_q.first;
+  end else begin : g_fwd_load
+    assign fwd_load = f3_token_q.first;
+  end
 
   hk_map_recursion #(
       .BACKWARD(1'b0),
@@ -238,7 +245,7 @@ module hk_map
       .clk         (clk),
       .advance     (eng.en),
       .step        (eng.en && f3_valid_q),
-      .load        (f2_token_q.first),
+      .load        (fwd_load),
       .start_take  (1'b1),
       .start_metric(fwd_start),
       .start_reach (fwd_start_reach),
@@ -378,6 +385,7 @@ module hk_map
   logic                                b2_valid_q;
   logic [     K_W-1:0]                 b2_step_q;
   logic [WINDOW_W-1:0]                 b2_window_q;
+  logic                                b2_first_q;
   logic                                b2_last_q;
   logic                                b2_tail_q;
   logic                                b2_single_q;
@@ -411,6 +419,7 @@ module hk_map
       b1_token_q <= bwd_token;
       b2_step_q <= b1_token_q.step;
       b2_window_q <= b1_token_q.window;
+      b2_first_q <= b1_token_q.first;
       b2_last_q <= b1_token_q.last;
       b2_tail_q <= b1_token_q.tail;
       b2_single_q <= b1_token_q.single;
@@ -435,7 +444,11 @@ module hk_map
   logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] bwd_step_gamma_q;
   logic                                              bwd_step;
   metric_vector_t                                    bwd_capture_metric;
+  logic                                              bwd_load;
+  logic                                              bwd_start_take;
   logic           [RADIX-1:0]                        bwd_allow;
+
+  assign bwd_start_take = eng.en && b1_valid_q && b1_token_q.first;
 
   hk_map_recursion #(
       .BACKWARD(1'b1),
@@ -447,8 +460,8 @@ module hk_map
       .clk         (clk),
       .advance     (eng.en),
       .step        (bwd_step),
-      .load        (b1_token_q.first),
-      .start_take  (eng.en && b1_valid_q && b1_token_q.first),
+      .load        (bwd_load),
+      .start_take  (bwd_start_take),
       .start_metric(seed),
       .start_reach (seed_reach),
       .nu          (nu_q),
@@ -466,9 +479,14 @@ module hk_map
       .step_gamma_q(bwd_step_gamma_q)
   );
 
-  if (RADIX == 4) begin : g_allow
+  if (RADIX == 4) begin : g_bwd_load
+    logic unused_b2_first;
+    assign unused_b2_first = b2_first_q;
+
+    assign bwd_load  = b1_token_q.first;
     assign bwd_allow = (db_q && b1_token_q.tail) ? 4'b0001 : 4'b1111;
-  end else begin : g_allow
+  end else begin : g_bwd_load
+    assign bwd_load  = b2_first_q;
     assign bwd_allow = '1;
   end
 
@@ -520,7 +538,8 @@ module hk_map
   // seeds, boundary metrics and the next-iteration store
   hk_map_seed #(
       .MET_W(MET_W),
-      .L_MAX(L_MAX)
+      .L_MAX(L_MAX),
+      .RADIX(RADIX)
   ) u_seed (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -538,6 +557,7 @@ module hk_map
       .fwd_start_reach   (fwd_start_reach),
       .seed_read         (eng.en && bwd_valid && bwd_token.first && !bwd_token.tail),
       .seed_read_slot    (bwd_token.window),
+      .seed_load         (bwd_start_take),
       .seed_tail         (b1_token_q.tail),
       .seed_last_window  (b1_token_q.last_window),
       .seed              (seed),

@@ -15,7 +15,7 @@ module hk_map_recursion
     input logic advance,
     input logic step,
 
-    // load and start vector of a run, a tick ahead of its first step
+    // start of a run, a tick ahead of its first step and taken by start_take at RADIX = 4
     input logic                             load,
     input logic                             start_take,
     input logic [MAX_STATES-1:0][MET_W-1:0] start_metric,
@@ -41,32 +41,30 @@ module hk_map_recursion
     output logic [MAX_STATES-1:0][      1:0][GAMMA_W-1:0] step_gamma_q
 );
 
-  // the start of a run is registered here, so that no port feeds the ACS loop
-  logic                             load_q;
-  logic [CANDIDATES-1:0]            allow_q;
-  logic [MAX_STATES-1:0][MET_W-1:0] start_metric_q;
-  logic [MAX_STATES-1:0]            start_reach_q;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      load_q  <= load;
-      allow_q <= allow;
-    end
-    if (start_take) begin
-      start_metric_q <= start_metric;
-      start_reach_q  <= start_reach;
-    end
-  end
+  // start of a run as the ACS takes it
+  logic                             acs_load;
+  logic [MAX_STATES-1:0][MET_W-1:0] acs_start_metric;
+  logic [MAX_STATES-1:0]            acs_start_reach;
 
   if (RADIX == 4) begin : g_radix
     localparam int PAIR_GAMMA_W = GAMMA_W + 1;
 
     logic [MAX_STATES-1:0][1:0][1:0][PAIR_GAMMA_W-1:0] gamma_q;
     logic [           2:0]                             nu_q;
+    logic [CANDIDATES-1:0]                             allow_q;
 
-    // nu holds through a half-iteration, whose first step comes ticks after it is set, so a
-    // copy one cycle late keeps the port off the ACS loop
+    // The start of a run is registered here, so that no port feeds the ACS loop. nu holds
+    // through a half-iteration, whose first step comes ticks after it is set, so a copy one
+    // cycle late is safe.
     always_ff @(posedge clk) begin
+      if (advance) begin
+        acs_load <= load;
+        allow_q  <= allow;
+      end
+      if (start_take) begin
+        acs_start_metric <= start_metric;
+        acs_start_reach  <= start_reach;
+      end
       nu_q <= nu;
     end
 
@@ -96,10 +94,10 @@ module hk_map_recursion
     ) u_acs (
         .clk         (clk),
         .step        (step),
-        .load        (load_q),
+        .load        (acs_load),
         .nu          (nu_q),
-        .start_metric(start_metric_q),
-        .start_reach (start_reach_q),
+        .start_metric(acs_start_metric),
+        .start_reach (acs_start_reach),
         .allow       (allow_q),
         .gamma       (gamma_q),
         .metric_q    (metric_q),
@@ -109,7 +107,11 @@ module hk_map_recursion
     );
   end else begin : g_radix
     logic unused_couple;
-    assign unused_couple = ^{db, couple_gamma, pair, allow_q};
+    assign unused_couple = ^{db, couple_gamma, pair, allow, start_take};
+
+    assign acs_load = load;
+    assign acs_start_metric = start_metric;
+    assign acs_start_reach = start_reach;
 
     logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
 
@@ -133,10 +135,10 @@ module hk_map_recursion
     ) u_acs (
         .clk         (clk),
         .step        (step),
-        .load        (load_q),
+        .load        (acs_load),
         .nu          (nu),
-        .start_metric(start_metric_q),
-        .start_reach (start_reach_q),
+        .start_metric(acs_start_metric),
+        .start_reach (acs_start_reach),
         .gamma       (gamma_q),
         .metric_q    (metric_q),
         .reach_q     (reach_q),

@@ -3,7 +3,8 @@ module hk_map_seed
   import hk_map_pkg::*;
 #(
     parameter int MET_W = 10,
-    parameter int L_MAX = 1024
+    parameter int L_MAX = 1024,
+    parameter int RADIX = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,13 +23,14 @@ module hk_map_seed
     input logic [MAX_STATES-1:0][MET_W-1:0] alpha_in,
     input logic [MAX_STATES-1:0][MET_W-1:0] beta_in,
 
-    // forward start vector, registered in the recursion
+    // forward start vector, registered here at RADIX = 2 and in the recursion at RADIX = 4
     output logic [MAX_STATES-1:0][MET_W-1:0] fwd_start,
     output logic [MAX_STATES-1:0]            fwd_start_reach,
 
-    // backward seed, read one tick ahead of the select and registered in the recursion
+    // backward seed, read one tick ahead of the select and registered like the start vector
     input  logic                             seed_read,
     input  logic [  WINDOW_W-1:0]            seed_read_slot,
+    input  logic                             seed_load,
     input  logic                             seed_tail,
     input  logic                             seed_last_window,
     output logic [MAX_STATES-1:0][MET_W-1:0] seed,
@@ -67,8 +69,19 @@ module hk_map_seed
   end
 
   // settings are stable for the half-iteration, so this settles before the first step
-  assign fwd_start = (first || uniform) ? '0 : alpha_start_q[dec];
-  assign fwd_start_reach = first ? KNOWN_STATE : ALL_REACHABLE;
+  if (RADIX == 4) begin : g_fwd_start
+    assign fwd_start = (first || uniform) ? '0 : alpha_start_q[dec];
+    assign fwd_start_reach = first ? KNOWN_STATE : ALL_REACHABLE;
+  end else begin : g_fwd_start
+    always_ff @(posedge clk) begin
+      if (first || uniform) begin
+        fwd_start <= '0;
+      end else begin
+        fwd_start <= alpha_start_q[dec];
+      end
+      fwd_start_reach <= first ? KNOWN_STATE : ALL_REACHABLE;
+    end
+  end
 
   // next-iteration seed store, one vector per decoder and window
   logic                    store_write;
@@ -127,17 +140,42 @@ module hk_map_seed
   end
 
   // seed select
-  always_comb begin
-    seed_reach = ALL_REACHABLE;
-    if (seed_tail) begin
-      seed = '0;
-      seed_reach = KNOWN_STATE;
-    end else if (seed_last_window && last) begin
-      seed = term ? tail_seed_q : '0;
-    end else if (uniform) begin
-      seed = '0;
-    end else begin
-      seed = store_rdata;
+  if (RADIX == 4) begin : g_seed
+    logic unused_seed_load;
+    assign unused_seed_load = seed_load;
+
+    always_comb begin
+      if (seed_tail) begin
+        seed = '0;
+        seed_reach = KNOWN_STATE;
+      end else if (seed_last_window && last) begin
+        seed = term ? tail_seed_q : '0;
+        seed_reach = ALL_REACHABLE;
+      end else if (uniform) begin
+        seed = '0;
+        seed_reach = ALL_REACHABLE;
+      end else begin
+        seed = store_rdata;
+        seed_reach = ALL_REACHABLE;
+      end
+    end
+  end else begin : g_seed
+    always_ff @(posedge clk) begin
+      if (seed_load) begin
+        if (seed_tail) begin
+          seed <= '0;
+          seed_reach <= KNOWN_STATE;
+        end else if (seed_last_window && last) begin
+          seed <= term ? tail_seed_q : '0;
+          seed_reach <= ALL_REACHABLE;
+        end else if (uniform) begin
+          seed <= '0;
+          seed_reach <= ALL_REACHABLE;
+        end else begin
+          seed <= store_rdata;
+          seed_reach <= ALL_REACHABLE;
+        end
+      end
     end
   end
 
