@@ -483,7 +483,7 @@ module hk_map
     logic unused_b2_first;
     assign unused_b2_first = b2_first_q;
 
-    assign bwd_load  = b1_token_q.first;
+    assign bwd_load = b1_token_q.first;
     assign bwd_allow = (db_q && b1_token_q.tail) ? 4'b0001 : 4'b1111;
   end else begin : g_bwd_load
     assign bwd_load  = b2_first_q;
