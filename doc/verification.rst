@@ -2806,7 +2806,9 @@ wrapper. x constants read as zero on both sides. The miter has 11,050 flops at
 LLR_W = 6. On commit 0574cc5 the three proofs passed in 4 min 7 s of wall time
 and 5 min 31 s of CPU time with two jobs. On commit d14af43, whose engine has the
 double-binary couple path, they passed again in 5 min 33 s of wall time with two
-jobs, beside a layout. Three planted one-line faults in
+jobs, beside a layout. On commit 7b278b2, whose radix-4 recursions register
+the start of a run, they passed in one job, with ``dprove`` taking 48 s, 71 s
+and 144 s at LLR_W = 5, 6 and 8. Three planted one-line faults in
 copies of the engine (an LLR rounding constant, the seed of a terminated
 segment and the window offset step) each gave a counterexample.
 
@@ -3338,15 +3340,15 @@ taken without ``rst_n``.
      - 11 min 39 s
      - 952 MB
    * - ``make synth-unit UNIT=hk_map RADIX=4 SYN_CORES=1``, double-binary
-       inputs free, commit 0e8847f
-     - 110,187
+       inputs free, commit 7b278b2
+     - 111,766
      - 11,516
      - 11
-     - 15,360
-     - +852.2
-     - +257.8
-     - 5 min 56 s
-     - 923 MB
+     - 15,563
+     - +875.3
+     - +263.6
+     - 6 min 37 s
+     - 957 MB
    * - ``make synth-unit UNIT=hk_enc SYN_CORES=2``
      - 19,465
      - 3,116
@@ -3373,15 +3375,17 @@ figure is that of the half-period port budget. The output ``out_le_third`` left
 the couple LLR unit through a multiplexer selected by ``u_ctrl.db_q``, which
 fans out across the engine, and missed that budget by 102.9 ps.
 
-From commit 0e8847f the outputs of hk_map_llr are selected by a copy of the
+From commit 7b278b2 the outputs of hk_map_llr are selected by a copy of the
 couple mode held in the LLR unit, one cycle behind ``u_ctrl.db_q``. No output
 comes in the cycle after ``hi_start`` (``a_out_start_gap`` of hk_map_chk), so
 the copy always matches when an output is valid. On that commit the engine keeps
-+257.8 ps over all paths but ``rst_n``, on the ``en`` port into the read
-register of the seed store, and +674.8 ps from a register to an output. The
-worst register-to-register path starts at the load flag of the backward
-recursion (``u_bwd.load_q``) and keeps +852.2 ps. The engine has 110,187
-cells, 28.0 % more than without DB, so the cell target is still missed.
++263.6 ps over all paths but ``rst_n``, on the ``en`` port into the read
+register of the seed store, and +664.4 ps from a register to an output. The
+worst register-to-register path runs from ``u_ctrl.nu_q`` into a branch sum
+register of an LLR lane and keeps +875.3 ps, and the worst path into an ACS
+metric register starts at the load flag of the forward recursion
+(``u_fwd.acs_load``) and keeps +877.2 ps. The engine has 111,766 cells,
+29.9 % more than without DB, so the cell target is still missed.
 
 The backward recursion at the layout build (``make synth-unit
 UNIT=hk_map_recursion RADIX=4 NUM_MAP=2 KMAX=2048 LLR_W=6 SYN_CORES=1``)
@@ -3389,42 +3393,59 @@ missed its input budget by 35.0 ps on tree 41ba59a, from the ``load`` port
 through the start-vector select and the ACS into a metric register. The
 ``nu`` port came next at −33.4 ps and the start vector at +15.1 ps, both
 through the ACS as well (worst path from each port on the synthesized
-netlist). From commit 0e8847f the recursion registers the load flag, the
-allowed candidates and the start vector one tick ahead of the first step, and
-at RADIX = 4 it keeps a copy of ``nu`` one cycle late, which is safe because
-``nu`` holds through the half-iteration. The seed and forward start registers
-moved from hk_map_seed into the recursion for this. The results are below.
+netlist). From commit 7b278b2 the radix-4 recursion registers the load flag,
+the allowed candidates and the start vector one tick ahead of the first step,
+and keeps a copy of ``nu`` one cycle late, which is safe because ``nu`` holds
+through the half-iteration. At RADIX = 4 hk_map_seed therefore gives the seed
+and forward start vectors unregistered. At RADIX = 2 they stay registered in
+hk_map_seed and the recursion takes its start directly, so the radix-2 engine
+is the one that ``make eqv-map-r2`` proves. The LLR unit was synthesized at the
+same build (``make synth-unit UNIT=hk_map_llr RADIX=4 NUM_MAP=2 KMAX=2048
+LLR_W=6 SYN_CORES=1``). The results are below.
 
-.. list-table:: hk_map_recursion at RADIX = 4, layout build
+.. list-table:: Radix-4 layout modules of hk_map, layout build
    :header-rows: 1
-   :widths: 14 10 8 14 14 14 14
+   :widths: 16 10 10 8 14 14 14 14
 
-   * - Tree
+   * - Module
+     - Tree
      - Cells
      - Flops
      - Input to register, WC (ps)
      - Register to output, WC (ps)
      - Register to register, WC (ps)
      - Hold, BC (ps)
-   * - 41ba59a
+   * - hk_map_recursion
+     - 41ba59a
      - 22,435
      - 1,012
      - −35.0
      - +724.9
      - +960.6
      - +33.5
-   * - 0e8847f
-     - 23,362
+   * - hk_map_recursion
+     - 7b278b2
+     - 23,606
      - 1,212
      - +240.8
-     - +425.1
-     - +911.1
+     - +421.6
+     - +936.7
      - −6.3
+   * - hk_map_llr
+     - 7b278b2
+     - 49,924
+     - 4,338
+     - +11.6
+     - +764.1
+     - +1,011.8
+     - −2.1
 
-On commit 0e8847f the worst input path runs from ``parity`` through the branch
-metric unit into ``gamma_q``. The hold figure is that of the ``nu`` port
-straight into its copy with an ideal clock, which the hold repair of the
-layout buffers. Each run took about 1.5 min to 3 min with a peak below 450 MB.
+On commit 7b278b2 the worst input path of the recursion runs from ``parity``
+through the branch metric unit, and that of the LLR unit from ``nu`` into a
+branch sum register of lane 0. Both hold figures are those of a port straight
+into its copy with an ideal clock (``nu`` in the recursion, ``db`` in the LLR
+unit), which the hold repair of the layout buffers. The runs took 1 min 51 s
+and 3 min 0 s, with peaks of 441 MB and 635 MB.
 
 The couple step of hk_enc_rsc forms both register inputs, the next state and
 both parities in one cycle. In the hk_enc netlist above the worst path into a
