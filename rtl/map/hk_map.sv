@@ -220,9 +220,20 @@ module hk_map
   logic           [MAX_STATES-1:0]                   fwd_reach_q;
   metric_vector_t                                    fwd_metric_used;
   logic           [MAX_STATES-1:0]                   fwd_reach_used;
-  metric_vector_t                                    fwd_start_q;
-  logic           [MAX_STATES-1:0]                   fwd_start_reach_q;
+  metric_vector_t                                    fwd_start;
+  logic           [MAX_STATES-1:0]                   fwd_start_reach;
+  logic                                              fwd_load;
   logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] unused_fwd_step_gamma_q;
+
+  // at RADIX = 4 the recursions register the start of a run, so they take it a tick ahead
+  if (RADIX == 4) begin : g_fwd_load
+    logic unused_f3_first;
+    assign unused_f3_first = f3_token_q.first;
+
+    assign fwd_load = f2_token_q.first;
+  end else begin : g_fwd_load
+    assign fwd_load = f3_token_q.first;
+  end
 
   hk_map_recursion #(
       .BACKWARD(1'b0),
@@ -234,13 +245,14 @@ module hk_map
       .clk         (clk),
       .advance     (eng.en),
       .step        (eng.en && f3_valid_q),
-      .load        (f3_token_q.first),
+      .load        (fwd_load),
+      .start_take  (1'b1),
+      .start_metric(fwd_start),
+      .start_reach (fwd_start_reach),
       .nu          (nu_q),
       .apriori_sum (f2_apriori_q),
       .parity      (f2_lp_q),
       .code        (fwd_code_q),
-      .start_metric(fwd_start_q),
-      .start_reach (fwd_start_reach_q),
       .db          (db_q),
       .couple_gamma(f2_couple_gamma_q),
       .pair        (fwd_pair_q),
@@ -423,8 +435,8 @@ module hk_map
     end
   end
 
-  metric_vector_t                                    seed_q;
-  logic           [MAX_STATES-1:0]                   seed_reach_q;
+  metric_vector_t                                    seed;
+  logic           [MAX_STATES-1:0]                   seed_reach;
   metric_vector_t                                    bwd_metric_q;
   logic           [MAX_STATES-1:0]                   bwd_reach_q;
   metric_vector_t                                    bwd_metric_used;
@@ -432,7 +444,11 @@ module hk_map
   logic           [MAX_STATES-1:0][1:0][GAMMA_W-1:0] bwd_step_gamma_q;
   logic                                              bwd_step;
   metric_vector_t                                    bwd_capture_metric;
+  logic                                              bwd_load;
+  logic                                              bwd_start_take;
   logic           [RADIX-1:0]                        bwd_allow;
+
+  assign bwd_start_take = eng.en && b1_valid_q && b1_token_q.first;
 
   hk_map_recursion #(
       .BACKWARD(1'b1),
@@ -444,13 +460,14 @@ module hk_map
       .clk         (clk),
       .advance     (eng.en),
       .step        (bwd_step),
-      .load        (b2_first_q),
+      .load        (bwd_load),
+      .start_take  (bwd_start_take),
+      .start_metric(seed),
+      .start_reach (seed_reach),
       .nu          (nu_q),
       .apriori_sum (b1_apriori),
       .parity      (b1_lp),
       .code        (branch_code_q),
-      .start_metric(seed_q),
-      .start_reach (seed_reach_q),
       .db          (db_q),
       .couple_gamma(b1_couple_gamma),
       .pair        (bwd_pair_q),
@@ -462,9 +479,14 @@ module hk_map
       .step_gamma_q(bwd_step_gamma_q)
   );
 
-  if (RADIX == 4) begin : g_allow
-    assign bwd_allow = (db_q && b2_tail_q) ? 4'b0001 : 4'b1111;
-  end else begin : g_allow
+  if (RADIX == 4) begin : g_bwd_load
+    logic unused_b2_first;
+    assign unused_b2_first = b2_first_q;
+
+    assign bwd_load = b1_token_q.first;
+    assign bwd_allow = (db_q && b1_token_q.tail) ? 4'b0001 : 4'b1111;
+  end else begin : g_bwd_load
+    assign bwd_load  = b2_first_q;
     assign bwd_allow = '1;
   end
 
@@ -516,7 +538,8 @@ module hk_map
   // seeds, boundary metrics and the next-iteration store
   hk_map_seed #(
       .MET_W(MET_W),
-      .L_MAX(L_MAX)
+      .L_MAX(L_MAX),
+      .RADIX(RADIX)
   ) u_seed (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -530,15 +553,15 @@ module hk_map
       .xchg_slot         (last_window_q),
       .alpha_in          (eng.alpha_in),
       .beta_in           (eng.beta_in),
-      .fwd_start_q       (fwd_start_q),
-      .fwd_start_reach_q (fwd_start_reach_q),
+      .fwd_start         (fwd_start),
+      .fwd_start_reach   (fwd_start_reach),
       .seed_read         (eng.en && bwd_valid && bwd_token.first && !bwd_token.tail),
       .seed_read_slot    (bwd_token.window),
-      .seed_load         (eng.en && b1_valid_q && b1_token_q.first),
+      .seed_load         (bwd_start_take),
       .seed_tail         (b1_token_q.tail),
       .seed_last_window  (b1_token_q.last_window),
-      .seed_q            (seed_q),
-      .seed_reach_q      (seed_reach_q),
+      .seed              (seed),
+      .seed_reach        (seed_reach),
       .bwd_capture       (eng.en && b3_valid_q && b3_last_q),
       .bwd_capture_tail  (b3_tail_q),
       .bwd_capture_window(b3_window_q),

@@ -14,21 +14,24 @@ module hk_map_recursion
     input logic clk,
     input logic advance,
     input logic step,
-    input logic load,
+
+    // start of a run, a tick ahead of its first step and taken by start_take at RADIX = 4
+    input logic                             load,
+    input logic                             start_take,
+    input logic [MAX_STATES-1:0][MET_W-1:0] start_metric,
+    input logic [MAX_STATES-1:0]            start_reach,
 
     // one step, or one step pair
     input logic         [           2:0]            nu,
     input logic         [     STEPS-1:0][EXT_W-1:0] apriori_sum,
     input logic         [     STEPS-1:0][LLR_W-1:0] parity,
     input branch_code_t [MAX_STATES-1:0][      1:0] code,
-    input logic         [MAX_STATES-1:0][MET_W-1:0] start_metric,
-    input logic         [MAX_STATES-1:0]            start_reach,
 
-    // couple steps, and the candidates a step may take, at RADIX = 4 only
-    input logic                                        db,
-    input logic         [           2:0][GAMMA_W-1:0]  couple_gamma,
-    input pair_code_t   [MAX_STATES-1:0][      3:0]    pair,
-    input logic         [CANDIDATES-1:0]               allow,
+    // couple steps at RADIX = 4 only, and the candidates a step may take a tick ahead
+    input logic                                     db,
+    input logic       [           2:0][GAMMA_W-1:0] couple_gamma,
+    input pair_code_t [MAX_STATES-1:0][        3:0] pair,
+    input logic       [CANDIDATES-1:0]              allow,
 
     // state metrics, and the branch metrics of the even step alone
     output logic [MAX_STATES-1:0][MET_W-1:0]              metric_q,
@@ -38,10 +41,32 @@ module hk_map_recursion
     output logic [MAX_STATES-1:0][      1:0][GAMMA_W-1:0] step_gamma_q
 );
 
+  // start of a run as the ACS takes it
+  logic                             acs_load;
+  logic [MAX_STATES-1:0][MET_W-1:0] acs_start_metric;
+  logic [MAX_STATES-1:0]            acs_start_reach;
+
   if (RADIX == 4) begin : g_radix
     localparam int PAIR_GAMMA_W = GAMMA_W + 1;
 
     logic [MAX_STATES-1:0][1:0][1:0][PAIR_GAMMA_W-1:0] gamma_q;
+    logic [           2:0]                             nu_q;
+    logic [CANDIDATES-1:0]                             allow_q;
+
+    // The start of a run is registered here, so that no port feeds the ACS loop. nu holds
+    // through a half-iteration, whose first step comes ticks after it is set, so a copy one
+    // cycle late is safe.
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        acs_load <= load;
+        allow_q  <= allow;
+      end
+      if (start_take) begin
+        acs_start_metric <= start_metric;
+        acs_start_reach  <= start_reach;
+      end
+      nu_q <= nu;
+    end
 
     hk_map_bmu4 #(
         .BACKWARD(BACKWARD),
@@ -69,11 +94,11 @@ module hk_map_recursion
     ) u_acs (
         .clk         (clk),
         .step        (step),
-        .load        (load),
-        .nu          (nu),
-        .start_metric(start_metric),
-        .start_reach (start_reach),
-        .allow       (allow),
+        .load        (acs_load),
+        .nu          (nu_q),
+        .start_metric(acs_start_metric),
+        .start_reach (acs_start_reach),
+        .allow       (allow_q),
         .gamma       (gamma_q),
         .metric_q    (metric_q),
         .reach_q     (reach_q),
@@ -82,7 +107,11 @@ module hk_map_recursion
     );
   end else begin : g_radix
     logic unused_couple;
-    assign unused_couple = ^{db, couple_gamma, pair, allow};
+    assign unused_couple = ^{db, couple_gamma, pair, allow, start_take};
+
+    assign acs_load = load;
+    assign acs_start_metric = start_metric;
+    assign acs_start_reach = start_reach;
 
     logic [MAX_STATES-1:0][1:0][GAMMA_W-1:0] gamma_q;
 
@@ -106,10 +135,10 @@ module hk_map_recursion
     ) u_acs (
         .clk         (clk),
         .step        (step),
-        .load        (load),
+        .load        (acs_load),
         .nu          (nu),
-        .start_metric(start_metric),
-        .start_reach (start_reach),
+        .start_metric(acs_start_metric),
+        .start_reach (acs_start_reach),
         .gamma       (gamma_q),
         .metric_q    (metric_q),
         .reach_q     (reach_q),
