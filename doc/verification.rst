@@ -1390,8 +1390,26 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
      - target 1 (8PSK, K = 6,144, rate 1/3, six fixed iterations, back-to-back
        jobs)
    * - ``top_encode``
-     - encode jobs on the label stream, looped back through AWGN as decode
-       bursts
+     - four encode jobs on ring 0, each payload carrying its CRC, whose labels
+       must be the model's with the label stream ready in half the cycles.
+       Their labels go back through AWGN as decode bursts on ring 1 with the
+       CRC stop, and every decode job must match the model. The second and
+       fourth have random codes, rates, labels, permutations and starts and go
+       back at 3 dB. The fourth also has decode-only descriptor fields out of
+       range (P = 0, W = 0, MAX_HALF = 0, SCALE = 31 and SPILL_ADDR
+       4 bytes off its alignment), which encoding ignores. The first and third are sent as a
+       link would send them (K = 1,024 with F1 = 31 and F2 = 64 on 1, 2, 4 or
+       8 engines, ν from 2 to 4, W from 32 to 64, CRC-24, rate 1/3 from
+       K0 = 0, no filler, the identity permutation and Gray labels), the first
+       in QPSK at 3.5 dB and the third in 8PSK at 4 dB. For these two the model
+       must give back the payload, and the block that the decoder writes must
+       equal the payload with the CRC passing in its record. Eb/N0 counts the
+       payload bits without the CRC. The two points come from the FER bench of
+       the bit-exact model with the weakest of these codes (ν = 2, eight
+       engines, W = 32), which lost 1 frame in 500 in QPSK at 2 dB and none
+       at 2.5 dB, none in 300 in 8PSK from 2.5 dB, and none in 2,000 at either
+       point of the test. On seeds 1 to 10 every link block decoded to its
+       payload, and so did 2 of the 20 random blocks
    * - ``top_enc_abort``
      - aborts while the modulator holds a label in mid-block and on the tlast
        beat

@@ -1,11 +1,18 @@
 // Encode jobs checked on the label stream, then their labels sent through
-// AWGN as decode bursts.
+// AWGN as decode bursts. The even cases are sent as a link would send them,
+// and the decoder must write back their payloads with the CRC passing, so that
+// an encoder and model that agree on a broken code do not pass.
 task hk_top_tests::encode_loop();
   hk_job_cfg decode_cfgs[$];
   hk_tb_job encodes[$];
   hk_tb_job decodes[$];
+  hk_tb_job link_decodes[$];
+  hk_tb_job link_encodes[$];
+  real ebn0[$];
   int kmax_used;
   int count;
+  int engine_steps;
+  int recovered_count;
 
   env.power_up();
   env.sink.ready_pct = 50;
@@ -13,6 +20,8 @@ task hk_top_tests::encode_loop();
   env.setup_ring(0, 16, 16);
   env.setup_ring(1, 16, 16);
   kmax_used = env.kmax < 2048 ? env.kmax : 2048;
+  engine_steps = 0;
+  while ((2 << engine_steps) <= env.num_map) engine_steps++;
 
   count = 4;
   for (int n = 0; n < count; n++) begin
@@ -21,10 +30,27 @@ task hk_top_tests::encode_loop();
     bit payload[$];
     byte unsigned bytes[$];
     hk_tb_job job;
+    int engines;
+    int nu;
+
+    // K = 1,024 with the QPP of the accuracy target on a power-of-two count
+    // of engines, rate 1/3, QPSK at 3.5 dB or 8PSK at 4 dB. The bit-exact
+    // model loses no frame at either point with the weakest of these codes.
+    if (n % 2 == 0) begin
+      engines = 1 << $urandom_range(engine_steps);
+      nu = int'($urandom_range(4, 2));
+      code = env.decode_cfg(1024, engines, nu, (n / 2) % 2, 1.0 / 3.0);
+      code.f1 = 31;
+      code.f2 = 64;
+      code.win = 8 * int'($urandom_range(8, 4));
+      ebn0.push_back(code.modulation == 0 ? 3.5 : 4.0);
+    end else begin
+      code = new();
+      code.randomize_valid(kmax_used, env.num_map);
+      ebn0.push_back(3.0);
+    end
 
     // the CRC is software's, so the payload carries it
-    code = new();
-    code.randomize_valid(kmax_used, env.num_map);
     if (code.crc_sel == 0) code.crc_sel = 1;
     code.stop_crc = 1;
     code.max_half = 16;
@@ -55,17 +81,57 @@ task hk_top_tests::encode_loop();
   foreach (encodes[n]) begin
     hk_job_cfg cfg;
     hk_tb_job  job;
+    bit        recovered;
+    string     verdict;
     if (!encodes[n].labels_done) continue;
     cfg = decode_cfgs[n].copy();
     env.place(cfg);
-    job = env.decode_labels(cfg, encodes[n].labels_seen, env.esn0_for(cfg, 3.0));
-    $display("loopback %0d: %s, model block %s the payload", n, cfg.sprint(),
-             job.out_bytes == encodes[n].payload ? "equals" : "differs from");
+    job = env.decode_labels(cfg, encodes[n].labels_seen, env.esn0_for(cfg, ebn0[n]));
+    recovered = job.out_bytes == encodes[n].payload && job.expected.crc_ok;
+    verdict = "differs from";
+    if (recovered) verdict = "equals";
+    $display("loopback %0d: %s, Eb/N0 %0.1f, model block %s the payload", n, cfg.sprint(), ebn0[n],
+             verdict);
+    if (n % 2 == 0) begin
+      hk_tb_log::check(recovered, $sformatf(
+                       "bench: the model does not decode loopback %0d to its payload", n));
+      link_decodes.push_back(job);
+      link_encodes.push_back(encodes[n]);
+    end
     env.submit(job, 1);
     decodes.push_back(job);
   end
   hk_tb_log::check(decodes.size() == count, "encode jobs without label blocks to loop back");
   env.wait_jobs(decodes, 300000, "loopback decode jobs");
+
+  // the decoder's own block against the payload, apart from the model
+  recovered_count = 0;
+  foreach (link_decodes[i]) begin
+    hk_tb_job job;
+    byte unsigned payload[$];
+    int wrong;
+    bit recovered;
+    job = link_decodes[i];
+    if (!job.done) continue;
+    payload = link_encodes[i].payload;
+    wrong   = 0;
+    foreach (payload[b]) begin
+      if (env.mem.read_byte(longint'(job.cfg.data_addr) + longint'(b)) != payload[b]) wrong++;
+    end
+    recovered = job.seen.status == ST_OK && job.seen.crc_ok && wrong == 0;
+    hk_tb_log::check(recovered, $sformatf(
+                     "%s: loopback of %s ends with status %0d CRC %0d and %0d of %0d bytes wrong",
+                     job.name(),
+                     link_encodes[i].name(),
+                     job.seen.status,
+                     job.seen.crc_ok,
+                     wrong,
+                     payload.size()
+                     ));
+    if (recovered) recovered_count++;
+  end
+  $display("loopback: %0d of %0d link blocks decoded to their payloads", recovered_count,
+           link_decodes.size());
   env.finish();
 endtask
 

@@ -244,7 +244,6 @@ issues in detail).
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI time | `.ci/run` on a clean clone of commit 1be78da, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 68 min 44 s with 137.0 min of CPU time (129.7 user, 7.3 system), over both the 60 min and the 110 min budget, on an otherwise idle machine. By kind the pool took 50.0 min for the shared builds, 47.8 min for the tests, 13.8 min for the mutants, 11.2 min for the proofs, 6.5 min for elaboration and 3.7 min for lint (`doc/verification.rst`, CI run) |
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
-| Binary loopback of `top_encode` | on seed 1 none of its four blocks decodes to its payload, so the loop through AWGN is checked against the model only. `top_r4_map8_db_loopback` now sends half of its blocks at link settings that the decoder recovers |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
 | Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target and its output budget after synthesis and has not been laid out (rows above). hk_qpp at RADIX = 4 passes its layout with the double-binary mode under the half-period port budget, and hk_iter at RADIX = 4 passed its layout with the double-binary logic under the former budget |
