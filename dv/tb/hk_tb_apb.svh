@@ -27,10 +27,22 @@ class hk_tb_apb;
   task access (bit write, int addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
                output bit err, input bit at_edge = 1'b0);
     int waits;
+    int my_epoch;
+    my_epoch = hk_tb_log::epoch;
     while (busy) @(posedge vif.clk);
     busy = 1'b1;
     reset_hit = 1'b0;
     if (!at_edge) @(posedge vif.clk);
+
+    // A request made before a reset that came while it waited is dropped, because its setup
+    // phase would fall in the reset.
+    if (hk_tb_log::epoch != my_epoch) begin
+      reset_hit = 1'b1;
+      rdata = '0;
+      err = 1'b1;
+      busy = 1'b0;
+      return;
+    end
 
     vif.psel    <= 1'b1;
     vif.penable <= 1'b0;

@@ -146,7 +146,9 @@ class hk_tb_ring;
         continue;
       end
 
+      // a reset ends the service at once, so that no access of the old run starts in reset
       apb.read(reg_addr(RING_CQ_TAIL), tail_before);
+      if (hk_tb_log::epoch != my_epoch) return;
       apb.read(reg_addr(RING_IRQ_STATUS), causes);
       if (hk_tb_log::epoch != my_epoch) return;
       hk_tb_log::checks++;
@@ -163,6 +165,7 @@ class hk_tb_ring;
       if (causes[2:0] != 0) begin
         irq_causes++;
         apb.write(reg_addr(RING_IRQ_STATUS), causes);
+        if (hk_tb_log::epoch != my_epoch) return;
       end
       apb.read(reg_addr(RING_CQ_TAIL), tail_after);
       if (hk_tb_log::epoch != my_epoch) return;
