@@ -75,8 +75,10 @@ class hk_tb_scoreboard;
     if (rec.status != expected.status && status_allowed(job, rec.status)) begin
       expected = new();
       expected.status = rec.status;
-      expected.encode = job.expected.encode;
-      expected.tag = job.expected.tag;
+
+      // a job killed before its descriptor read was presented gives TAG and ENCODE as 0
+      expected.encode = job.fetch_issued ? job.expected.encode : 1'b0;
+      expected.tag = job.fetch_issued ? job.expected.tag : 0;
       expected.ring_slot = job.expected.ring_slot;
     end
     hk_tb_log::checks++;
