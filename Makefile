@@ -120,9 +120,9 @@ lint:
 
 # The longest runs, and the runs of the longest shared builds, start first, so that none of them
 # is left running alone at the end. The long forms of make regress lead.
-TESTS_FIRST := map_r4_llr5_full top_r4_map16_crc_cost_full top_abort_retx_window_full \
-  top_abort_burst_window_full top_map16_crc_cost_full top_expiry_burst_window_full dec_m8_full \
-  dec_m12_full dec_m2_full dec_m16_full
+TESTS_FIRST := top_soak_1 top_soak_2 top_soak_3 map_r4_llr5_full top_r4_map16_crc_cost_full \
+  top_abort_retx_window_full top_abort_burst_window_full top_map16_crc_cost_full \
+  top_expiry_burst_window_full dec_m8_full dec_m12_full dec_m2_full dec_m16_full
 TESTS_FIRST += top_rings_1 top_rings_2 top_rings_3 top_r4_map8_rings_1 top_r4_map8_rings_2 \
   top_r4_map8_rings_3 top_r4_map16_crc_cost top_map16_crc_cost top_spill top_reset_spill \
   top_reset_rings map_r4_llr5 map_r4_llr6 map_r4_llr8 dec_r4_m8_basic dec_m12 dec_m8 \

@@ -1665,6 +1665,22 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_reset_rings``, ``top_reset_spill``
      - reset while several rings decode and a block is sent, the second with
        spill and refill traffic, then clean jobs on every ring
+   * - ``top_soak_1``, ``top_soak_2``, ``top_soak_3`` (``make regress`` only)
+     - the traffic of ``top_rings``, 400 jobs in four phases, with ABORT
+       writes to random rings about every 20,000 cycles, 3 % of jobs on bus
+       regions that answer SLVERR, DECERR or (on about half of the seeds)
+       past DMA_TIMEOUT, and 2 % of decode jobs whose burst is never sent,
+       under POST_TIMEOUT = 48. Each phase but the last ends, with a chance of
+       one half, in a reset in traffic followed by an APB read and a header in
+       the first cycle after it, and otherwise drains and runs the
+       end-of-test checks. Every job that a ring held at its abort may end
+       ABORTED or as the model predicts, a process whose job was killed or
+       failed takes new data next, and a killed burst counts in DROPPED when
+       its header came at or after the cycle before the ABORT write. The test
+       checks ABORTED records within 2,000 cycles of the write and NO_BURST
+       records after the posting limit and within 2,000 cycles of the expiry,
+       where the queue cannot fill, and that every other header came inside
+       its limit
    * - ``top_stop_rules``
      - a burst found with the model whose CRC passes after half-iteration n
        and whose hard decisions are first stable after n + 1, at K = 6,144 on

@@ -212,6 +212,7 @@ package hk_top_tests_pkg;
         "meet_round_robin": meet_round_robin();
         "meet_tail_abort": meet_tail_abort();
         "meet_abort_expiry": meet_abort_expiry();
+        "soak": soak();
         default: $fatal(1, "no top test named %s", name);
       endcase
     endtask
@@ -508,6 +509,9 @@ package hk_top_tests_pkg;
     extern task meet_tail_abort();
     extern task meet_abort_expiry();
 
+    // rings traffic with aborts, failing transfers, expiry and resets
+    extern task soak();
+
   endclass
 
   `include "hk_test_basic.svh"
@@ -545,5 +549,6 @@ package hk_top_tests_pkg;
   `include "hk_test_enc_ring.svh"
   `include "hk_test_reset_ports.svh"
   `include "hk_test_meet.svh"
+  `include "hk_test_soak.svh"
 
 endpackage

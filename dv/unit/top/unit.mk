@@ -234,6 +234,14 @@ soak: $(TOP_SIM)
 
 $(eval $(call top_test,top_reset_rings,$(TOP_SIM),reset_rings,1))
 
+# Ring traffic with ABORT writes, jobs on failing and late bus regions, jobs left to expire and
+# resets between phases, in make regress on three seeds
+TOP_SOAK_SEEDS ?= 1 2 3
+TOP_SOAK_JOBS ?= 400
+REGRESS_TESTS += $(addprefix top_soak_,$(TOP_SOAK_SEEDS))
+$(foreach seed,$(TOP_SOAK_SEEDS),$(eval $(call top_test,top_soak_$(seed),$(TOP_SIM),soak \
+  +JOBS=$(TOP_SOAK_JOBS) +WATCHDOG=$$$$(( $(TOP_SOAK_JOBS) * $(TOP_RINGS_CYCLES_PER_JOB) + 1000000 )),$(seed))))
+
 # reset while spill and refill traffic is in flight
 TESTS += top_reset_spill
 $(eval $(call top_test,top_reset_spill,$(TOP_SIM),reset_rings +SPILL_MIX=1,1))

@@ -100,7 +100,7 @@ with N the number of cores, at most eight, and M half of N, rounded up.
 | `mutants` | the rows of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `ci` | the items of `lint`, `test`, `elab`, `mutants` and `formal` in one pool of `RUN_JOBS`, each test once its shared build is made and each mutant after the run of its test, and then `coverage`. Each kind prints its own lines and summary and fails on its own failures |
 | `coverage` | merges the coverage of the counted builds (the default top-level build, every unit bench, the decoder builds dec_m2, dec_m8 and dec_r4_m2, and the one-test decoder builds) and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
-| `regress` | everything that `ci` runs, and beside it the long forms of the tests that CI runs short (`REGRESS_TESTS`, the 200-job rings tests and the full decoder benches of 8, 12 and 16 engines), outside CI. It passed on commit ebaf927 |
+| `regress` | everything that `ci` runs, and beside it the long forms of the tests that CI runs short (`REGRESS_TESTS`, the 200-job rings tests and the full decoder benches of 8, 12 and 16 engines) and the soak of ring traffic with aborts, bus errors, expiry and resets (`top_soak_1` to `_3`), outside CI. It passed on commit ebaf927 |
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
 | `model-db-target` | the double-binary accuracy target with the float and bit-exact models, outside CI |
