@@ -1668,7 +1668,7 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_soak_1``, ``top_soak_2``, ``top_soak_3`` (``make regress`` only)
      - the traffic of ``top_rings``, 400 jobs in four phases, with ABORT
        writes to random rings about every 20,000 cycles, 3 % of jobs on bus
-       regions that answer SLVERR, DECERR or (on about half of the seeds)
+       regions that answer SLVERR, DECERR or (in the second and fourth phase)
        past DMA_TIMEOUT, and 2 % of decode jobs whose burst is never sent,
        under POST_TIMEOUT = 48. Each phase but the last ends, with a chance of
        one half, in a reset in traffic followed by an APB read and a header in

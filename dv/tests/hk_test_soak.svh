@@ -558,17 +558,9 @@ task hk_top_tests::soak();
   void'($value$plusargs("POST_LIMIT=%d", traffic.post_limit));
   void'($value$plusargs("ERROR_PCT=%d", traffic.error_pct));
   void'($value$plusargs("EXPIRY_PCT=%d", traffic.expiry_pct));
-  traffic.late_errors = $urandom_range(1);
   traffic.add_regions();
 
-  // timed-out transactions keep their IDs, so the live limits of the monitor do not hold
-  if (traffic.late_errors) begin
-    env.monitor.live_limits = 1'b0;
-    hk_tb_log::note("failing transfers include time limits");
-  end
-
   for (int phase = 0; phase < phases; phase++) begin
-    hk_tb_job phase_list[$];
     int per_ring[NUM_RINGS];
     int count;
     int cut;
@@ -577,6 +569,11 @@ task hk_top_tests::soak();
     count = total / phases + (phase < total % phases ? 1 : 0);
     reset_phase = phase < phases - 1 && $urandom_range(99) < reset_pct;
     cut = reset_phase ? int'($urandom_range(count * 9 / 10, count / 4)) : count + 1;
+
+    // Every second phase has failing transfers that run past the time limit. They keep their IDs
+    // until the late response, so the live limits of the monitor do not hold then.
+    traffic.late_errors = phase % 2 == 1;
+    env.monitor.live_limits = !traffic.late_errors;
 
     env.source.gap_pct = int'($urandom_range(30, 5));
     env.sink.ready_pct = int'($urandom_range(90, 30));
@@ -602,12 +599,13 @@ task hk_top_tests::soak();
       traffic.aborting[r] = 1'b0;
     end
     hk_tb_log::note($sformatf(
-                    "phase %0d: %0d jobs, %s",
+                    "phase %0d: %0d jobs, %s, %s",
                     phase,
                     count,
                     reset_phase ? $sformatf(
                         "reset after %0d", cut
-                    ) : "drained"
+                    ) : "drained",
+                    traffic.late_errors ? "late responses" : "no late responses"
                     ));
 
     foreach (per_ring[r]) per_ring[r] = count / NUM_RINGS + (r < count % NUM_RINGS ? 1 : 0);
