@@ -562,6 +562,7 @@ task hk_top_tests::soak();
 
   for (int phase = 0; phase < phases; phase++) begin
     int per_ring[NUM_RINGS];
+    string ending;
     int count;
     int cut;
     bit reset_phase;
@@ -598,15 +599,10 @@ task hk_top_tests::soak();
       traffic.depth[r] = int'($urandom_range(4, 1));
       traffic.aborting[r] = 1'b0;
     end
-    hk_tb_log::note($sformatf(
-                    "phase %0d: %0d jobs, %s, %s",
-                    phase,
-                    count,
-                    reset_phase ? $sformatf(
-                        "reset after %0d", cut
-                    ) : "drained",
-                    traffic.late_errors ? "late responses" : "no late responses"
-                    ));
+    if (reset_phase) ending = $sformatf("reset after %0d", cut);
+    else ending = "drained";
+    if (traffic.late_errors) ending = {ending, ", with late responses"};
+    hk_tb_log::note($sformatf("phase %0d: %0d jobs, %s", phase, count, ending));
 
     foreach (per_ring[r]) per_ring[r] = count / NUM_RINGS + (r < count % NUM_RINGS ? 1 : 0);
     traffic.jobs.delete();
