@@ -2028,6 +2028,16 @@ record, and the worst case is given in the README.
      - 10 seeds (101 to 110) of 2,000 jobs each, 20,000 records, all pass,
        on commit e03d44b (1,964,512 checks in 21,730,119 cycles)
      - ``make soak``
+   * - Random soak with ABORT writes, failing and late transfers, expiry
+       and resets in traffic, eight rings, commit 4e39cdc
+     - every job ends in one record that the model or the abort allows,
+       DROPPED and the statistics exact, ABORTED records within 2,000
+       cycles of the write
+     - ``top_soak_1`` to ``_3`` pass: 1,200 jobs, 40 aborts that killed 41
+       jobs, 23 jobs on failing transfers, 12 expiries and 6 resets in
+       traffic in 936,013 cycles, ABORTED records at most 168 cycles after
+       the write
+     - ``make regress``
 
 The two accuracy runs through the RTL took 202 s and 238 s of wall time,
 each with its build of two jobs.
