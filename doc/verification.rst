@@ -3720,7 +3720,7 @@ Results
 
 Under the present constraints the modules in the first table below have been
 laid out. Each routed every net with no router DRC violation, and the last
-layout of each passes ``make pnr-report`` except that of hk_cpl_writer.
+layout of each passes ``make pnr-report``.
 hk_ratematch_cmb missed setup at WC by 368.4 ps
 in its first layout (tree 644ccd9), on paths from ``rst_n`` through the reset
 term of the walk's start into ``nxt_len_q``. With that term taken out (the walk
@@ -3730,15 +3730,18 @@ permutation register of hk_ratematch that the combiner's own slot selects,
 into the walk's ``cur_avail_q``. The combiner now keeps its own copy of the
 permutation, loaded with the context answer, and starts its walk without the
 kill term, and its third layout (tree 41ba59a) passes.
-hk_cpl_writer misses by 181.7 ps on the input
-path from ``completable``, through the ring pick and the head of the picked
-ring, into the read register of the record-field memory. hk_dma_wr stopped in
+The first layout of hk_cpl_writer (tree 72475c8) missed by 181.7 ps on the
+input path from ``completable``, through the ring pick and the head of the
+picked ring, into the read register of the record-field memory. The ring pick
+now reads only registers, and the second layout (tree 9879ddf) passes. hk_dma_wr stopped in
 the power grid step (PDN-0179, a 0.5 um channel beside a macro that the grid
 could not fill with M2 rails) on two runs with the 2 um macro halo, and passes
 with the 4 um halo that ``syn/config.mk`` now gives it. The layouts ran with
 ``make pnr-<module> SYN_CORES=2`` (three threads for hk_ratematch_load and
 hk_cpl_writer, four for hk_enc on tree 2c236bb, hk_crc_out, hk_qpp at RADIX = 4
-and the third layout of hk_ratematch_cmb, six for hk_enc on tree 41ba59a), two to
+and the third layout of hk_ratematch_cmb, six for hk_enc on tree 41ba59a, eight
+for hk_job_table on tree 9879ddf, four for the other modules of that tree and for
+hk_ring_ctrl), two to
 four at a time beside the placed block, the full-size synthesis and simulation
 builds, so the run times are a guide only. The peak memory is
 the largest resident size of any process of the run.
@@ -3873,6 +3876,41 @@ the largest resident size of any process of the run.
      - 4ed77c3
      - 12 min 44 s
      - 3.3 GB
+   * - hk_job_sweep
+     - 8,577
+     - +17.0
+     - +605.8
+     - 9879ddf
+     - 15 min 49 s
+     - 4.1 GB
+   * - hk_job_issue
+     - 15,085
+     - +76.9
+     - +675.4
+     - 9879ddf
+     - 23 min 55 s
+     - 5.8 GB
+   * - hk_cpl_writer
+     - 24,147
+     - +144.7
+     - +418.8
+     - 9879ddf
+     - 43 min 15 s
+     - 8.8 GB
+   * - hk_job_table
+     - 30,368
+     - +57.6
+     - +796.7
+     - 9879ddf
+     - 42 min 39 s
+     - 12.5 GB
+   * - hk_ring_ctrl
+     - 1,810
+     - +395.4
+     - +1,351.2
+     - 0c793ae
+     - 5 min 12 s
+     - 2.0 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
@@ -4015,7 +4053,7 @@ paths between units as the RTL builds them rather than what a full flow could
 reach. Paths inside one unit that miss here (hk_ratematch_cmb, hk_iter) pass
 in that unit's own layout, where setup repair runs.
 
-It has run twice. The first run (tree bbba306) found the worst register path
+It has run three times. The first run (tree bbba306) found the worst register path
 in the event logic of hk_softbuf_ctrl running into the crossbar of the job-end
 queue, and paths from the ``rst_n`` port through the reset terms of the units'
 handshakes. The second run (tree 33ff44f) has the units on a register of
@@ -4024,35 +4062,44 @@ flow threads beside other layouts, with a peak of 5.1 GB.
 
 .. list-table:: Placed block, WC unless named
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 40 20 20 20
 
    * - Figure
      - bbba306
      - 33ff44f
+     - f40ac0c
    * - Cells, flops, macros
      - 497,534, 69,088, 107
      - 503,070, 70,219, 107
+     - 507,253, 70,828, 107
    * - Setup slack, register to register
      - −1,294.7 ps
      - −745.6 ps
+     - −1,053.2 ps
    * - Setup slack, all paths
      - −2,583.7 ps
      - −2,009.8 ps
+     - −1,053.2 ps
    * - Setup slack, input to register
      - −2,583.7 ps
      - −1,595.0 ps
+     - +3.7 ps
    * - Setup slack, register to output port
      - −215.3 ps
      - −172.1 ps
+     - −235.6 ps
    * - Setup slack, input to output port
      - −1,756.2 ps
      - −2,009.8 ps
+     - −556.9 ps
    * - Hold slack at BC, all paths
      - −1.1 ps
      - −1.1 ps
+     - −1.2 ps
    * - Setup slack at BC, all paths
      - −1,160.6 ps
      - −1,162.3 ps
+     - −356.9 ps
 
 The block does not close at 480 MHz. In the second run the worst register
 paths run from the abort flag of a ring in hk_ring_ctrl, and from the busy flags
@@ -4097,10 +4144,24 @@ architecture). Synthesized alone (``make synth-unit UNIT=hk_job_table``), the
 module no longer has a path from an input port into its kill or job-count
 registers, its worst input to register path went from +188.7 ps to +275.7 ps
 and its worst register to register path from +1,117.6 ps to +1,209.6 ps at WC.
-The block was not placed again after these changes, nor after the earlier
-changes of hk_job_end (a staged end passes straight to the
-record order when the queue is empty), hk_dma_rd and hk_enc (the read-pending
-vector).
+The third run (tree f40ac0c, with these changes, the earlier changes of
+hk_job_end, hk_dma_rd and hk_enc, and ``pslverr`` from registers) took
+1 h 18 min on four flow threads beside two unit layouts, with a peak of
+5.2 GB. Every APB input now reaches its registers with +3.7 ps or more, and
+no path from a data input port reaches an output port. The input-to-output
+figure is that of ``rst_n``, which every handshake port follows as the
+specification requires (``m_axis_tvalid`` and ``s_axis_tready`` are the worst,
+−356.9 ps and −344.5 ps at BC). The worst register paths now start at the
+abort flags of hk_job_table (``aborting_q``), run through the posting test of
+the job table and the head of the posting list of hk_job_issue, and end in the
+read-ahead address register of the process table of hk_softbuf_ctrl
+(−1,053.2 ps). About 1,000 ps of that path is a chain of twenty slew buffers
+that the placement step put on the read-ahead select, which no setup repair
+shortens in this run. Per unit the worst endpoints are in hk_softbuf_ctrl
+(−1,053.2 ps), hk_job_table (−852.2 ps, the abort flag into the end flags),
+hk_enc (−502.5 ps, from the unit reset register), hk_dma (−496.4 ps),
+hk_ratematch (−400.0 ps) and hk_crc_out (−301.9 ps). After three runs the
+block is not closed at 480 MHz.
 
 Modules laid out more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -172,19 +172,18 @@ run does not close (Known issues). Rows with the budget "half" were laid out
 under the present constraints on the tree in the last column. Rows with
 "30 %" passed under the former budget of 30 % of the period on each side of a
 port and have not been laid out again. Every row routed every net with no
-router DRC violation, and every row passed `make pnr-report` except
-hk_cpl_writer, whose input path misses setup at WC (Known issues). Slack is over all paths that
+router DRC violation, and every row passed `make pnr-report`. Slack is over all paths that
 the constraints time, ports included. The method, the unit sizes and the
 figures behind this table are in `doc/verification.rst` (Layout).
 
 | Module | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Port budget | Tree |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| hk_ring_ctrl | 1,816 | +207.0 ps | +52.3 ps | +671.6 ps | +23.5 ps | half | 644ccd9 |
+| hk_ring_ctrl | 1,810 | +395.4 ps | +52.9 ps | +744.9 ps | +24.3 ps | half | 0c793ae |
 | hk_qpp | 4,596 | +146.6 ps | +60.5 ps | +630.0 ps | +23.1 ps | half | 644ccd9 |
 | hk_desc_check | 9,644 | +336.9 ps | +49.2 ps | +726.9 ps | +22.2 ps | half | 644ccd9 |
 | hk_tag_cam | 6,561 | +222.2 ps | +47.2 ps | +646.0 ps | +18.4 ps | half | 644ccd9 |
-| hk_job_issue | 14,978 | +86.1 ps | +64.0 ps | +577.7 ps | +29.1 ps | half | c5757ea |
-| hk_job_sweep | 9,333 | +40.4 ps | +49.4 ps | +555.6 ps | +24.8 ps | half | 644ccd9 |
+| hk_job_issue | 15,085 | +76.9 ps | +64.1 ps | +585.8 ps | +29.5 ps | half | 9879ddf |
+| hk_job_sweep | 8,577 | +17.0 ps | +83.7 ps | +553.0 ps | +37.6 ps | half | 9879ddf |
 | hk_dma_rd | 18,940 | +36.4 ps | +59.4 ps | +570.0 ps | +25.6 ps | half | 1c24df4 |
 | hk_ratematch_cmb | 12,127 | +36.2 ps | +57.7 ps | +559.0 ps | +26.7 ps | half | 41ba59a |
 | hk_ratematch_load | 17,726 | +187.0 ps | +60.2 ps | +612.0 ps | +29.1 ps | half | 72475c8 |
@@ -192,11 +191,11 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_dma_wr | 23,842 | +62.4 ps | +42.5 ps | +537.3 ps | +18.9 ps | half | 72475c8 |
 | hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 30 % | 0edf707 |
 | hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | 30 % | d0be047 |
-| hk_cpl_writer | 22,800 | −181.7 ps | +53.9 ps | +453.9 ps | +22.6 ps | half | 72475c8 |
+| hk_cpl_writer | 24,147 | +144.7 ps | +62.0 ps | +606.2 ps | +26.9 ps | half | 9879ddf |
 | hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | 30 % | d0be047 |
 | hk_softbuf_data | 27,858 | +84.2 ps | +66.4 ps | +505.1 ps | +29.9 ps | 30 % | e47813d |
 | hk_enc | 29,656 | +23.6 ps | +51.7 ps | +538.2 ps | +4.4 ps | half | 41ba59a |
-| hk_job_table | 29,697 | +79.1 ps | +101.0 ps | +437.8 ps | +48.2 ps | 30 % | 92635e6 |
+| hk_job_table | 30,368 | +57.6 ps | +62.7 ps | +587.7 ps | +26.6 ps | half | 9879ddf |
 | hk_iter | 53,037 | +75.2 ps | +68.5 ps | +487.4 ps | +9.6 ps | 30 % | e2daae8 |
 | hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 30 % | 1c6f526 |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
@@ -228,8 +227,7 @@ issues in detail).
 | --- | --- |
 | Layout at RADIX = 4 | hk_map_recursion and hk_map_llr were laid out before the engine took double-binary couples and before the half-period port budget, and of the four radix-4 modules only hk_qpp has been laid out under that budget. After synthesis hk_map_recursion misses its input budget by 35.0 ps, and hk_map at RADIX = 4 misses its output budget by 102.9 ps at `out_le_third` (`doc/verification.rst`, Double-binary logic) |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,108 cells, 29.1 % more than without the couple path, against a target of about 15 %. The earlier figure of 88,413 cells came from a wrapper that tied those inputs to zero |
-| Timing of the whole block | the placed block (`make pnr-block`, tree 33ff44f, second run) misses setup at WC by 745.6 ps register to register, from the abort flags of hk_ring_ctrl and the event ports into the kill and count registers of hk_job_table, and by 2,009.8 ps on all paths, from `paddr` through the combinational APB read multiplexer to `prdata` (write decode into the ring registers −1,595.0 ps). The first run missed by 1,294.7 ps and 2,583.7 ps. After two runs the miss stands, and the block is not closed at 480 MHz. Since then the APB decode is registered in the setup phase and the kill and count registers of hk_job_table take registered inputs, but the block has not been placed again (`doc/verification.rst`, Placed block) |
-| hk_cpl_writer under the half-period port budget | its first layout under that budget (tree 72475c8) misses setup at WC by 181.7 ps on the input path from `completable`, through the ring pick and the head of the picked ring, into the read register of the record-field memory, and keeps +611.4 ps register to register. Its ring pick now reads only registers, and alone after synthesis (tree 905df0e) it keeps +333.3 ps on input paths, but it has not been laid out again |
+| Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Gate-level simulation | `gate-sim` (`top_directed` on the netlist) has not run since the registered unit reset and the read wait of the job table, and `gate-reset` ran on the netlist of tree 33ff44f, which has neither the read wait nor the bypass of the end queue. Neither has run on the later changes of hk_job_table, hk_cpl_writer, hk_apb_regs, hk_ring_ctrl and hk_ratematch_cmb |
 | Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap, hk_job_table, hk_iter and hk_map_recursion, hk_map_llr and hk_iter at RADIX = 4 passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_job_table (the read-pending vector and registered kill and count inputs), hk_ring_ctrl (a one-hot word select from the registered APB decode) and hk_job_sweep (its unused kill outputs dropped) have changed since their layouts, and hk_job_issue takes the shared lowest-set-bit pick, which eqy proved equivalent to its former logic |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
