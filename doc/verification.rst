@@ -3740,8 +3740,8 @@ with the 4 um halo that ``syn/config.mk`` now gives it. The layouts ran with
 ``make pnr-<module> SYN_CORES=2`` (three threads for hk_ratematch_load and
 hk_cpl_writer, four for hk_enc on tree 2c236bb, hk_crc_out, hk_qpp at RADIX = 4
 and the third layout of hk_ratematch_cmb, six for hk_enc on tree 41ba59a, eight
-for hk_job_table on tree 9879ddf, four for the other modules of that tree and for
-hk_ring_ctrl), two to
+for hk_job_table on tree 9879ddf, four for the other modules of that tree, for
+hk_ring_ctrl and for hk_map_recursion at RADIX = 4), two to
 four at a time beside the placed block, the full-size synthesis and simulation
 builds, so the run times are a guide only. The peak memory is
 the largest resident size of any process of the run.
@@ -3911,6 +3911,13 @@ the largest resident size of any process of the run.
      - 0c793ae
      - 5 min 12 s
      - 2.0 GB
+   * - hk_map_recursion, RADIX = 4
+     - 23,559
+     - +37.8
+     - +295.1
+     - 0c793ae
+     - 31 min 12 s
+     - 7.9 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
@@ -4030,15 +4037,12 @@ setup and +15.8 ps hold at BC and +776.2 ps register to register.
 
 Of the modules laid out under the former budget only, hk_demap has no change
 in its RTL folder since its layout
-(``git diff --stat <tree> HEAD -- rtl/<unit>``). hk_map, hk_map_recursion,
-hk_map_llr, hk_job_table and hk_iter have changed in their own files since, and
-hk_softbuf_ctrl and hk_softbuf_data in other files of their folders. Packages,
-interfaces and modules of ``rtl/common`` have changed for most of them. Of the
-modules laid out under the present budget, hk_ring_ctrl takes a
-one-hot word select from the registered APB decode, hk_job_sweep has lost its
-unused kill outputs, and hk_job_issue takes
-the shared lowest-set-bit pick (``hk_lowest_set``), which eqy proved equivalent
-to its former logic at 64, 8, 4 and 2 slots.
+(``git diff --stat <tree> HEAD -- rtl/<unit>``). hk_map, hk_map_llr and hk_iter
+have changed in their own files since, and hk_softbuf_ctrl and hk_softbuf_data
+in other files of their folders. Packages, interfaces and modules of
+``rtl/common`` have changed for most of them. Of the modules laid out under the
+present budget, hk_enc has changed since its layout (its two job handles are
+reset).
 
 Placed block
 ~~~~~~~~~~~~
@@ -4655,8 +4659,7 @@ nothing beyond its README line.
        syntheses of the units that RADIX changes (tree 216840a) are in
        Synthesis (Radix-4 build). The radix-4 layouts are in Layout, where
        hk_qpp, hk_map_recursion, hk_map_llr and hk_iter pass at RADIX = 4.
-       hk_map_recursion and hk_map_llr were laid out before the engine took
-       double-binary couples.
+       hk_map_llr was laid out before the engine took double-binary couples.
    * - Check-lane read of the hard decisions
      - The synthesis of hk_iter_hd alone and its figures are in Synthesis.
    * - Prefetch order against a kill

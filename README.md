@@ -10,8 +10,9 @@ register port and a 128-bit AXI4 master.
 This is release 1.0 (the VERSION register at offset 0x01C reads 0x00000100,
 `HK_VERSION_RESET`). Radix-4 engines (RADIX = 4), the first feature after the
 release, are built and tested, and every unit that RADIX changes has been
-synthesized alone at full size and laid out at the layout build, hk_qpp under
-the present port budget and the others under the former one (Known issues). The default build stays at RADIX = 2.
+synthesized alone at full size and laid out at the layout build, hk_qpp and
+hk_map_recursion under the present port budget and the others under the former
+one (Known issues). The default build stays at RADIX = 2.
 Double-binary constituent codes, the next feature, are built and tested. The
 encoder encodes them at every build, and every RADIX = 4 build decodes them,
 where CONFIG.DB reads 1. At RADIX = 2 a double-binary decode descriptor ends
@@ -197,7 +198,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_enc | 29,656 | +23.6 ps | +51.7 ps | +538.2 ps | +4.4 ps | half | 41ba59a |
 | hk_job_table | 30,368 | +57.6 ps | +62.7 ps | +587.7 ps | +26.6 ps | half | 9879ddf |
 | hk_iter | 53,037 | +75.2 ps | +68.5 ps | +487.4 ps | +9.6 ps | 30 % | e2daae8 |
-| hk_map_recursion (RADIX = 4) | 18,355 | +228.6 ps | +67.3 ps | +528.0 ps | +50.8 ps | 30 % | 1c6f526 |
+| hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
 | hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | 30 % | d0be047 |
 | hk_iter (RADIX = 4) | 57,326 | +27.2 ps | +63.2 ps | +474.2 ps | +31.4 ps | 30 % | 5aad301 |
@@ -225,11 +226,11 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout at RADIX = 4 | hk_map_recursion and hk_map_llr were laid out before the engine took double-binary couples and before the half-period port budget, and of the four radix-4 modules only hk_qpp has been laid out under that budget. After synthesis hk_map_recursion misses its input budget by 35.0 ps, and hk_map at RADIX = 4 misses its output budget by 102.9 ps at `out_le_third` (`doc/verification.rst`, Double-binary logic) |
-| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,108 cells, 29.1 % more than without the couple path, against a target of about 15 %. The earlier figure of 88,413 cells came from a wrapper that tied those inputs to zero |
+| Layout at RADIX = 4 | hk_map_llr and hk_iter at RADIX = 4 were laid out before the engine took double-binary couples and before the half-period port budget, and have not been laid out again. hk_qpp and hk_map_recursion at RADIX = 4 pass under that budget. After synthesis the radix-4 LLR unit keeps +11.6 ps on its input paths at the layout build and hk_map at RADIX = 4 keeps +263.6 ps on all paths (`doc/verification.rst`, Double-binary logic) |
+| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,766 cells, 29.9 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Gate-level simulation | `gate-sim` (`top_directed` on the netlist) has not run since the registered unit reset and the read wait of the job table, and `gate-reset` ran on the netlist of tree 33ff44f, which has neither the read wait nor the bypass of the end queue. Neither has run on the later changes of hk_job_table, hk_cpl_writer, hk_apb_regs, hk_ring_ctrl and hk_ratematch_cmb |
-| Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap, hk_job_table, hk_iter and hk_map_recursion, hk_map_llr and hk_iter at RADIX = 4 passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_job_table (the read-pending vector and registered kill and count inputs), hk_ring_ctrl (a one-hot word select from the registered APB decode) and hk_job_sweep (its unused kill outputs dropped) have changed since their layouts, and hk_job_issue takes the shared lowest-set-bit pick, which eqy proved equivalent to its former logic |
+| Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap and hk_iter, and hk_map_llr and hk_iter at RADIX = 4, passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_enc has changed since its layout: its two job handles are now reset, because the gate-level reset check found its kill select unknown without that |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
@@ -244,7 +245,7 @@ issues in detail).
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
-| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target and its output budget after synthesis and has not been laid out (rows above). hk_qpp at RADIX = 4 passes its layout with the double-binary mode under the half-period port budget, and hk_iter at RADIX = 4 passed its layout with the double-binary logic under the former budget |
+| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target (row above) and is laid out as its recursion, which passes under the half-period port budget, and its LLR unit, which has not been laid out with the couple path. hk_qpp at RADIX = 4 passes its layout with the double-binary mode under the half-period port budget, and hk_iter at RADIX = 4 passed its layout with the double-binary logic under the former budget |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
 | Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, tree 4ed77c3) meets register to register at WC (+16.2 ps) but misses by 716.5 ps from `paddr` through the APB read multiplexer to `prdata`, which has no time under the half-period port budgets. The APB decode is registered in the setup phase since, and the synthesis has not been run on that RTL |
