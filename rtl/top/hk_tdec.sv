@@ -93,6 +93,7 @@ module hk_tdec
 
   logic                 unit_rst_n;
   logic                 unit_pready;
+  logic                 unit_pslverr;
   logic                 unit_s_axis_tready;
   logic                 unit_m_axis_tvalid;
   logic                 unit_m_axi_awvalid;
@@ -111,6 +112,7 @@ module hk_tdec
   end
 
   assign pready        = rst_n && unit_pready;
+  assign pslverr       = rst_n && unit_pslverr;
   assign s_axis_tready = rst_n && unit_s_axis_tready;
   assign m_axis_tvalid = rst_n && unit_m_axis_tvalid;
   assign m_axi_awvalid = rst_n && unit_m_axi_awvalid;
@@ -185,7 +187,7 @@ module hk_tdec
       .pprot(pprot),
       .pready(unit_pready),
       .prdata(prdata),
-      .pslverr(pslverr),
+      .pslverr(unit_pslverr),
       .irq(unit_irq),
       .ctx(ctx),
       .events(events),
