@@ -138,6 +138,14 @@ runs to depth 29, and the mutant 26 miter has the new registers of the
 completion writer and the job table), the tests 4.7 min more and the builds
 6.1 min more.
 
+``.ci/run`` on a clean clone of commit e022b63 with an empty HOME, on all
+eight cores beside a gate-level run, two unit layouts at their end and
+simulation builds of other work, passed in 31 min 45 s with 131.6 min of user
+and 7.3 min of system time, 138.8 min in all, over the CPU budget. By kind the
+pool took 52.8 min for the shared builds, 45.1 min for the 250 tests,
+17.0 min for the mutants, 12.3 min for the proofs, 6.5 min for elaboration and
+4.5 min for lint. It has not been run on two cores.
+
 ``.ci/run`` on a clean clone of commit bba5e7e with an empty HOME, on all
 eight cores of an otherwise idle machine, took 19 min 1 s with 139.2 min of
 user and 8.6 min of system time, 147.8 min in all, over the budget. By kind

@@ -127,12 +127,11 @@ The list is empty on this tree.
 ## Measured results
 
 Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
-are from seed 1 of one run of `.ci/run` on a clean clone of commit 1be78da
-with an empty HOME on two cores, unless a row says otherwise. Commit 5ebe54e
-then shared one multiplexer between the APB and ring register reads, and
-`.ci/run` on a clean clone of it on eight cores passed with the same test,
-mutant, proof and coverage figures (23 min 17 s, 156.3 min of CPU time).
-Later commits change documents only.
+are from seed 1 of one run of `.ci/run` on a clean clone of commit e022b63
+with an empty HOME on eight cores, unless a row says otherwise. The CPU and
+wall time on two cores are from the run on commit 1be78da. Commit 34e59a3
+after it holds `pslverr` low at the top while `rst_n` is low, and later
+commits change documents only.
 The recovery cases and the figures without a target of their own are in
 `doc/verification.rst`.
 
@@ -144,7 +143,7 @@ The recovery cases and the figures without a target of their own are in
 | Double-binary accuracy through the RTL: 200 of its frames (0.80 dB) on r4_map8 against the bit-exact model | every block and record equal | 0 mismatches, 12 frame errors in both, on commit c9a9d0d | `accuracy-rtl-db` |
 | Double-binary throughput, target 1 workload with a DB code, NUM_MAP = 8, RADIX = 4 | ≥ 0.90 decoded bits per clock | 0.988, on commit c9a9d0d | `test` (top_r4_map8_db_throughput) |
 | Double-binary half-iteration at K = 6,144, P = 8, W = 64, against the binary radix-4 one | within 2 % | 3,568 against 3,546 cycles (+0.6 %), on commit c9a9d0d | `test` (top_r4_map8_db_half_iter) |
-| Radix-4 ACS with DB labels, and hk_map at RADIX = 4 with DB against 86,060 cells without | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps), about 15 % more cells at most | +885.5 ps register to register, met. 111,108 cells (+29.1 %), missed, with the double-binary inputs free, tree 644ccd9 | `synth-unit UNIT=hk_map RADIX=4` |
+| Radix-4 ACS with DB labels, and hk_map at RADIX = 4 with DB against 86,060 cells without | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps), about 15 % more cells at most | +875.3 ps register to register, met. 111,766 cells (+29.9 %), missed, with the double-binary inputs free, commit 7b278b2 | `synth-unit UNIT=hk_map RADIX=4` |
 | Target 2 through the RTL: 200 of its frames (0.70 dB) against the bit-exact model | every block and record equal | 0 mismatches, 10 frame errors in both, at RADIX = 2 and on r4_map8 at RADIX = 4, on commit cee4166 | `accuracy-rtl`, `accuracy-rtl RADIX=4` |
 | Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | 562 at worst (extrinsic ECC), with every case in `doc/verification.rst` | `test` (top_recover_* and others) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 8 | ≥ 0.90 decoded bits per clock | 0.987 | `test` (top_r4_map8_radix_throughput) |
@@ -153,12 +152,12 @@ The recovery cases and the figures without a target of their own are in
 | hk_iter at RADIX = 4 with the double-binary third halves, full size | cells, macros and register-to-register slack given, no negative setup slack | 220,067 cells, 160 macros, +773.8 ps register to register, +198.8 ps over all paths but `rst_n` at WC, tree 5aad301 | `synth-unit UNIT=hk_iter RADIX=4` |
 | Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,759,402 cells, 182,679 flops, 349 macros, 313,237 µm², +16.2 ps register to register at WC, −716.5 ps from `paddr` to `prdata` through the APB read multiplexer, on tree 4ed77c3 (the decode has been registered since) | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 with the couple path (tree 644ccd9), and at LLR_W = 8 and in the backward recursion alone on the engine before the couple path (commit 03235ad), with the slacks in `doc/verification.rst`, Synthesis | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
-| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,379 of 3,407), branches 98.5 % (2,736 of 2,779), all 88 cover points hit, no exclusions | `coverage` |
-| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8, 5 min 33 s with two jobs (commit d14af43, with the double-binary couple path) | `eqv-map-r2` |
+| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,401 of 3,429), branches 98.5 % (2,748 of 2,791), all 89 cover points hit, no exclusions | `coverage` |
+| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 (commit 7b278b2, with the radix-4 start registers in the radix-4 branch), and on commit d14af43 in 5 min 33 s with two jobs | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 43 rows: 35 killed, 6 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 25 entries pass | `formal` |
-| Tests | every test passes | 246 of 246, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
-| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 68 min 44 s on two cores (`taskset -c 0,1`) and 137.0 min CPU time (129.7 user, 7.3 system), both missed, on commit 1be78da | `.ci/run` |
+| Tests | every test passes | 250 of 250, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
+| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 68 min 44 s on two cores (`taskset -c 0,1`) and 137.0 min CPU time (129.7 user, 7.3 system), both missed, on commit 1be78da. On eight cores, beside a gate-level run and simulation builds, commit e022b63 took 31 min 45 s and 138.8 min CPU time (131.6 user, 7.3 system) | `.ci/run` |
 
 ## Layout
 
