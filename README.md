@@ -205,13 +205,17 @@ figures behind this table are in `doc/verification.rst` (Layout).
 ## Gate-level checks
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
-checks the netlist, outside CI. On the netlists of trees f40ac0c and e022b63
-`gate-sim` passes and `gate-reset` fails (Known issues). The run on the
-present RTL had not ended when these figures were taken.
+checks the netlist, outside CI. Both checks pass on the netlist of commit
+34e59a3, the last change to the RTL (34 min 50 s with six flow threads, peak
+5.4 GB). On the two trees before it `gate-reset` failed, and the causes are
+mended in the RTL: the job handles of hk_enc, which select a kill bit, had no
+reset, and `pslverr` was not held low by `rst_n` at the top.
 
 | Step | Result |
 | --- | --- |
-| `gate-sim`, `top_directed`, trees f40ac0c and e022b63 | PASS, 34 checks in 3,389 cycles, as many as at RTL |
+| `gate-sim`, `top_directed`, commit 34e59a3 | PASS, 34 checks in 3,389 cycles, as many as at RTL |
+| `gate-reset`, Icarus from X, commit 34e59a3 | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
+| `gate-sim`, `top_directed`, trees f40ac0c and e022b63 | PASS, 34 checks in 3,389 cycles |
 | `gate-reset`, Icarus from X, tree f40ac0c | FAIL, `pslverr` unknown before the first edge, and `m_axi_arvalid` and `m_axis_tvalid` unknown from the fifth edge |
 | `gate-reset`, tree e022b63 | FAIL, `pslverr` unknown before the first edge, every other control output as specified |
 | `gate-reset`, tree 33ff44f | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
@@ -227,7 +231,6 @@ issues in detail).
 | Layout at RADIX = 4 | hk_map_llr and hk_iter at RADIX = 4 were laid out before the engine took double-binary couples and before the half-period port budget, and have not been laid out again. hk_qpp and hk_map_recursion at RADIX = 4 pass under that budget. After synthesis the radix-4 LLR unit keeps +11.6 ps on its input paths at the layout build and hk_map at RADIX = 4 keeps +263.6 ps on all paths (`doc/verification.rst`, Double-binary logic) |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,766 cells, 29.9 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
-| Gate-level reset from X | `gate-reset` failed on the netlists of trees f40ac0c and e022b63. On f40ac0c the kill select of hk_enc, whose job handles had no reset, came out unknown in the netlist with every kill low, and its event valid spread X into the job table, so `m_axi_arvalid` and `m_axis_tvalid` were unknown from the fifth edge. The handles are reset since (commit 75cde23). On e022b63 only `pslverr` was unknown before the first edge, because its gate inside the job queue follows the registered unit reset; commit 34e59a3 gates it by the `rst_n` port at the top, as `pready` is. `make gate` has not finished on that commit |
 | Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap and hk_iter, and hk_map_llr and hk_iter at RADIX = 4, passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_enc has changed since its layout: its two job handles are now reset, because the gate-level reset check found its kill select unknown without that |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
