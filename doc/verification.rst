@@ -4388,6 +4388,17 @@ built with ``HK_GATE_NETLIST`` defined, which leaves that watch out (commit
 this one was on commit 9a9de6f, before the MAP engine and interleaver modules
 were regrouped.
 
+``make gate`` on commit 34e59a3 (six flow threads, 34 min 50 s, peak 5.4 GB)
+passes both checks. On trees f40ac0c and e022b63 ``gate-sim`` passed and
+``gate-reset`` failed. On f40ac0c ``m_axi_arvalid`` and ``m_axis_tvalid`` were
+unknown from the fifth edge: the front and back job handles of hk_enc had no
+reset, and the synthesized kill multiplexer that they select gave X with every
+kill low, which reached ``front_q`` and the encoder's event valid and from
+there the job table. The handles are reset since. On e022b63 only ``pslverr``
+was unknown before the first edge, because its gate inside the job queue
+follows the registered unit reset. It is held low by the ``rst_n`` port at
+the top, as ``pready`` is.
+
 Double-binary codes in the float model
 --------------------------------------
 
