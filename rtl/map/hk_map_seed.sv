@@ -69,17 +69,19 @@ module hk_map_seed
   end
 
   // settings are stable for the half-iteration, so this settles before the first step
+  logic [MAX_STATES-1:0][MET_W-1:0] fwd_start_next;
+  logic [MAX_STATES-1:0]            fwd_start_reach_next;
+
+  assign fwd_start_next = (first || uniform) ? '0 : alpha_start_q[dec];
+  assign fwd_start_reach_next = first ? KNOWN_STATE : ALL_REACHABLE;
+
   if (RADIX == 4) begin : g_fwd_start
-    assign fwd_start = (first || uniform) ? '0 : alpha_start_q[dec];
-    assign fwd_start_reach = first ? KNOWN_STATE : ALL_REACHABLE;
+    assign fwd_start = fwd_start_next;
+    assign fwd_start_reach = fwd_start_reach_next;
   end else begin : g_fwd_start
     always_ff @(posedge clk) begin
-      if (first || uniform) begin
-        fwd_start <= '0;
-      end else begin
-        fwd_start <= alpha_start_q[dec];
-      end
-      fwd_start_reach <= first ? KNOWN_STATE : ALL_REACHABLE;
+      fwd_start <= fwd_start_next;
+      fwd_start_reach <= fwd_start_reach_next;
     end
   end
 
@@ -140,41 +142,36 @@ module hk_map_seed
   end
 
   // seed select
+  logic [MAX_STATES-1:0][MET_W-1:0] seed_next;
+  logic [MAX_STATES-1:0]            seed_reach_next;
+
+  always_comb begin
+    if (seed_tail) begin
+      seed_next = '0;
+      seed_reach_next = KNOWN_STATE;
+    end else if (seed_last_window && last) begin
+      seed_next = term ? tail_seed_q : '0;
+      seed_reach_next = ALL_REACHABLE;
+    end else if (uniform) begin
+      seed_next = '0;
+      seed_reach_next = ALL_REACHABLE;
+    end else begin
+      seed_next = store_rdata;
+      seed_reach_next = ALL_REACHABLE;
+    end
+  end
+
   if (RADIX == 4) begin : g_seed
     logic unused_seed_load;
     assign unused_seed_load = seed_load;
 
-    always_comb begin
-      if (seed_tail) begin
-        seed = '0;
-        seed_reach = KNOWN_STATE;
-      end else if (seed_last_window && last) begin
-        seed = term ? tail_seed_q : '0;
-        seed_reach = ALL_REACHABLE;
-      end else if (uniform) begin
-        seed = '0;
-        seed_reach = ALL_REACHABLE;
-      end else begin
-        seed = store_rdata;
-        seed_reach = ALL_REACHABLE;
-      end
-    end
+    assign seed = seed_next;
+    assign seed_reach = seed_reach_next;
   end else begin : g_seed
     always_ff @(posedge clk) begin
       if (seed_load) begin
-        if (seed_tail) begin
-          seed <= '0;
-          seed_reach <= KNOWN_STATE;
-        end else if (seed_last_window && last) begin
-          seed <= term ? tail_seed_q : '0;
-          seed_reach <= ALL_REACHABLE;
-        end else if (uniform) begin
-          seed <= '0;
-          seed_reach <= ALL_REACHABLE;
-        end else begin
-          seed <= store_rdata;
-          seed_reach <= ALL_REACHABLE;
-        end
+        seed <= seed_next;
+        seed_reach <= seed_reach_next;
       end
     end
   end
