@@ -2872,7 +2872,9 @@ and 5 min 31 s of CPU time with two jobs. On commit d14af43, whose engine has th
 double-binary couple path, they passed again in 5 min 33 s of wall time with two
 jobs, beside a layout. On commit 7b278b2, whose radix-4 recursions register
 the start of a run, they passed in one job, with ``dprove`` taking 48 s, 71 s
-and 144 s at LLR_W = 5, 6 and 8. Three planted one-line faults in
+and 144 s at LLR_W = 5, 6 and 8. On commit f14bb7a, which forms the seed and
+start selects of hk_map_seed once for both radices, they passed again at the
+three widths. Three planted one-line faults in
 copies of the engine (an LLR rounding constant, the seed of a terminated
 segment and the window offset step) each gave a counterexample.
 

@@ -129,8 +129,11 @@ The list is empty on this tree.
 Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
 are from seed 1 of one run of `.ci/run` on a clean clone of commit e022b63
 with an empty HOME on eight cores, unless a row says otherwise. The CPU and
-wall time on two cores are from the run on commit 1be78da. Commit 34e59a3
-after it holds `pslverr` low at the top while `rst_n` is low, and later
+wall time on two cores are from the run on commit 1be78da. Two later commits
+change the RTL. Commit 34e59a3 holds `pslverr` low at the top while `rst_n` is
+low, and commit f14bb7a forms the seed and start selects of hk_map_seed once
+for both radices, on which `eqv-map-r2`, lint of the eight map configurations
+and the map_llr6, map_r4_llr6 and dec_r4_m2_db tests passed. The other later
 commits change documents only.
 The recovery cases and the figures without a target of their own are in
 `doc/verification.rst`.
@@ -153,7 +156,7 @@ The recovery cases and the figures without a target of their own are in
 | Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,759,402 cells, 182,679 flops, 349 macros, 313,237 µm², +16.2 ps register to register at WC, −716.5 ps from `paddr` to `prdata` through the APB read multiplexer, on tree 4ed77c3 (the decode has been registered since) | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 with the couple path (tree 644ccd9), and at LLR_W = 8 and in the backward recursion alone on the engine before the couple path (commit 03235ad), with the slacks in `doc/verification.rst`, Synthesis | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,401 of 3,429), branches 98.5 % (2,748 of 2,791), all 89 cover points hit, no exclusions | `coverage` |
-| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 (commit 7b278b2, with the radix-4 start registers in the radix-4 branch), and on commit d14af43 in 5 min 33 s with two jobs | `eqv-map-r2` |
+| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 on commit f14bb7a, the last change to the engine, and before it on commits 7b278b2 and d14af43 (5 min 33 s with two jobs) | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 43 rows: 35 killed, 6 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 25 entries pass | `formal` |
 | Tests | every test passes | 250 of 250, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
