@@ -2881,7 +2881,7 @@ segment and the window offset step) each gave a counterexample.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 42 one-line faults, 21 in control logic and
+``dv/mutants/mutants.tsv`` holds 43 one-line faults, 22 in control logic and
 21 in datapath. Each row gives its ID, unit, file, line, kind, old text, new
 text and the test that must catch it. ``scripts/mutants_draw.sh`` draws the
 lines of one unit with shuf, from every file of the unit or from the files
@@ -2897,7 +2897,8 @@ and leaves the table alone. Rows are only added, and a row leaves the table
 only when it no longer builds or its line is gone.
 
 Rows 1 to 30 were drawn three to a unit. Rows 13 and 14 left when their lines
-moved into hk_dma_slots, and rows 31 and 32 were drawn in their place. Rows 33
+moved into hk_dma_slots, and rows 31 and 32 were drawn in their place. Row 14
+is back in the table on the line of hk_dma_slots that now holds its code. Rows 33
 to 38 were drawn on files that the RADIX = 4 work added or widened: three on
 the radix-4 engine (hk_map_acs4 and hk_map_llr_lane, with ``map_r4_llr6`` as
 their test), two on the modular add of the pair setup of hk_qpp (``qpp_r4_m8``), and one on the CRC engine of the wide check lane
@@ -2921,7 +2922,7 @@ one control and one datapath row each, hk_qpp one datapath row (none of its DB
 lines is control logic by the script's rule) and hk_desc_check one control
 row. Each row names the cheapest unit bench that runs DB jobs of its unit.
 This gives eight rows in hk_map, six in hk_qpp, five in hk_enc, four in
-hk_regs_jobq and hk_crc_out, and three in every other unit. hk_iter took DB
+hk_regs_jobq, hk_crc_out and hk_dma, and three in every other unit. hk_iter took DB
 jobs after that draw, so its DB lines (the third extrinsic halves, the SWAP
 multiplexers and the wider injection choice) carry no row. The results of
 ``make mutants`` are given in the README.
