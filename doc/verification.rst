@@ -1903,7 +1903,8 @@ would decode differently.
        ``make run-top_r4_map8_rings``, with the 200-job
        ``top_r4_map8_rings_full_1`` to ``_3`` in ``make regress``),
        ``top_r4_map8_half_iter``, ``top_r4_map8_stop_limit``,
-       ``top_r4_map8_qpp``, ``top_r4_map8_qpp_cases``, and every DB decode
+       ``top_r4_map8_qpp``, ``top_r4_map8_qpp_cases``,
+       ``top_r4_map8_binary_couple``, and every DB decode
        test: ``top_r4_map8_db_directed``, ``top_r4_map8_db_random`` (with
        ``top_r4_map8_db_random_full`` in ``make regress``),
        ``top_r4_map8_db_loopback``, ``top_r4_map8_db_mixed``,

@@ -73,13 +73,13 @@ at both radices. The top-level tests run at eleven builds.
 
 | Build | NUM_MAP | KMAX | LLR_W | RADIX | Top-level tests in CI | Also in `make regress` |
 | --- | --- | --- | --- | --- | --- | --- |
-| default | 8 | 8,192 | 6 | 2 | every top-level test of the default build, db_config among them | the long forms of the rings tests and of three abort and expiry sweeps |
+| default | 8 | 8,192 | 6 | 2 | every top-level test of the default build, db_config among them | the long forms of the rings tests, of three abort and expiry sweeps and of four kill and abort tests, and the three soak tests |
 | small (the layout build) | 2 | 2,048 | 6 | 2 | directed, random, db_encode, db_invalid, db_config | |
 | map1 | 1 | 1,024 | 8 | 2 | directed, random, db_config, spill_width | saturate, global_regs |
 | map3 | 3 | 4,096 | 7 | 2 | directed, random, db_config, spill_width | kmax, saturate |
 | map12 | 12 | 2,048 | 6 | 2 | directed, random, db_config | kmax |
 | map16 | 16 | 8,192 | 5 | 2 | directed, random, db_config, crc_cost, spill_width | short, crc_first, saturate, global_regs, crc_cost_full |
-| r4_map8 | 8 | 8,192 | 6 | 4 | directed, random, rings, short, crc_first, saturate, kmax, stop_rules, stop_mirror, stop_limit, qpp, qpp_cases, ecc, recover_ecc_ext, reset, crc_cost, radix_throughput, half_iter, and the DB tests directed, random, loopback, mixed, short, crc_first, puncture, saturate, abort_writes, refill_ecc, ecc, throughput and half_iter | the long forms of rings and db_random |
+| r4_map8 | 8 | 8,192 | 6 | 4 | directed, random, rings, short, crc_first, saturate, kmax, stop_rules, stop_mirror, stop_limit, qpp, qpp_cases, ecc, recover_ecc_ext, reset, crc_cost, radix_throughput, half_iter, binary_couple, and the DB tests directed, random, loopback, mixed, short, crc_first, puncture, saturate, abort_writes, refill_ecc, ecc, throughput and half_iter | the long forms of rings and db_random |
 | r4_map4 | 4 | 8,192 | 6 | 4 | directed, random, radix_throughput, db_directed | |
 | r4_map16 | 16 | 8,192 | 8 | 4 | directed, random, crc_cost, db_directed | short, crc_first, saturate, db_saturate, crc_cost_full |
 | r4_map1 | 1 | 1,024 | 5 | 4 | directed, random, db_directed, db_random | saturate, db_saturate |
@@ -101,7 +101,7 @@ with N the number of cores, at most eight, and M half of N, rounded up.
 | `mutants` | the rows of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `ci` | the items of `lint`, `test`, `elab`, `mutants` and `formal` in one pool of `RUN_JOBS`, each test once its shared build is made and each mutant after the run of its test, and then `coverage`. Each kind prints its own lines and summary and fails on its own failures |
 | `coverage` | merges the coverage of the counted builds (the default top-level build, every unit bench, the decoder builds dec_m2, dec_m8 and dec_r4_m2, and the one-test decoder builds) and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
-| `regress` | everything that `ci` runs, and beside it the long forms of the tests that CI runs short (`REGRESS_TESTS`, the 200-job rings tests and the full decoder benches of 8, 12 and 16 engines) and the soak of ring traffic with aborts, bus errors, expiry and resets (`top_soak_1` to `_3`), outside CI. It passed on commit ebaf927 |
+| `regress` | everything that `ci` runs, and beside it the tests of `REGRESS_TESTS`, outside CI: the long forms of the tests that CI runs short (the 200-job rings tests and the full decoder benches among them), the tests of the smaller top-level builds that CI leaves out, and the soak of ring traffic with aborts, bus errors, expiry and resets (`top_soak_1` to `_3`). The last whole run on record passed on commit f75d664, before the soak was added, and the three soak tests passed on commit 4e39cdc |
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
 | `model-db-target` | the double-binary accuracy target with the float and bit-exact models, outside CI |
