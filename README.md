@@ -232,7 +232,7 @@ issues in detail).
 | Item | Reason |
 | --- | --- |
 | Layout at RADIX = 4 | hk_map_llr and hk_iter at RADIX = 4 were laid out before the engine took double-binary couples and before the half-period port budget, and have not been laid out again. hk_qpp and hk_map_recursion at RADIX = 4 pass under that budget. After synthesis the radix-4 LLR unit keeps +11.6 ps on its input paths at the layout build and hk_map at RADIX = 4 keeps +263.6 ps on all paths (`doc/verification.rst`, Double-binary logic) |
-| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 111,766 cells, 29.9 % more than its 86,060 cells without the couple path, against a target of about 15 % |
+| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine had 111,766 cells on commit 7b278b2, 29.9 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap and hk_iter, and hk_map_llr and hk_iter at RADIX = 4, passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_enc has changed since its layout: its two job handles are now reset, because the gate-level reset check found its kill select unknown without that |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
@@ -242,7 +242,7 @@ issues in detail).
 | hk_iter at NUM_MAP = 16 | its bank RAMs fall to flops in the wrapper at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, so that build of hk_iter has not been timed |
 | One completion per job | at most one record per job, no early slot reuse and a bounded record time are proved, but that every accepted job ends is shown in simulation only |
 | Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
-| Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout has 14,978 cells against 7,236 with the former queues |
+| Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout on tree 9879ddf has 15,085 cells against 7,236 with the former queues (tree a3cb623) |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI time | `.ci/run` on a clean clone of commit 1be78da, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 68 min 44 s with 137.0 min of CPU time (129.7 user, 7.3 system), over both the 60 min and the 110 min budget, on an otherwise idle machine. By kind the pool took 50.0 min for the shared builds, 47.8 min for the tests, 13.8 min for the mutants, 11.2 min for the proofs, 6.5 min for elaboration and 3.7 min for lint (`doc/verification.rst`, CI run) |
