@@ -2279,7 +2279,7 @@ The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too. A later CI run, on commit d88b0b5 with the radix-4 engines,
 gave 3,208 of 3,240 lines and 2,573 of 2,627 branches over the whole of
 ``rtl/``, with every unit above 93 % in both. The coverage figures of the
-README come from the CI run on commit bba5e7e, whose per-unit figures are not
+README come from its CI run on commit e022b63, whose per-unit figures are not
 given here.
 
 Test plan
@@ -4629,8 +4629,9 @@ nothing beyond its README line.
        laid out whole. Results now pass through the end order queue
        and are stored a second time in the slot table (1,500 more flops), and
        the expiry scan's age table, the eight ring register blocks, the
-       completion writer and the two 64-deep hand-over queues take most of the
-       rest.
+       completion writer and the two 64-deep hand-over queues took most of the
+       rest in that run. hk_job_issue has since replaced those queues by
+       linked lists (Area of hk_job_issue).
    * - Size of hk_rx
      - The soft buffer's written flags are 12,672 flops at KMAX = 8,192. The
        spill location table in hk_proc_table is 64 × 57 bits, which is under
@@ -4659,16 +4660,19 @@ nothing beyond its README line.
      - No more.
    * - Closing beat after a complete block
      - No more.
-   * - CI CPU time
-     - The eight-core run on commit bba5e7e, the two-core run on commit
-       ebaf927 and the savings since are in CI run. The eight-core run took
-       19 min 1 s, within the half-hour aim, which was last missed on commit
-       d88b0b5 (65 min 19 s and 418 min of CPU time on a loaded machine).
+   * - CI time
+     - The two-core runs (commits ebaf927, f75d664, 10bd7c2 and 1be78da), the
+       eight-core runs (commits bba5e7e, 56fc5e5 and e022b63) and the savings
+       between them are in CI run. On an otherwise idle machine the
+       eight-core runs took 19 min 1 s and 16 min 43 s, within the half-hour
+       aim, and beside a gate-level run and other builds the run on commit
+       e022b63 took 31 min 45 s.
    * - W channel latency
      - No more.
    * - Closure of double-binary decoding
-     - The syntheses of hk_map at RADIX = 4 and of hk_enc alone, on tree
-       92635e6, are in Synthesis (Double-binary logic). The DB tests are in
+     - The syntheses of hk_map at RADIX = 4 (trees 92635e6 and 644ccd9 and
+       commit 7b278b2) and of hk_enc alone (tree 92635e6) are in Synthesis
+       (Double-binary logic). The DB tests are in
        Tests, and the DB figures of the RTL in Double-binary accuracy.
    * - ECC injection in a double-binary job
      - ``top_r4_map8_db_ecc`` arms single-bit and double-bit errors in both
