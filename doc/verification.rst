@@ -68,7 +68,8 @@ clone of commit ebaf927 with an empty HOME, pinned to two cores
 machine, passed in 62 min 27 s with 117.0 min of user and 7.3 min of system
 time, 124.4 min in all, the package install and ``make coverage`` included.
 ``make ci`` writes every pool item's wall and CPU seconds to
-``build/ci_cpu.tsv``, and the tables below come from that run.
+``build/ci_cpu.tsv``, and the tables of commit ebaf927 below come from that
+run.
 
 .. list-table:: CI CPU time by kind, commit f75d664, two cores
    :header-rows: 1
@@ -153,24 +154,23 @@ the pool took 47.3 min for the shared builds, 59.1 min for the tests with
 their single-test builds, 20.5 min for the mutants, 9.5 min for the proofs,
 7.2 min for elaboration and 3.8 min for lint. Items took more CPU time there
 than when two or three run at once (the default top-level build 291 s against
-237 s), so the figure on two cores is likely lower, but it has not been
-measured on this tree. The run failed on nine mutant rows whose lines the
+237 s), so the figure on two cores is likely lower, but it was not measured
+on that tree. The run failed on nine mutant rows whose lines the
 double-binary work had moved, and every other item passed. The rows now name
 their lines, and run alone they gave the results of the table in Planted
 faults.
 
-On this tree ``hk_map_chk`` checks its own trellis table against the package
+``hk_map_chk`` checks its own trellis table against the package
 at time zero, over every memory, direction, state, path and feedback
 polynomial. With its trellis functions inlined, Verilator unrolled that check
 into every engine's checker, and the conversion step of a top-level build with
 16 engines took 1,187 s of its 1,466 s. The functions are now kept out of line
-(``no_inline_task``), and the same conversion takes 20 to 33 s. A later run
-of ``.ci/run`` on commit 7374f97, set up as above, was stopped at the end of
+(``no_inline_task``), and the same conversion takes 20 to 33 s. A run of
+``.ci/run`` on commit 7374f97, set up as above, was stopped at the end of
 its session after 45 min, with 45 items passed and none failed, every
 shared build among them, and the clone peaked at 2,217 MB on disk. Its 26 shared builds took 61.4 min of CPU time, against
 33.9 min on commit ebaf927 (``top`` 438 s against 270 s, ``top_r4_map8``
-402 s against 245 s). The figures of the whole run are not measured on this
-tree.
+402 s against 245 s). The figures of the whole run were not measured.
 
 .. list-table:: CI CPU time by kind, commit ebaf927, two cores
    :header-rows: 1
@@ -330,7 +330,7 @@ measured side by side.
      - 50 s and 46 s
      - 42 s and 38 s
 
-The figures of a whole ``make ci`` are not yet measured on this tree.
+A whole ``make ci`` was not run on commit 5380aa9.
 
 Every simulation build compiles its C++ at -Og (``VL_OPT_FLAGS`` in the
 Makefile), except ``top``, which compiles at -O1 (``TOP_OPT_FLAGS``), and
@@ -812,9 +812,9 @@ its own in ``REGRESS_TESTS``. A short form checks the same properties and
 measures the same figures as its long form, with fewer jobs or fewer offsets
 of a sweep, and runs on the same seed. At the top-level builds other than the
 default and r4_map8, CI runs the directed and random tests, the tests that
-measure a target at that build, the encode, invalid-descriptor and CONFIG
-tests of the double-binary feature and ``top_r4_small_global_regs``, and the
-rest of their tests, the double-binary corner cases among them, run in
+measure a target at that build, the double-binary tests other than
+``db_short`` and ``db_saturate``, ``spill_width`` at map1, map3 and map16 and
+``top_r4_small_global_regs``, and the rest of their tests run in
 ``make regress`` (see Tests). No test that a mutant row names left CI.
 The coverage data of every shortened test that counts coverage was compared
 point by point with that of its long form in the CI run of commit bba5e7e,
@@ -917,8 +917,8 @@ The long forms of the three sweeps passed alone on commit e9ac898
 (``top_abort_retx_window_full`` in 93 s, ``top_abort_burst_window_full`` in
 90 s and ``top_expiry_burst_window_full`` in 74 s), and ``dec_m2`` passed at
 16 jobs as ``dec_m2_full`` runs it. The other long forms, and the tests moved
-to ``make regress``, are the former CI tests unchanged. ``make regress`` has
-not been run on this tree.
+to ``make regress``, are the former CI tests unchanged. ``make regress`` was
+not run on commit e9ac898.
 
 Tests
 -----
