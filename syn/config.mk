@@ -61,8 +61,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # hk_iter at RADIX = 4 keeps its channel and parity banks in 128x64 register files, whose
 # 212 pins sit on one edge. In the 4 um channels of a 2 um halo the clock leaf wires to those
 # pins detoured around the macros, took 270 ps at the fast corner, and the flop-to-macro paths
-# missed hold by 50 ps. A 4 um halo gives the channels tracks of their own.
-ifeq ($(SYN_DESIGN)_$(RADIX),hk_iter_4)
+# missed hold by 50 ps. A 4 um halo gives the channels tracks of their own. At RADIX = 2 the
+# 2 um halo left the columns between parity-bank macros short of vertical tracks, and global
+# routing ended with an overflow of 6 on M5 and M7 (GRT-0116).
+ifeq ($(SYN_DESIGN),hk_iter)
 export MACRO_PLACE_HALO = 4 4
 endif
 
