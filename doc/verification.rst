@@ -4392,8 +4392,10 @@ built with ``HK_GATE_NETLIST`` defined, which leaves that watch out (commit
 this one was on commit 9a9de6f, before the MAP engine and interleaver modules
 were regrouped.
 
-``make gate`` on commit 34e59a3 (six flow threads, 34 min 50 s, peak 5.4 GB)
-passes both checks. On trees f40ac0c and e022b63 ``gate-sim`` passed and
+``make gate`` on commit f14bb7a (two flow threads beside layouts, 35 min 23 s,
+peak 5.4 GB) passes both checks, with 34 checks in 3,389 cycles in
+``top_directed``. So did the run on commit 34e59a3 (six flow threads, 34 min
+50 s, peak 5.4 GB). On trees f40ac0c and e022b63 ``gate-sim`` passed and
 ``gate-reset`` failed. On f40ac0c ``m_axi_arvalid`` and ``m_axis_tvalid`` were
 unknown from the fifth edge: the front and back job handles of hk_enc had no
 reset, and the synthesized kill multiplexer that they select gave X with every

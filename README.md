@@ -209,19 +209,14 @@ figures behind this table are in `doc/verification.rst` (Layout).
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
 checks the netlist, outside CI. Both checks pass on the netlist of commit
-34e59a3, the last change to the RTL (34 min 50 s with six flow threads, peak
-5.4 GB). On the two trees before it `gate-reset` failed, and the causes are
-mended in the RTL: the job handles of hk_enc, which select a kill bit, had no
-reset, and `pslverr` was not held low by `rst_n` at the top.
+f14bb7a, the last change to the RTL (35 min 23 s on two flow threads beside
+layouts, peak 5.4 GB). The runs on earlier trees are recorded in
+`doc/verification.rst` (Gate-level checks).
 
 | Step | Result |
 | --- | --- |
-| `gate-sim`, `top_directed`, commit 34e59a3 | PASS, 34 checks in 3,389 cycles, as many as at RTL |
-| `gate-reset`, Icarus from X, commit 34e59a3 | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
-| `gate-sim`, `top_directed`, trees f40ac0c and e022b63 | PASS, 34 checks in 3,389 cycles |
-| `gate-reset`, Icarus from X, tree f40ac0c | FAIL, `pslverr` unknown before the first edge, and `m_axi_arvalid` and `m_axis_tvalid` unknown from the fifth edge |
-| `gate-reset`, tree e022b63 | FAIL, `pslverr` unknown before the first edge, every other control output as specified |
-| `gate-reset`, tree 33ff44f | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
+| `gate-sim`, `top_directed`, commit f14bb7a | PASS, 34 checks in 3,389 cycles, as many as at RTL |
+| `gate-reset`, Icarus from X, commit f14bb7a | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
 
 ## Known issues
 
