@@ -2899,7 +2899,10 @@ only when it no longer builds or its line is gone.
 
 Rows 1 to 30 were drawn three to a unit. Rows 13 and 14 left when their lines
 moved into hk_dma_slots, and rows 31 and 32 were drawn in their place. Row 14
-is back in the table on the line of hk_dma_slots that now holds its code. Rows 33
+is back in the table on the line of hk_dma_slots that now holds its code. Run
+alone with ``scripts/mutants_run.sh 14`` on commit ff77409 (the RTL of
+f14bb7a), it is killed by ``dma_random``, where ``a_rd_live_agree`` fails at
+cycle 125 of the first seed. Rows 33
 to 38 were drawn on files that the RADIX = 4 work added or widened: three on
 the radix-4 engine (hk_map_acs4 and hk_map_llr_lane, with ``map_r4_llr6`` as
 their test), two on the modular add of the pair setup of hk_qpp (``qpp_r4_m8``), and one on the CRC engine of the wide check lane
