@@ -236,6 +236,7 @@ issues in detail).
 | Hard-decision buffers of hk_iter | kept in flops, because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 | its bank RAMs fall to flops in the wrapper at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, so that build of hk_iter has not been timed |
 | One completion per job | at most one record per job, no early slot reuse and a bounded record time are proved, but that every accepted job ends is shown in simulation only |
+| Release bound of a killed job | the top-level tests poll RING_STATUS from the abort on and decide on the first read at or after 200 cycles, which can fall up to about 16 cycles later, and the checker of the hand-over lists bounds an unlink by 256 cycles, so a release a few cycles past the specification's 200 would not be caught |
 | Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout on tree 9879ddf has 15,085 cells against 7,236 with the former queues (tree a3cb623) |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
