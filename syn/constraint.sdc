@@ -13,6 +13,13 @@ set output_min 0.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Read addresses that leave hk_crc_out straight from a flop and go through the byte select of the
+# hard-decision buffers of hk_iter into a flop. The sender is held to 0.2 T and the receiver given
+# the rest, so each pair still adds up to one period.
+set flop_fed_max [expr {0.80 * $clk_period}]
+set flop_fed_outputs [dict create hk_crc_out {chk_rd_addr* out_rd_addr*}]
+set flop_fed_inputs [dict create hk_iter {chk_rd_addr* out_rd_addr*}]
+
 set data_inputs [all_inputs -no_clocks]
 
 # port environment
@@ -41,6 +48,25 @@ if { $hold_reference == "" } {
   set_input_delay -clock clk -min $input_min -reference_pin $hold_reference $data_inputs
   set_output_delay -clock clk -max $output_max -reference_pin $hold_reference [all_outputs]
   set_output_delay -clock clk -min $output_min -reference_pin $hold_reference [all_outputs]
+}
+
+# the budgets of flop-fed ports, after the general ones
+set design $::env(DESIGN_NICKNAME)
+if { [dict exists $flop_fed_outputs $design] } {
+  set ports [get_ports [dict get $flop_fed_outputs $design]]
+  if { $hold_reference == "" } {
+    set_output_delay -clock clk -max $flop_fed_max $ports
+  } else {
+    set_output_delay -clock clk -max $flop_fed_max -reference_pin $hold_reference $ports
+  }
+}
+if { [dict exists $flop_fed_inputs $design] } {
+  set ports [get_ports [dict get $flop_fed_inputs $design]]
+  if { $hold_reference == "" } {
+    set_input_delay -clock clk -max [expr {$clk_period - $flop_fed_max}] $ports
+  } else {
+    set_input_delay -clock clk -max [expr {$clk_period - $flop_fed_max}] -reference_pin $hold_reference $ports
+  }
 }
 
 # port to port inside a unit, timed in the placed block
