@@ -3650,6 +3650,17 @@ of one unit to a flop of the next is never given more than one period by the
 two layouts together. The minimum input and output delays are zero, so no input
 assumes a hold margin that an output does not give.
 
+A port that leaves the sending unit straight from a flop is given a split of
+0.2 and 0.8 of the period instead, and the pair still adds up to one period.
+The read addresses of the two hard-decision lanes (``chk_rd_addr`` and
+``out_rd_addr``) are such ports: they are ``addr_q`` of the lanes of
+hk_crc_out, and in hk_iter they run through the bank compare, the offset
+subtract and the byte select of hk_iter_hd into its read register. The layout
+of hk_crc_out holds those outputs to 0.2 of the period (output delay 0.8), and
+the layout of hk_iter takes them at 0.2 (input delay 0.2). Under half a period
+each, hk_iter at RADIX = 4 missed setup at WC by 93.2 ps from ``out_rd_addr``
+and by 44.7 ps from ``chk_rd_addr`` (tree f14bb7a).
+
 No budget of this kind can share out a path that runs from an input port
 straight to an output port of a unit, because that path is the middle of a
 path between two other units, and with the two halves above it would have no
