@@ -47,7 +47,8 @@ module hk_softbuf_data #(
     input  logic inject_double,
     output logic inject_armed,
 
-    // spill reads and refill writes, each on a slot no other client uses
+    // spill reads with data two cycles later, and refill writes, each on a slot no other
+    // client uses
     input  logic              sp_valid,
     input  logic [SLOT_W-1:0] sp_slot,
     input  logic [ADDR_W-1:0] sp_addr,
@@ -146,12 +147,15 @@ module hk_softbuf_data #(
   logic  [ SLOTS-1:0]             cmb_inflight;
   logic  [ SLOTS-1:0]             ld_inflight;
   logic                           cmb_hazard;
+  logic  [ SLOTS-1:0]             cmb_claim;
   // bank ports after spill and refill
   logic  [ SLOTS-1:0]             ram_en;
   logic  [ SLOTS-1:0]             ram_we;
   logic  [ SLOTS-1:0][ADDR_W-1:0] ram_addr;
   code_t [ SLOTS-1:0]             ram_wdata;
   logic                           fill_inject;
+  logic  [SLOT_W-1:0]             sp_slot_q;
+  code_t                          sp_code_q;
 
   // slots with work in flight
   always_comb begin
@@ -194,6 +198,15 @@ module hk_softbuf_data #(
       && !(cmb_fire && cmb_slot == rd_slot);
   assign rd_fire = rd_valid && rd_ready;
 
+  // The read address does not wait for cmb_fire, whose hazard compare comes late from the
+  // cmb_addr port. Whatever holds back a claiming request also holds back a load on its slot, so
+  // a read that fires always gets its own address.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      cmb_claim[s] = cmb_valid && !cmb_discard && cmb_slot == SLOT_W'(s) && !ld_inflight[s];
+    end
+  end
+
   // bank port selection, writes first, nothing in reset
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -212,12 +225,9 @@ module hk_softbuf_data #(
         bank_we[s] = 1'b1;
         bank_addr[s] = l4_addr_q;
         bank_wdata[s] = l4_code_q;
-      end else if (cmb_fire && cmb_slot == SLOT_W'(s)) begin
-        bank_en[s]   = 1'b1;
-        bank_addr[s] = cmb_addr;
-      end else if (rd_fire && rd_slot == SLOT_W'(s)) begin
-        bank_en[s]   = 1'b1;
-        bank_addr[s] = rd_addr;
+      end else begin
+        bank_en[s]   = (cmb_fire && cmb_slot == SLOT_W'(s)) || (rd_fire && rd_slot == SLOT_W'(s));
+        bank_addr[s] = cmb_claim[s] ? cmb_addr : rd_addr;
       end
     end
   end
@@ -427,7 +437,13 @@ module hk_softbuf_data #(
     end
   end
 
-  assign sp_code = bank_rdata[sp_slot];
+  // spill read data leave from a register
+  always_ff @(posedge clk) begin
+    sp_slot_q <= sp_slot;
+    sp_code_q <= bank_rdata[sp_slot_q];
+  end
+
+  assign sp_code = sp_code_q;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_bank
     hk_softbuf_bank #(

@@ -17,7 +17,7 @@ module hk_softbuf_spill
     input  logic  [IMAGE_WORDS_W-1:0] start_words,
     output logic                      busy,
 
-    // bank reads, data one cycle later
+    // bank reads, data two cycles later
     output logic              rd_valid,
     output logic [SLOT_W-1:0] rd_slot,
     output logic [ADDR_W-1:0] rd_addr,
@@ -51,6 +51,8 @@ module hk_softbuf_spill
   logic  [IMAGE_WORDS_W-1:0] next_q;
   logic                      read_q;
   logic                      read_last_q;
+  logic                      word_q;
+  logic                      word_last_q;
   logic                      low_held_q;
   logic                      read_last;
   logic                      push;
@@ -66,9 +68,12 @@ module hk_softbuf_spill
   assign busy = active_q;
 
   // Words are counted against the buffer from their read on, so the buffer never refuses a beat.
-  // A beat with one word left over counts as full.
-  assign held = HELD_W'(PACK) * HELD_W'(fifo_count) + HELD_W'(low_held_q) + HELD_W'(read_q);
-  assign room = held < HELD_W'(PACK * DEPTH);
+  // A beat with one word left over counts as full. An even word other than the last waits in the
+  // pair register and fills no beat of its own. It is read whatever the count, which keeps one
+  // word per cycle with a buffer of four.
+  assign held = HELD_W'(PACK) * HELD_W'(fifo_count) + HELD_W'(low_held_q) + HELD_W'(read_q)
+      + HELD_W'(word_q);
+  assign room = held < HELD_W'(PACK * DEPTH) || (PACK == 2 && !next_q[0] && !read_last);
   assign rd_valid = rst_n && reading_q && room;
   assign rd_slot = slot_q;
   assign rd_addr = ADDR_W'(next_q);
@@ -81,11 +86,15 @@ module hk_softbuf_spill
       reading_q     <= 1'b0;
       read_q        <= 1'b0;
       read_last_q   <= 1'b0;
+      word_q        <= 1'b0;
+      word_last_q   <= 1'b0;
       low_held_q    <= 1'b0;
     end else begin
       read_q      <= rd_valid;
       read_last_q <= rd_valid && read_last;
-      if (read_q) low_held_q <= !push;
+      word_q      <= read_q;
+      word_last_q <= read_last_q;
+      if (word_q) low_held_q <= !push;
       if (start_valid && !active_q) begin
         active_q      <= 1'b1;
         req_pending_q <= 1'b1;
@@ -111,6 +120,8 @@ module hk_softbuf_spill
     end
   end
 
+  // The slot is let go once its last read has left the bank. hk_softbuf_data registers that word
+  // at the end of the same cycle, before any clear of the slot has acted.
   assign drained = read_last_q;
   assign drained_slot = slot_q;
 
@@ -118,19 +129,21 @@ module hk_softbuf_spill
   if (PACK == 2) begin : g_pair
 
     logic              read_high_q;
+    logic              word_high_q;
     logic [CODE_W-1:0] low_q;
 
     always_ff @(posedge clk) begin
       if (rd_valid) read_high_q <= next_q[0];
-      if (read_q && !push) low_q <= rd_code;
+      word_high_q <= read_high_q;
+      if (word_q && !push) low_q <= rd_code;
     end
 
-    assign push = read_q && (read_high_q || read_last_q);
-    assign push_beat = read_high_q ? {rd_code, low_q} : BEAT_W'(rd_code);
+    assign push = word_q && (word_high_q || word_last_q);
+    assign push_beat = word_high_q ? {rd_code, low_q} : BEAT_W'(rd_code);
 
   end else begin : g_single
 
-    assign push = read_q;
+    assign push = word_q;
     assign push_beat = rd_code;
 
   end
@@ -143,7 +156,7 @@ module hk_softbuf_spill
       .rst_n(rst_n),
       .in_valid(push),
       .in_ready(fifo_in_ready),
-      .in_data({read_last_q, push_beat}),
+      .in_data({word_last_q, push_beat}),
       .out_valid(fifo_out_valid),
       .out_ready(dma.data_ready),
       .out_data(fifo_out_data),
