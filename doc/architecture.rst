@@ -770,8 +770,13 @@ with a double-bit error is not written back. A load read returns the corrected
 word to hk_ratematch and writes it back when a single-bit error was corrected.
 A bank port takes a write first, then a combine read, then a load read. A word
 is combined again only after its last write has left the pipeline, and combine
-and load never have the same slot in flight. Spill reads and refill writes use
-the port of their own slot, which neither pipeline uses then.
+and load never have the same slot in flight. The read address of a port is
+that of a pending combine request on its slot, unless a load is in flight
+there, so it does not wait for the hazard compare. A load cannot be accepted
+on that slot in any other case where the combine request is refused. Spill
+reads and refill writes use the port of their own slot, which neither pipeline
+uses then. Spill read data leave hk_softbuf_data from a register, two cycles
+after the read.
 
 After a double-bit word the load pass makes no new read. A read that waits for
 the bank port when the error returns (behind the write-back of a corrected word,
@@ -844,11 +849,15 @@ and the image size W = Ncb/8 words) is recorded for the process. One write
 request of the whole image is made on the spill client of hk_dma, with the
 process ID in place of a job handle, so a job kill never drops it and it is not
 counted as a write of any job. Words are read out at one per cycle and paired
-into beats, through a buffer of four words whose free space gates every read.
-The slot becomes FREE in the cycle after its last word is read. The process
-becomes SPILLED on the write response, or LOST when the response reports an
-error or the transfer timed out. A process that has meanwhile been bound with
-new data or released keeps its new state.
+into beats, through a buffer of four words. Words are counted against the
+buffer from their read, a beat with one word counting as full, and a word is
+read only when the count leaves room for it. An even word other than the last
+is read whatever the count, because it waits for its pair and fills no beat of
+its own. This keeps the rate at one word per cycle. The slot becomes FREE in
+the cycle after its last word is read. The process becomes SPILLED on the write
+response, or LOST when the response reports an error or the transfer timed
+out. A process that has meanwhile been bound with new data or released keeps
+its new state.
 
 .. list-table:: Spill image in memory
    :header-rows: 1

@@ -2043,7 +2043,7 @@ record, and the worst case is given in the README.
    * - Spill and refill of a maximum-size image (K = 8,192, LLR_W = 6,
        memory always ready)
      - no target
-     - 3,168 words in 1,584 beats, spill 3,171 cycles, refill 3,175 cycles
+     - 3,168 words in 1,584 beats, spill 3,172 cycles, refill 3,175 cycles
      - ``rx`` (spill_time)
    * - Label rate while a block is sent
      - no target
