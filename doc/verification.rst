@@ -2033,8 +2033,9 @@ record, and the worst case is given in the README.
      - ``crc_out``, ``crc_out_chk16``, ``crc_out_chk32``
    * - Combine of burst n + 1 while burst n loads, 8PSK, K = 6,144
      - the two overlap
-     - 887 cycles with a combine and a load access of different slots
-       together, the second burst at one symbol per cycle
+     - 889 cycles with a combine and a load access of different slots
+       together, the second burst at one symbol per cycle (commits f4eb975
+       and 4097545)
      - ``rx``
    * - 8PSK combining at K = 6,144
      - one symbol per cycle
