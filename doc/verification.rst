@@ -3770,8 +3770,26 @@ and the third layout of hk_ratematch_cmb, six for hk_enc on tree 41ba59a, eight
 for hk_job_table on tree 9879ddf, four for the other modules of that tree, for
 hk_ring_ctrl and for hk_map_recursion at RADIX = 4), two to
 four at a time beside the placed block, the full-size synthesis and simulation
-builds, so the run times are a guide only. The peak memory is
-the largest resident size of any process of the run.
+builds, so the run times are a guide only. The layouts on trees f14bb7a to
+48e30c2 ran in two parts: the flow up to global routing on two flow threads,
+up to five modules at a time, and then detailed routing and the finish stage
+with ``make pnr-<module> SYN_CORES=8`` (four threads for hk_crc_out), one
+module at a time or two beside each other, and the run time column gives both
+parts. The peak memory is the largest resident size of any process of the run.
+
+The first layout of hk_softbuf_data under this budget (tree f14bb7a) missed
+setup at WC by 151.2 ps at the ``sp_code`` output, from the read address
+register of a bank through the written-flag select and the slot select, and
+by 30.3 ps from ``cmb_addr`` through the hazard compare and ``cmb_fire`` into
+the address pins of the macros. The spill read data now leave a register,
+hk_softbuf_spill takes them two cycles after the read, and the bank address
+no longer waits for ``cmb_fire``. The second layout (tree 48e30c2) passes. The
+first layout of hk_iter at RADIX = 4 (tree f14bb7a) missed by 93.2 ps from
+``out_rd_addr``, before the read addresses got their budget split (Flow and
+constraints). On the same tree hk_iter at RADIX = 2 stopped in global routing
+with an overflow of 6 on M5 and M7 between the parity-bank macros
+(GRT-0116), and ``syn/config.mk`` now gives hk_iter the 4 µm macro halo at
+both radices.
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1
@@ -3945,6 +3963,48 @@ the largest resident size of any process of the run.
      - 0c793ae
      - 31 min 12 s
      - 7.9 GB
+   * - hk_enc
+     - 29,418
+     - +71.6
+     - +475.2
+     - f14bb7a
+     - 14 min 30 s + 35 min 0 s
+     - 11.0 GB
+   * - hk_softbuf_data
+     - 28,392
+     - −151.2
+     - +820.4
+     - f14bb7a
+     - 18 min 45 s + 34 min 19 s
+     - 16.2 GB
+   * - hk_iter, RADIX = 4
+     - 57,865
+     - −93.2
+     - +576.2
+     - f14bb7a
+     - 34 min 19 s + 36 min 0 s
+     - 21.6 GB
+   * - hk_map
+     - 41,776
+     - +199.8
+     - +673.8
+     - f14bb7a
+     - 24 min 47 s + 34 min 53 s
+     - 14.5 GB
+   * - hk_softbuf_data
+     - 28,304
+     - +41.1
+     - +604.4
+     - 48e30c2
+     - 20 min 55 s + 31 min 16 s
+     - 16.0 GB
+   * - hk_crc_out
+     - 23,122
+     - +65.8
+     - +536.6
+     - 8705b3a
+     - 11 min 30 s + 19 min 25 s
+     - 7.6 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a

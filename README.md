@@ -190,14 +190,14 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_dma_rd | 18,940 | +36.4 ps | +59.4 ps | +570.0 ps | +25.6 ps | half | 1c24df4 |
 | hk_ratematch_cmb | 12,127 | +36.2 ps | +57.7 ps | +559.0 ps | +26.7 ps | half | 41ba59a |
 | hk_ratematch_load | 17,726 | +187.0 ps | +60.2 ps | +612.0 ps | +29.1 ps | half | 72475c8 |
-| hk_crc_out | 23,016 | +80.5 ps | +56.6 ps | +603.3 ps | +25.6 ps | half | 4ed77c3 |
+| hk_crc_out | 23,122 | +65.8 ps | +57.8 ps | +327.0 ps | +26.1 ps | half, read addresses 0.2 T | 8705b3a |
 | hk_dma_wr | 23,842 | +62.4 ps | +42.5 ps | +537.3 ps | +18.9 ps | half | 72475c8 |
-| hk_map | 42,087 | +280.8 ps | +94.1 ps | +506.3 ps | +29.3 ps | 30 % | 0edf707 |
+| hk_map | 41,776 | +199.8 ps | +68.2 ps | +572.8 ps | +24.8 ps | half | f14bb7a |
 | hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | 30 % | d0be047 |
 | hk_cpl_writer | 24,147 | +144.7 ps | +62.0 ps | +606.2 ps | +26.9 ps | half | 9879ddf |
 | hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | 30 % | d0be047 |
-| hk_softbuf_data | 27,858 | +84.2 ps | +66.4 ps | +505.1 ps | +29.9 ps | 30 % | e47813d |
-| hk_enc | 29,656 | +23.6 ps | +51.7 ps | +538.2 ps | +4.4 ps | half | 41ba59a |
+| hk_softbuf_data | 28,304 | +41.1 ps | +38.6 ps | +517.1 ps | +18.7 ps | half | 48e30c2 |
+| hk_enc | 29,418 | +71.6 ps | +56.0 ps | +593.0 ps | +7.3 ps | half | f14bb7a |
 | hk_job_table | 30,368 | +57.6 ps | +62.7 ps | +587.7 ps | +26.6 ps | half | 9879ddf |
 | hk_iter | 53,037 | +75.2 ps | +68.5 ps | +487.4 ps | +9.6 ps | 30 % | e2daae8 |
 | hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
