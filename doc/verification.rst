@@ -3421,6 +3421,16 @@ taken without ``rst_n``.
      - +263.6
      - 6 min 37 s
      - 957 MB
+   * - ``make synth-unit UNIT=hk_map RADIX=4 SYN_CORES=1``, double-binary
+       inputs free, commit f14bb7a
+     - 113,812
+     - 11,516
+     - 11
+     - 15,857
+     - +906.4
+     - +257.8
+     - 5 min 16 s
+     - 970 MB
    * - ``make synth-unit UNIT=hk_enc SYN_CORES=2``
      - 19,465
      - 3,116
@@ -3457,7 +3467,12 @@ worst register-to-register path runs from ``u_ctrl.nu_q`` into a branch sum
 register of an LLR lane and keeps +875.3 ps, and the worst path into an ACS
 metric register starts at the load flag of the forward recursion
 (``u_fwd.acs_load``) and keeps +877.2 ps. The engine has 111,766 cells,
-29.9 % more than without DB, so the cell target is still missed.
+29.9 % more than without DB, so the cell target is still missed. On commit
+f14bb7a, where hk_map_seed forms its seed and start selects once for both
+radices and the radix-4 logic is otherwise that of 7b278b2, the engine has
+113,812 cells (+32.2 %), +906.4 ps register to register (from the load flag of
+the backward recursion into an ACS metric register) and +257.8 ps on all paths
+but ``rst_n``, from an input port to a register.
 
 The backward recursion at the layout build (``make synth-unit
 UNIT=hk_map_recursion RADIX=4 NUM_MAP=2 KMAX=2048 LLR_W=6 SYN_CORES=1``)
@@ -4005,6 +4020,13 @@ both radices.
      - 8705b3a
      - 11 min 30 s + 19 min 25 s
      - 7.6 GB
+   * - hk_softbuf_ctrl
+     - 34,147
+     - +34.6
+     - +586.7
+     - f14bb7a
+     - 16 min 27 s + 26 min 38 s
+     - 12.0 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a

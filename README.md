@@ -146,7 +146,7 @@ The recovery cases and the figures without a target of their own are in
 | Double-binary accuracy through the RTL: 200 of its frames (0.80 dB) on r4_map8 against the bit-exact model | every block and record equal | 0 mismatches, 12 frame errors in both, on commit c9a9d0d | `accuracy-rtl-db` |
 | Double-binary throughput, target 1 workload with a DB code, NUM_MAP = 8, RADIX = 4 | ≥ 0.90 decoded bits per clock | 0.988, on commit c9a9d0d | `test` (top_r4_map8_db_throughput) |
 | Double-binary half-iteration at K = 6,144, P = 8, W = 64, against the binary radix-4 one | within 2 % | 3,568 against 3,546 cycles (+0.6 %), on commit c9a9d0d | `test` (top_r4_map8_db_half_iter) |
-| Radix-4 ACS with DB labels, and hk_map at RADIX = 4 with DB against 86,060 cells without | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps), about 15 % more cells at most | +875.3 ps register to register, met. 111,766 cells (+29.9 %), missed, with the double-binary inputs free, commit 7b278b2 | `synth-unit UNIT=hk_map RADIX=4` |
+| Radix-4 ACS with DB labels, and hk_map at RADIX = 4 with DB against 86,060 cells without | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps), about 15 % more cells at most | +906.4 ps register to register, met. 113,812 cells (+32.2 %), missed, with the double-binary inputs free, commit f14bb7a | `synth-unit UNIT=hk_map RADIX=4` |
 | Target 2 through the RTL: 200 of its frames (0.70 dB) against the bit-exact model | every block and record equal | 0 mismatches, 10 frame errors in both, at RADIX = 2 and on r4_map8 at RADIX = 4, on commit cee4166 | `accuracy-rtl`, `accuracy-rtl RADIX=4` |
 | Recovery (target 3), cycles from the event to the error record | ≤ 2,000, other rings continue | 562 at worst (extrinsic ECC), with every case in `doc/verification.rst` | `test` (top_recover_* and others) |
 | Radix-4 throughput, target 1 workload, NUM_MAP = 8 | ≥ 0.90 decoded bits per clock | 0.987 | `test` (top_r4_map8_radix_throughput) |
@@ -193,7 +193,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_crc_out | 23,122 | +65.8 ps | +57.8 ps | +327.0 ps | +26.1 ps | half, read addresses 0.2 T | 8705b3a |
 | hk_dma_wr | 23,842 | +62.4 ps | +42.5 ps | +537.3 ps | +18.9 ps | half | 72475c8 |
 | hk_map | 41,776 | +199.8 ps | +68.2 ps | +572.8 ps | +24.8 ps | half | f14bb7a |
-| hk_softbuf_ctrl | 33,707 | +1.9 ps | +108.4 ps | +403.7 ps | +53.3 ps | 30 % | d0be047 |
+| hk_softbuf_ctrl | 34,147 | +34.6 ps | +54.9 ps | +535.0 ps | +23.3 ps | half | f14bb7a |
 | hk_cpl_writer | 24,147 | +144.7 ps | +62.0 ps | +606.2 ps | +26.9 ps | half | 9879ddf |
 | hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | 30 % | d0be047 |
 | hk_softbuf_data | 28,304 | +41.1 ps | +38.6 ps | +517.1 ps | +18.7 ps | half | 48e30c2 |
@@ -227,7 +227,7 @@ issues in detail).
 | Item | Reason |
 | --- | --- |
 | Layout at RADIX = 4 | hk_map_llr and hk_iter at RADIX = 4 were laid out before the engine took double-binary couples and before the half-period port budget, and have not been laid out again. hk_qpp and hk_map_recursion at RADIX = 4 pass under that budget. After synthesis the radix-4 LLR unit keeps +11.6 ps on its input paths at the layout build and hk_map at RADIX = 4 keeps +263.6 ps on all paths (`doc/verification.rst`, Double-binary logic) |
-| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine had 111,766 cells on commit 7b278b2, 29.9 % more than its 86,060 cells without the couple path, against a target of about 15 % |
+| Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 113,812 cells on commit f14bb7a, 32.2 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap and hk_iter, and hk_map_llr and hk_iter at RADIX = 4, passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_enc has changed since its layout: its two job handles are now reset, because the gate-level reset check found its kill select unknown without that |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
