@@ -4027,6 +4027,13 @@ both radices.
      - f14bb7a
      - 16 min 27 s + 26 min 38 s
      - 12.0 GB
+   * - hk_iter, RADIX = 4
+     - 57,520
+     - +48.1
+     - +443.3
+     - 48e30c2
+     - 34 min 47 s + 37 min 11 s
+     - 21.6 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a

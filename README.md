@@ -190,7 +190,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_dma_rd | 18,940 | +36.4 ps | +59.4 ps | +570.0 ps | +25.6 ps | half | 1c24df4 |
 | hk_ratematch_cmb | 12,127 | +36.2 ps | +57.7 ps | +559.0 ps | +26.7 ps | half | 41ba59a |
 | hk_ratematch_load | 17,726 | +187.0 ps | +60.2 ps | +612.0 ps | +29.1 ps | half | 72475c8 |
-| hk_crc_out | 23,122 | +65.8 ps | +57.8 ps | +327.0 ps | +26.1 ps | half, read addresses 0.2 T | 8705b3a |
+| hk_crc_out | 23,122 | +65.8 ps | +57.8 ps | +327.0 ps | +26.1 ps | half, read addresses split | 8705b3a |
 | hk_dma_wr | 23,842 | +62.4 ps | +42.5 ps | +537.3 ps | +18.9 ps | half | 72475c8 |
 | hk_map | 41,776 | +199.8 ps | +68.2 ps | +572.8 ps | +24.8 ps | half | f14bb7a |
 | hk_softbuf_ctrl | 34,147 | +34.6 ps | +54.9 ps | +535.0 ps | +23.3 ps | half | f14bb7a |
@@ -203,7 +203,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
 | hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | 30 % | d0be047 |
-| hk_iter (RADIX = 4) | 57,326 | +27.2 ps | +63.2 ps | +474.2 ps | +31.4 ps | 30 % | 5aad301 |
+| hk_iter (RADIX = 4) | 57,520 | +48.1 ps | +32.4 ps | +559.3 ps | +9.2 ps | half, read addresses split | 48e30c2 |
 
 ## Gate-level checks
 
