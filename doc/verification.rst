@@ -4034,6 +4034,13 @@ both radices.
      - 48e30c2
      - 34 min 47 s + 37 min 11 s
      - 21.6 GB
+   * - hk_iter
+     - 55,098
+     - +56.2
+     - +437.9
+     - 8705b3a
+     - 32 min 2 s + 34 min 6 s
+     - 20.3 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a

@@ -199,7 +199,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_softbuf_data | 28,304 | +41.1 ps | +38.6 ps | +517.1 ps | +18.7 ps | half | 48e30c2 |
 | hk_enc | 29,418 | +71.6 ps | +56.0 ps | +593.0 ps | +7.3 ps | half | f14bb7a |
 | hk_job_table | 30,368 | +57.6 ps | +62.7 ps | +587.7 ps | +26.6 ps | half | 9879ddf |
-| hk_iter | 53,037 | +75.2 ps | +68.5 ps | +487.4 ps | +9.6 ps | 30 % | e2daae8 |
+| hk_iter | 55,098 | +56.2 ps | +44.3 ps | +573.1 ps | +22.7 ps | half, read addresses split | 8705b3a |
 | hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
 | hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | 30 % | d0be047 |
