@@ -4041,6 +4041,13 @@ both radices.
      - 8705b3a
      - 32 min 2 s + 34 min 6 s
      - 20.3 GB
+   * - hk_demap
+     - 49,032
+     - +233.7
+     - +233.7
+     - 48e30c2
+     - 16 min 28 s + 19 min 20 s
+     - 15.4 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a

@@ -195,7 +195,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_map | 41,776 | +199.8 ps | +68.2 ps | +572.8 ps | +24.8 ps | half | f14bb7a |
 | hk_softbuf_ctrl | 34,147 | +34.6 ps | +54.9 ps | +535.0 ps | +23.3 ps | half | f14bb7a |
 | hk_cpl_writer | 24,147 | +144.7 ps | +62.0 ps | +606.2 ps | +26.9 ps | half | 9879ddf |
-| hk_demap | 48,870 | +128.1 ps | +61.7 ps | +472.5 ps | +29.3 ps | 30 % | d0be047 |
+| hk_demap | 49,032 | +233.7 ps | +50.5 ps | +674.0 ps | +18.8 ps | half | 48e30c2 |
 | hk_softbuf_data | 28,304 | +41.1 ps | +38.6 ps | +517.1 ps | +18.7 ps | half | 48e30c2 |
 | hk_enc | 29,418 | +71.6 ps | +56.0 ps | +593.0 ps | +7.3 ps | half | f14bb7a |
 | hk_job_table | 30,368 | +57.6 ps | +62.7 ps | +587.7 ps | +26.6 ps | half | 9879ddf |
