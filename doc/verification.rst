@@ -3804,7 +3804,12 @@ first layout of hk_iter at RADIX = 4 (tree f14bb7a) missed by 93.2 ps from
 constraints). On the same tree hk_iter at RADIX = 2 stopped in global routing
 with an overflow of 6 on M5 and M7 between the parity-bank macros
 (GRT-0116), and ``syn/config.mk`` now gives hk_iter the 4 µm macro halo at
-both radices.
+both radices. The first layout of hk_map_llr at RADIX = 4 under this budget
+(tree f14bb7a) missed setup at WC by 64.7 ps, from the ``nu`` input through
+the branch-metric select of an LLR lane into ``branch_sum_q``. ``nu`` is
+``nu_q`` of hk_map_ctrl and holds through the half-iteration, and the radix-4
+recursion already keeps a copy of it one cycle late. The LLR unit does not
+yet, and it has not been laid out again.
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1
@@ -4048,6 +4053,13 @@ both radices.
      - 48e30c2
      - 16 min 28 s + 19 min 20 s
      - 15.4 GB
+   * - hk_map_llr, RADIX = 4
+     - 52,943
+     - −64.7
+     - +813.9
+     - f14bb7a
+     - 61 min 52 s + 21 min 19 s
+     - 16.4 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
@@ -4165,14 +4177,8 @@ threads on tree 5aad301, beside the early steps of another layout, with a peak
 of 3.5 GB. It passes with +461.3 ps setup and +87.0 ps hold at WC, +750.2 ps
 setup and +15.8 ps hold at BC and +776.2 ps register to register.
 
-Of the modules laid out under the former budget only, hk_demap has no change
-in its RTL folder since its layout
-(``git diff --stat <tree> HEAD -- rtl/<unit>``). hk_map, hk_map_llr and hk_iter
-have changed in their own files since, and hk_softbuf_ctrl and hk_softbuf_data
-in other files of their folders. Packages, interfaces and modules of
-``rtl/common`` have changed for most of them. Of the modules laid out under the
-present budget, hk_enc has changed since its layout (its two job handles are
-reset).
+Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` has been laid out under
+the present budget. All pass but hk_map_llr at RADIX = 4 (above).
 
 Placed block
 ~~~~~~~~~~~~

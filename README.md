@@ -169,15 +169,17 @@ unit by unit, because the whole block is far past 40,000 cells. hk_rx and
 hk_regs_jobq are laid out as their largest sub-modules, and so is hk_map at
 RADIX = 4. Each port of a unit is given half the period
 (`syn/constraint.sdc`), so two layouts never accept more than one period
-between two units, and a path from an input port straight to an output port
-is left to `make pnr-block`, which places the whole block and times it. That
-run does not close (Known issues). Rows with the budget "half" were laid out
-under the present constraints on the tree in the last column. Rows with
-"30 %" passed under the former budget of 30 % of the period on each side of a
-port and have not been laid out again. Every row routed every net with no
-router DRC violation, and every row passed `make pnr-report`. Slack is over all paths that
-the constraints time, ports included. The method, the unit sizes and the
-figures behind this table are in `doc/verification.rst` (Layout).
+between two units. The read addresses of the hard-decision lanes leave
+hk_crc_out straight from a flop, so hk_crc_out is held to 0.2 of the period on
+them and hk_iter is given the other 0.8 ("read addresses split"). A path from
+an input port straight to an output port is left to `make pnr-block`, which
+places the whole block and times it. That run does not close (Known issues).
+Every row was laid out under these constraints on the tree in the last column
+and routed every net with no router DRC violation. Every row but hk_map_llr at
+RADIX = 4, which misses setup at WC (Known issues), passed `make pnr-report`.
+Slack is over all paths that the constraints time, ports included. The
+method, the unit sizes, the runs that failed and the figures behind this table
+are in `doc/verification.rst` (Layout).
 
 | Module | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Port budget | Tree |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -202,7 +204,7 @@ figures behind this table are in `doc/verification.rst` (Layout).
 | hk_iter | 55,098 | +56.2 ps | +44.3 ps | +573.1 ps | +22.7 ps | half, read addresses split | 8705b3a |
 | hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
-| hk_map_llr (RADIX = 4) | 36,817 | +132.3 ps | +100.0 ps | +819.3 ps | +45.5 ps | 30 % | d0be047 |
+| hk_map_llr (RADIX = 4) | 52,943 | −64.7 ps | +47.3 ps | +493.9 ps | +19.6 ps | half | f14bb7a |
 | hk_iter (RADIX = 4) | 57,520 | +48.1 ps | +32.4 ps | +559.3 ps | +9.2 ps | half, read addresses split | 48e30c2 |
 
 ## Gate-level checks
@@ -226,10 +228,9 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout at RADIX = 4 | hk_map_llr and hk_iter at RADIX = 4 were laid out before the engine took double-binary couples and before the half-period port budget, and have not been laid out again. hk_qpp and hk_map_recursion at RADIX = 4 pass under that budget. After synthesis the radix-4 LLR unit keeps +11.6 ps on its input paths at the layout build and hk_map at RADIX = 4 keeps +263.6 ps on all paths (`doc/verification.rst`, Double-binary logic) |
+| Layout at RADIX = 4 | hk_map_llr at RADIX = 4 misses setup at WC by 64.7 ps in its first layout under the half-period port budget (tree f14bb7a), from the `nu` input through the branch-metric select of an LLR lane into its branch sum register. `nu` leaves hk_map_ctrl straight from a flop and holds through the half-iteration, but the LLR unit does not keep a copy of its own one cycle late, as the radix-4 recursion does. hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass under that budget |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 113,812 cells on commit f14bb7a, 32.2 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
-| Layouts under the half-period port budget | only the modules marked so in the Layout table have been laid out under the present constraints. hk_softbuf_ctrl, hk_softbuf_data, hk_map, hk_demap and hk_iter, and hk_map_llr and hk_iter at RADIX = 4, passed under a budget of 30 % of the period on each side of a port, which accepted up to 1.4 periods between two units, and have not been laid out again. hk_enc has changed since its layout: its two job handles are now reset, because the gate-level reset check found its kill select unknown without that |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
@@ -245,7 +246,7 @@ issues in detail).
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
-| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target (row above) and is laid out as its recursion, which passes under the half-period port budget, and its LLR unit, which has not been laid out with the couple path. hk_qpp at RADIX = 4 passes its layout with the double-binary mode under the half-period port budget, and hk_iter at RADIX = 4 passed its layout with the double-binary logic under the former budget |
+| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target and its LLR unit misses setup in its layout (rows above). hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass their layouts with the double-binary logic under the half-period port budget |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
 | Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, tree 4ed77c3) meets register to register at WC (+16.2 ps) but misses by 716.5 ps from `paddr` through the APB read multiplexer to `prdata`, which has no time under the half-period port budgets. The APB decode is registered in the setup phase since, and the synthesis has not been run on that RTL |
