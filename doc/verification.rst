@@ -3210,7 +3210,42 @@ At RADIX = 4 the recursions of hk_map must close one cycle at 480 MHz with
 10 % of the period (208.3 ps) left register to register at the slow corner,
 as a margin for routing.
 
-The full-size ``make synth RADIX=4`` was run with the hierarchy kept
+The full-size ``make synth RADIX=4 SYNTH_HIERARCHICAL=1`` on commit f14bb7a,
+with the APB decode registered in the setup phase, took 1 h 12 min 26 s of
+synthesis on two flow threads beside layouts, with a peak of 5.8 GB, and
+23 min 11 s of timing, with a peak of 10.2 GB.
+
+.. list-table:: Full-size synthesis at RADIX = 4, commit f14bb7a
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops, macros
+     - 1,763,431, 183,385, 349
+   * - Area
+     - 313,508 µm²
+   * - Setup WC, register to register
+     - −128.3 ps
+   * - Setup WC, input to register
+     - +319.4 ps
+   * - Setup WC, register to output
+     - +201.0 ps
+   * - Setup WC, input to output
+     - no timed path
+   * - Setup BC, all paths
+     - −53.6 ps
+   * - Hold WC and BC, all paths, ideal clock
+     - −14.1 ps and −6.3 ps
+
+The register-to-register miss starts at ``aborting_q`` of hk_job_table, the
+abort flags of the rings, and runs through the kill vector into the units and
+back through their event ports into the ECC counts of the job table
+(``ecc_q``). The worst paths of hk_dma (−99.6 ps, into the job links of its
+read slots) start at the same flags. Every port path meets its half-period
+budget, and the APB read path of the run below is gone. The hold figures come
+before placement, with an ideal clock and without hold repair.
+
+The earlier run with the hierarchy kept
 (``make synth RADIX=4 SYNTH_HIERARCHICAL=1``) on tree 4ed77c3, with the
 double-binary third halves of hk_iter, the couple path of hk_map and the port
 budgets of half a period. It took 1 h 45 min 45 s with two flow threads beside

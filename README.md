@@ -153,7 +153,7 @@ The recovery cases and the figures without a target of their own are in
 | Radix-4 throughput, target 1 workload, NUM_MAP = 4 | ≥ 0.58 decoded bits per clock | 0.617 | `test` (top_r4_map4_radix_throughput) |
 | Radix-4 half-iteration at K = 6,144, P = 8, W = 64, against RADIX = 2 | ≤ 55 % | 51.7 % at the top level (decode-time difference of 4 and 12 half-iterations, 6,872 cycles over 8 half-iterations at RADIX = 2), and 442 against 857 cycles (51.6 %) in the decoder-core bench | `test` (top_r4_map8_half_iter, dec_r4_m8_basic) |
 | hk_iter at RADIX = 4 with the double-binary third halves, full size | cells, macros and register-to-register slack given, no negative setup slack | 220,067 cells, 160 macros, +773.8 ps register to register, +198.8 ps over all paths but `rst_n` at WC, tree 5aad301 | `synth-unit UNIT=hk_iter RADIX=4` |
-| Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,759,402 cells, 182,679 flops, 349 macros, 313,237 µm², +16.2 ps register to register at WC, −716.5 ps from `paddr` to `prdata` through the APB read multiplexer, on tree 4ed77c3 (the decode has been registered since) | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
+| Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,763,431 cells, 183,385 flops, 349 macros, 313,508 µm², −128.3 ps register to register at WC (from the abort flags of hk_job_table to its ECC counts), +319.4 ps input to register, +201.0 ps register to output, no input-to-output path, on commit f14bb7a | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 with the couple path (tree 644ccd9), and at LLR_W = 8 and in the backward recursion alone on the engine before the couple path (commit 03235ad), with the slacks in `doc/verification.rst`, Synthesis | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,401 of 3,429), branches 98.5 % (2,748 of 2,791), all 88 cover points hit, no exclusions | `coverage` |
 | hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 on commit f14bb7a, the last change to the engine, and before it on commits 7b278b2 and d14af43 (5 min 33 s with two jobs) | `eqv-map-r2` |
@@ -249,7 +249,7 @@ issues in detail).
 | Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target and its LLR unit misses setup in its layout (rows above). hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass their layouts with the double-binary logic under the half-period port budget |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
-| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, tree 4ed77c3) meets register to register at WC (+16.2 ps) but misses by 716.5 ps from `paddr` through the APB read multiplexer to `prdata`, which has no time under the half-period port budgets. The APB decode is registered in the setup phase since, and the synthesis has not been run on that RTL |
+| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, commit f14bb7a) misses setup at WC by 128.3 ps register to register, from the abort flags of hk_job_table through the kill vector and the units' event ports back into the ECC counts of the job table. The worst path of the placed block starts at the same abort flags (row above). Every port path meets its budget. The later change of hk_softbuf_data and hk_softbuf_spill (48e30c2) has not been through this synthesis |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
