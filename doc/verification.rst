@@ -4779,10 +4779,11 @@ nothing beyond its README line.
    * - Item
      - Detail
    * - Layout at RADIX = 4
-     - Layout gives the result of every module, hk_iter at RADIX = 4 among
-       them, and each miss with its path or the step where it stopped and the
-       settings of the layout that follows it (Modules laid out more than
-       once). It also names the logic that this method does not lay out.
+     - Layout gives the result of every module, hk_map_llr and hk_iter at
+       RADIX = 4 among them, and each miss with its path or the step where it
+       stopped and the settings of the layout that follows it. The syntheses
+       of hk_map at RADIX = 4 (trees 92635e6 and 644ccd9 and commits 7b278b2
+       and f14bb7a) are in Synthesis (Double-binary logic).
    * - Size of hk_regs_jobq
      - In the run that gave its cells in the unit sizes of Layout (commit
        9a9de6f), its register-to-register slack was +488.9 ps. Those cells are
@@ -4830,11 +4831,6 @@ nothing beyond its README line.
        e022b63 took 31 min 45 s.
    * - W channel latency
      - No more.
-   * - Closure of double-binary decoding
-     - The syntheses of hk_map at RADIX = 4 (trees 92635e6 and 644ccd9 and
-       commit 7b278b2) and of hk_enc alone (tree 92635e6) are in Synthesis
-       (Double-binary logic). The DB tests are in
-       Tests, and the DB figures of the RTL in Double-binary accuracy.
    * - ECC injection in a double-binary job
      - ``top_r4_map8_db_ecc`` arms single-bit and double-bit errors in both
        extrinsic memories during DB jobs, and mode dbecc of ``dec_r4_m2_db``
@@ -4846,8 +4842,8 @@ nothing beyond its README line.
      - The runs of the full-size ``make synth RADIX=4`` and the full-size
        syntheses of the units that RADIX changes (tree 216840a) are in
        Synthesis (Radix-4 build). The radix-4 layouts are in Layout, where
-       hk_qpp, hk_map_recursion, hk_map_llr and hk_iter pass at RADIX = 4.
-       hk_map_llr was laid out before the engine took double-binary couples.
+       hk_qpp, hk_map_recursion and hk_iter pass at RADIX = 4 and hk_map_llr
+       misses setup in its first layout under the half-period budget.
    * - Check-lane read of the hard decisions
      - The synthesis of hk_iter_hd alone and its figures are in Synthesis.
    * - Prefetch order against a kill

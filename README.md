@@ -246,7 +246,6 @@ issues in detail).
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
-| Closure of double-binary decoding | hk_map at RADIX = 4 with its couple path misses its cell target and its LLR unit misses setup in its layout (rows above). hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass their layouts with the double-binary logic under the half-period port budget |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
 | Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, commit f14bb7a) misses setup at WC by 128.3 ps register to register, from the abort flags of hk_job_table through the kill vector and the units' event ports back into the ECC counts of the job table. The worst path of the placed block starts at the same abort flags (row above). Every port path meets its budget. The later change of hk_softbuf_data and hk_softbuf_spill (48e30c2) has not been through this synthesis |
