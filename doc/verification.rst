@@ -139,6 +139,13 @@ runs to depth 29, and the mutant 26 miter has the new registers of the
 completion writer and the job table), the tests 4.7 min more and the builds
 6.1 min more.
 
+``.ci/run`` on a clean clone of commit 0f0dfcc with an empty HOME, on all
+eight cores of an otherwise idle machine, passed in 20 min 19 s with 130.2 min
+of user and 7.6 min of system time, 137.8 min in all, over the CPU budget. By
+kind the pool took 53.4 min for the shared builds, 45.9 min for the 250 tests,
+16.9 min for the mutants, 11.0 min for the proofs, 6.5 min for elaboration and
+3.7 min for lint. It has not been run on two cores.
+
 ``.ci/run`` on a clean clone of commit e022b63 with an empty HOME, on all
 eight cores beside a gate-level run, two unit layouts at their end and
 simulation builds of other work, passed in 31 min 45 s with 131.6 min of user
@@ -2280,7 +2287,7 @@ The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too. A later CI run, on commit d88b0b5 with the radix-4 engines,
 gave 3,208 of 3,240 lines and 2,573 of 2,627 branches over the whole of
 ``rtl/``, with every unit above 93 % in both. The coverage figures of the
-README come from its CI run on commit e022b63, whose per-unit figures are not
+README come from its CI run on commit 0f0dfcc, whose per-unit figures are not
 given here.
 
 Test plan
