@@ -207,8 +207,10 @@ are in `doc/verification.rst` (Layout).
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
 checks the netlist, outside CI. Both checks pass on the netlist of commit
-f14bb7a, the last change to the RTL (35 min 23 s on two flow threads beside
-layouts, peak 5.4 GB). The runs on earlier trees are recorded in
+f14bb7a (35 min 23 s on two flow threads beside layouts, peak 5.4 GB). The
+only later change to the RTL, the registered spill read data of
+hk_softbuf_data and hk_softbuf_spill (merge 48e30c2), has not been through
+`make gate`. The runs on earlier trees are recorded in
 `doc/verification.rst` (Gate-level checks).
 
 | Step | Result |
