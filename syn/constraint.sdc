@@ -38,35 +38,24 @@ set_load 4.0 [all_outputs]
 # so an output budget counted from the ideal clock would be short by the insertion delay on every
 # path to an output. The output delays take the same reference pin.
 set hold_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
-if { $hold_reference == "" } {
-  set_input_delay -clock clk -max $input_max $data_inputs
-  set_input_delay -clock clk -min $input_min $data_inputs
-  set_output_delay -clock clk -max $output_max [all_outputs]
-  set_output_delay -clock clk -min $output_min [all_outputs]
-} else {
-  set_input_delay -clock clk -max $input_max -reference_pin $hold_reference $data_inputs
-  set_input_delay -clock clk -min $input_min -reference_pin $hold_reference $data_inputs
-  set_output_delay -clock clk -max $output_max -reference_pin $hold_reference [all_outputs]
-  set_output_delay -clock clk -min $output_min -reference_pin $hold_reference [all_outputs]
+set reference {}
+if { $hold_reference != "" } {
+  set reference [list -reference_pin $hold_reference]
 }
+set_input_delay -clock clk -max $input_max {*}$reference $data_inputs
+set_input_delay -clock clk -min $input_min {*}$reference $data_inputs
+set_output_delay -clock clk -max $output_max {*}$reference [all_outputs]
+set_output_delay -clock clk -min $output_min {*}$reference [all_outputs]
 
 # the budgets of flop-fed ports, after the general ones
 set design $::env(DESIGN_NICKNAME)
 if { [dict exists $flop_fed_outputs $design] } {
-  set ports [get_ports [dict get $flop_fed_outputs $design]]
-  if { $hold_reference == "" } {
-    set_output_delay -clock clk -max $flop_fed_max $ports
-  } else {
-    set_output_delay -clock clk -max $flop_fed_max -reference_pin $hold_reference $ports
-  }
+  set_output_delay -clock clk -max $flop_fed_max {*}$reference \
+    [get_ports [dict get $flop_fed_outputs $design]]
 }
 if { [dict exists $flop_fed_inputs $design] } {
-  set ports [get_ports [dict get $flop_fed_inputs $design]]
-  if { $hold_reference == "" } {
-    set_input_delay -clock clk -max [expr {$clk_period - $flop_fed_max}] $ports
-  } else {
-    set_input_delay -clock clk -max [expr {$clk_period - $flop_fed_max}] -reference_pin $hold_reference $ports
-  }
+  set_input_delay -clock clk -max [expr {$clk_period - $flop_fed_max}] {*}$reference \
+    [get_ports [dict get $flop_fed_inputs $design]]
 }
 
 # port to port inside a unit, timed in the placed block
