@@ -130,7 +130,8 @@ Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
 are from seed 1 of one run of `.ci/run` on a clean clone of commit 0f0dfcc
 with an empty HOME on eight cores, unless a row says otherwise. The CPU and
 wall time on two cores are from the run on commit 1be78da. Later commits
-change documents only.
+change only documents and the form of `syn/constraint.sdc`, which gives the
+same constraints and is not read by CI.
 The recovery cases and the figures without a target of their own are in
 `doc/verification.rst`.
 
