@@ -94,6 +94,7 @@ module hk_map_llr
   logic [STEPS-1:0][1:0][SUM_W-1:0]           lane_max;
   logic [STEPS-1:0][EXT_W-1:0]                lane_le;
   logic [STEPS-1:0]                           lane_hd;
+  logic [2:0]                                 stage_nu;
 
   if (RADIX == 4) begin : g_token
     // the two couple stages stay empty on binary steps, so a couple half-iteration that follows
@@ -113,6 +114,21 @@ module hk_map_llr
         valid_q <= {valid_q[STAGES-2:0], in_valid};
       end
     end
+  end
+
+  // A radix-4 engine takes nu from a register of its own, so that no port feeds the lanes. nu
+  // holds through a half-iteration, whose first step comes ticks after it is set, so a copy one
+  // cycle late is safe.
+  if (RADIX == 4) begin : g_nu
+    logic [2:0] nu_q;
+
+    always_ff @(posedge clk) begin
+      nu_q <= nu;
+    end
+
+    assign stage_nu = nu_q;
+  end else begin : g_nu
+    assign stage_nu = nu;
   end
 
   if (RADIX == 4) begin : g_middle
@@ -149,7 +165,7 @@ module hk_map_llr
         .start_take  (en),
         .start_metric(alpha_q),
         .start_reach (alpha_reach_q[0]),
-        .nu          (nu),
+        .nu          (stage_nu),
         .apriori_sum (in_apriori_sum[0]),
         .parity      (in_parity[0]),
         .code        (fwd_code),
@@ -179,7 +195,7 @@ module hk_map_llr
         .start_take  (en),
         .start_metric(beta_q),
         .start_reach ('1),
-        .nu          (nu),
+        .nu          (stage_nu),
         .apriori_sum (in_apriori_sum[1]),
         .parity      (in_parity[1]),
         .code        (code),
@@ -252,7 +268,7 @@ module hk_map_llr
             .DISTANCE(2),
             .WIDTH   (MET_W)
         ) u_after (
-            .nu    (nu),
+            .nu    (stage_nu),
             .values(lane_beta_rel[1]),
             .value (beta_after[branch])
         );
@@ -340,7 +356,7 @@ module hk_map_llr
     ) u_lane (
         .clk          (clk),
         .en           (en),
-        .nu           (nu),
+        .nu           (stage_nu),
         .code         (code),
         .scale        (scale),
         .alpha_q      (lane_alpha[lane]),
