@@ -139,6 +139,13 @@ runs to depth 29, and the mutant 26 miter has the new registers of the
 completion writer and the job table), the tests 4.7 min more and the builds
 6.1 min more.
 
+``.ci/run`` on a clean clone of commit b5b220b with an empty HOME, on all
+eight cores of an otherwise idle machine, passed in 21 min 59 s with 137.5 min
+of user and 7.8 min of system time, 145.3 min in all, over the CPU budget. By
+kind the pool took 55.2 min for the shared builds, 47.0 min for the 250 tests,
+16.9 min for the mutants, 14.2 min for the proofs, 7.0 min for elaboration and
+4.5 min for lint.
+
 ``.ci/run`` on a clean clone of commit 0f0dfcc with an empty HOME, on all
 eight cores of an otherwise idle machine, passed in 20 min 19 s with 130.2 min
 of user and 7.6 min of system time, 137.8 min in all, over the CPU budget. By
@@ -2287,7 +2294,7 @@ The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too. A later CI run, on commit d88b0b5 with the radix-4 engines,
 gave 3,208 of 3,240 lines and 2,573 of 2,627 branches over the whole of
 ``rtl/``, with every unit above 93 % in both. The coverage figures of the
-README come from its CI run on commit 0f0dfcc, whose per-unit figures are not
+README come from its CI run on commit b5b220b, whose per-unit figures are not
 given here.
 
 Test plan
@@ -3849,9 +3856,9 @@ with an overflow of 6 on M5 and M7 between the parity-bank macros
 both radices. The first layout of hk_map_llr at RADIX = 4 under this budget
 (tree f14bb7a) missed setup at WC by 64.7 ps, from the ``nu`` input through
 the branch-metric select of an LLR lane into ``branch_sum_q``. ``nu`` is
-``nu_q`` of hk_map_ctrl and holds through the half-iteration, and the radix-4
-recursion already keeps a copy of it one cycle late. The LLR unit does not
-yet, and it has not been laid out again.
+``nu_q`` of hk_map_ctrl and holds through the half-iteration, so from commit
+b5b220b the radix-4 LLR unit keeps a copy of it one cycle late, as the
+radix-4 recursion does. It has not been laid out again.
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1

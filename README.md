@@ -127,11 +127,10 @@ The list is empty on this tree.
 ## Measured results
 
 Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
-are from seed 1 of one run of `.ci/run` on a clean clone of commit 0f0dfcc
+are from seed 1 of one run of `.ci/run` on a clean clone of commit b5b220b
 with an empty HOME on eight cores, unless a row says otherwise. The CPU and
 wall time on two cores are from the run on commit 1be78da. Later commits
-change only documents and the form of `syn/constraint.sdc`, which gives the
-same constraints and is not read by CI.
+change documents only.
 The recovery cases and the figures without a target of their own are in
 `doc/verification.rst`.
 
@@ -152,12 +151,12 @@ The recovery cases and the figures without a target of their own are in
 | hk_iter at RADIX = 4 with the double-binary third halves, full size | cells, macros and register-to-register slack given, no negative setup slack | 220,067 cells, 160 macros, +773.8 ps register to register, +198.8 ps over all paths but `rst_n` at WC, tree 5aad301 | `synth-unit UNIT=hk_iter RADIX=4` |
 | Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,763,431 cells, 183,385 flops, 349 macros, 313,508 µm², −128.3 ps register to register at WC (from the abort flags of hk_job_table to its ECC counts), +319.4 ps input to register, +201.0 ps register to output, no input-to-output path, on commit f14bb7a | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 with the couple path (tree 644ccd9), and at LLR_W = 8 and in the backward recursion alone on the engine before the couple path (commit 03235ad), with the slacks in `doc/verification.rst`, Synthesis | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
-| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,397 of 3,425), branches 98.4 % (2,741 of 2,785), all 88 cover points hit, no exclusions | `coverage` |
-| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 on commit f14bb7a, the last change to the engine, and before it on commits 7b278b2 and d14af43 (5 min 33 s with two jobs) | `eqv-map-r2` |
+| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,399 of 3,427), branches 98.4 % (2,741 of 2,785), all 88 cover points hit, no exclusions | `coverage` |
+| hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 on commit b5b220b, the last change to the engine (6 min 45 s), and before it on commits f14bb7a, 7b278b2 and d14af43 | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 43 rows: 35 killed, 6 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 25 entries pass | `formal` |
 | Tests | every test passes | 250 of 250, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
-| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 68 min 44 s on two cores (`taskset -c 0,1`) and 137.0 min CPU time (129.7 user, 7.3 system), both missed, on commit 1be78da. On eight cores of an otherwise idle machine commit 0f0dfcc took 20 min 19 s and 137.8 min CPU time (130.2 user, 7.6 system) | `.ci/run` |
+| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 68 min 44 s on two cores (`taskset -c 0,1`) and 137.0 min CPU time (129.7 user, 7.3 system), both missed, on commit 1be78da. On eight cores of an otherwise idle machine commit b5b220b took 21 min 59 s and 145.3 min CPU time (137.5 user, 7.8 system) | `.ci/run` |
 
 ## Layout
 
@@ -209,9 +208,9 @@ are in `doc/verification.rst` (Layout).
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
 checks the netlist, outside CI. Both checks pass on the netlist of commit
 f14bb7a (35 min 23 s on two flow threads beside layouts, peak 5.4 GB). The
-only later change to the RTL, the registered spill read data of
-hk_softbuf_data and hk_softbuf_spill (merge 48e30c2), has not been through
-`make gate`. The runs on earlier trees are recorded in
+two later changes to the RTL, the registered spill read data of
+hk_softbuf_data and hk_softbuf_spill (merge 48e30c2) and the copy of `nu` in
+the radix-4 LLR unit (b5b220b), have not been through `make gate`. The runs on earlier trees are recorded in
 `doc/verification.rst` (Gate-level checks).
 
 | Step | Result |
@@ -227,7 +226,7 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout at RADIX = 4 | hk_map_llr at RADIX = 4 misses setup at WC by 64.7 ps in its first layout under the half-period port budget (tree f14bb7a), from the `nu` input through the branch-metric select of an LLR lane into its branch sum register. `nu` leaves hk_map_ctrl straight from a flop and holds through the half-iteration, but the LLR unit does not keep a copy of its own one cycle late, as the radix-4 recursion does. hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass under that budget |
+| Layout at RADIX = 4 | hk_map_llr at RADIX = 4 missed setup at WC by 64.7 ps in its first layout under the half-period port budget (tree f14bb7a), from the `nu` input through the branch-metric select of an LLR lane into its branch sum register. Since commit b5b220b the radix-4 LLR unit keeps a copy of `nu` one cycle late, as the radix-4 recursion does, and it has not been laid out again. hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass under that budget |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 113,812 cells on commit f14bb7a, 32.2 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
@@ -241,7 +240,7 @@ issues in detail).
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout on tree 9879ddf has 15,085 cells against 7,236 with the former queues (tree a3cb623) |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI time | `.ci/run` on a clean clone of commit 1be78da, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 68 min 44 s with 137.0 min of CPU time (129.7 user, 7.3 system), over both the 60 min and the 110 min budget, on an otherwise idle machine. By kind the pool took 50.0 min for the shared builds, 47.8 min for the tests, 13.8 min for the mutants, 11.2 min for the proofs, 6.5 min for elaboration and 3.7 min for lint. On eight cores of an otherwise idle machine commit 0f0dfcc took 137.8 min of CPU time, 53.4 min of it for the shared builds and 45.9 min for the tests (`doc/verification.rst`, CI run) |
+| CI time | `.ci/run` on a clean clone of commit 1be78da, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 68 min 44 s with 137.0 min of CPU time (129.7 user, 7.3 system), over both the 60 min and the 110 min budget, on an otherwise idle machine. By kind the pool took 50.0 min for the shared builds, 47.8 min for the tests, 13.8 min for the mutants, 11.2 min for the proofs, 6.5 min for elaboration and 3.7 min for lint. On eight cores of an otherwise idle machine commit b5b220b took 145.3 min of CPU time, 55.2 min of it for the shared builds and 47.0 min for the tests (`doc/verification.rst`, CI run) |
 | Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
 | Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
