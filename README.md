@@ -210,7 +210,8 @@ checks the netlist, outside CI. Both checks pass on the netlist of commit
 f14bb7a (35 min 23 s on two flow threads beside layouts, peak 5.4 GB). The
 two later changes to the RTL, the registered spill read data of
 hk_softbuf_data and hk_softbuf_spill (merge 48e30c2) and the copy of `nu` in
-the radix-4 LLR unit (b5b220b), have not been through `make gate`. The runs on earlier trees are recorded in
+the radix-4 LLR unit (b5b220b), have not been through `make gate`. The runs
+on earlier trees are recorded in
 `doc/verification.rst` (Gate-level checks).
 
 | Step | Result |
@@ -246,7 +247,7 @@ issues in detail).
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
-| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, commit f14bb7a) misses setup at WC by 128.3 ps register to register, from the abort flags of hk_job_table through the kill vector and the units' event ports back into the ECC counts of the job table. The worst path of the placed block starts at the same abort flags (row above). Every port path meets its budget. The later change of hk_softbuf_data and hk_softbuf_spill (48e30c2) has not been through this synthesis |
+| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, commit f14bb7a) misses setup at WC by 128.3 ps register to register, from the abort flags of hk_job_table through the kill vector and the units' event ports back into the ECC counts of the job table. The worst path of the placed block starts at the same abort flags (row above). Every port path meets its budget. The two later RTL changes, in hk_softbuf_data and hk_softbuf_spill (48e30c2) and in the radix-4 LLR unit (b5b220b), have not been through this synthesis |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
