@@ -1215,7 +1215,10 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
      - hk_qpp_tb
      - addresses against the interleaver polynomial with random read and
        write spacing, conflicting coefficients, reset in a half-iteration, and
-       the encoder lane, with cfg_db set at random and ignored
+       the encoder lane, with cfg_db set at random and ignored. At every P
+       from 3 to NUM_MAP the coefficients of the latest first conflict (Late
+       interleaver conflicts) run one half-iteration, in which the conflict
+       flag must first rise in the read cycle of that step
    * - ``qpp_r4_m8``, ``qpp_r4_m1_k1024``, ``qpp_r4_m4``, ``qpp_r4_m16``
      - hk_qpp_tb
      - as above at RADIX = 4, both lanes of every engine, conflicts over bank
@@ -1224,7 +1227,8 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        checked against the couple polynomial, and directed DB jobs run at
        P = 1, 2, 4 and 8 with K = 64, 192, 960, 840, 3,360 and 6,720 where the
        build allows, then K = 64, f1 = 3, f2 = 2 between binary jobs at
-       P = 1 and 2
+       P = 1, 2, 4 and 8. The latest first conflicts run as DB jobs as well,
+       in couple steps, and a binary one is checked in the cycle of its pair
    * - ``map_llr5``, ``map_llr6``, ``map_llr8``
      - hk_map_tb
      - the trellis example and decodes of the reference tutorial, random
@@ -1317,6 +1321,14 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``dec_r4_m2_late``
      - hk_dec_tb
      - as ``dec_m2_late`` at RADIX = 4
+   * - ``dec_m16_ilvlate``, ``dec_r4_m16_llr8_ilvlate``
+     - hk_dec_tb
+     - mode ilvlate, at every P from 3 to 16 a job with the coefficients of
+       the latest first conflict (Late interleaver conflicts), binary at both
+       radices and double-binary at RADIX = 4. Each job must end with ILV_ERR,
+       be released with no pass or output after writing half-iteration 1, and
+       raise the conflict flag first in the read cycle of that step. A clean
+       job of the last shape follows
    * - ``crc_out``, ``crc_out_chk16``, ``crc_out_chk32``
      - hk_crc_out_tb
      - both lanes against a bit-serial CRC with check lanes of 8, 16 and 32
@@ -2200,6 +2212,40 @@ The target holds in both runs. With the CRC stop the bit-exact FER at
 error counts as on commit a3cb623. With every frame run to the limit it is
 7.45 % against 14.55 % (149 and 291 errors). The two runs took 148 s and 300 s
 of wall time on two processes, with ``OMP_NUM_THREADS=1``.
+
+Late interleaver conflicts
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Coefficients that validation rejects reach hk_qpp only in the unit benches,
+where they test the conflict flag and ILV_ERR. In step x every segment reads
+offset π(x) mod L, and segment j reads bank
+(⌊π(x)/L⌋ + j·F1 + j²·L·F2 + 2j·x·F2) mod P, so segments i and j meet exactly
+when (j − i)(F1 + (i + j)·L·F2 + 2x·F2) ≡ 0 mod P. With an even F1 and an even
+P the segments P/2 apart meet in step 0. Otherwise a pair can meet only through
+an odd prime p of P. If p divides F2, such a pair needs p to divide F1 as well,
+and then the segments P/p apart meet in step 0. If p does not divide F2, the
+segments P/p apart meet within the first p steps. A first conflict therefore
+comes before step r, the largest odd prime factor of P, and in step 0 when P is
+a power of two. With r ≤ 13 for P ≤ 16 and W ≥ 32 it always falls in the first
+window. A DB job follows the same rule in couple steps, with N and Lc in place
+of K and L.
+
+``dv/tests/cases/qpp_late_conflict.py`` searched every P from 1 to 16, every K
+and N that checks 2 and 4 accept at KMAX = 8,192, and every F1 and F2 below K
+or N of either parity. It reduces the coefficients modulo 2P and the steps to
+the first 4P, as the bank formula allows, and ``--literal 256`` compared that
+reduction with every coefficient pair and every step for K up to 256. The
+latest first conflict is step r − 1 (2, 4, 6, 10 and 12 for r = 3, 5, 7, 11
+and 13), reached with an odd F1 and an even F2 exactly when r divides L (Lc for
+a DB job), and step 0 at P = 2, 4, 8 and 16. Under the bank-and-half rule of
+RADIX = 4 the latest conflicting cycle is ⌊(r − 1)/2⌋, because an even F1 + F2
+puts both steps of every pair in one half and gives a conflict in cycle 0. The
+script writes, for each P from 3 to 16 and for binary and DB jobs, the smallest
+K that reaches the latest step, with its coefficients and that step, to
+``qpp_late_conflict.txt``, which hk_qpp_tb and hk_dec_tb read. Each bench first
+checks the step against its own reference and then the design against it.
+Every P from 3 to 16 is run at NUM_MAP = 16 (``qpp_m16``, ``qpp_r4_m16``,
+``dec_m16_ilvlate`` and ``dec_r4_m16_llr8_ilvlate``).
 
 Coverage
 --------

@@ -290,7 +290,12 @@ module hk_dec_tb
   // the steps of a pair, and the port is the bank and the parity of the offset, while a
   // double-binary couple takes both halves of its bank
   function automatic bit has_conflict(cfg_t cfg);
-    if (cfg.db != 0) return db_conflict_step(cfg) >= 0;
+    return conflict_cycle(cfg) >= 0;
+  endfunction
+
+  // first such cycle, a couple step for a double-binary job, or -1
+  function automatic int conflict_cycle(cfg_t cfg);
+    if (cfg.db != 0) return db_conflict_step(cfg);
     for (int x = 0; x < cfg.l; x += STEPS) begin
       bit seen[2*16];
       foreach (seen[b]) seen[b] = 1'b0;
@@ -300,12 +305,12 @@ module hk_dec_tb
           int port;
           position = cfg.pi(j * cfg.l + x + lane);
           port = STEPS * (position / cfg.l) + (STEPS == 2 ? (position % cfg.l) % 2 : 0);
-          if (seen[port]) return 1'b1;
+          if (seen[port]) return x / STEPS;
           seen[port] = 1'b1;
         end
       end
     end
-    return 1'b0;
+    return -1;
   endfunction
 
   // first couple step in which two segments of a double-binary job name one bank, or -1
@@ -1011,6 +1016,27 @@ module hk_dec_tb
     if (nonconv) nonconv_total++;
     if (job.model.crc_ok && job.cfg.stop_crc != 0 && half_iters < job.cfg.max_half) crc_stops++;
   endfunction
+
+  // read cycle of an interleaved half-iteration in which the conflict flag first rose, -2 for a
+  // cycle without a read
+  int  ilv_reads;
+  int  ilv_first;
+  bit  ilv_half;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ilv_half  = 1'b0;
+      ilv_reads = 0;
+      ilv_first = -1;
+    end else if (addr.restart) begin
+      ilv_half  = addr.interleaved;
+      ilv_reads = 0;
+      ilv_first = -1;
+    end else if (ilv_half) begin
+      if (addr.conflict && ilv_first == -1) ilv_first = addr.rd_adv ? ilv_reads : -2;
+      if (addr.rd_adv) ilv_reads++;
+    end
+  end
 
   // per half-iteration extrinsic and hard decisions as written into the memories
   always @(posedge clk) begin
@@ -1923,6 +1949,83 @@ module hk_dec_tb
     end
   endtask
 
+  // Coefficients from the table of latest first conflicts, with the step that the exhaustive
+  // search of its generator found, which the reference must reproduce. Each job must end with
+  // ILV_ERR in half-iteration 2 at that step, and a clean job of the last shape follows.
+  task automatic mode_late_interleaver();
+    int    fd;
+    string line;
+    int    kind;
+    int    p;
+    int    k;
+    int    f1;
+    int    f2;
+    int    step;
+    int    ran;
+    cfg_t  cfg;
+    ran = 0;
+    fd  = $fopen("dv/tests/cases/qpp_late_conflict.txt", "r");
+    check(fd != 0, "cannot open dv/tests/cases/qpp_late_conflict.txt");
+    while (fd != 0 && $fgets(line, fd) > 0) begin
+      dec_job job;
+      int     expect_cycle;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d %d", kind, p, k, f1, f2, step) != 6) begin
+        fail($sformatf("unreadable line of the late conflict table: %s", line));
+        continue;
+      end
+      if ((kind == 1 && STEPS == 1) || p > NUM_MAP || k > KMAX || k / p > L_MAX) continue;
+      cfg = shaped_cfg(k, p, pick(2, 4), pick(0, 1), 4);
+      cfg.stop_crc = 0;
+      cfg.stop_stab = 0;
+      if (kind == 1) cfg = db_cfg(cfg, pick(0, 1));
+      cfg.f1 = f1;
+      cfg.f2 = f2;
+      expect_cycle = conflict_cycle(cfg);
+      check(expect_cycle == (kind == 1 ? step : step / STEPS), $sformatf(
+            "reference conflicts first in cycle %0d, the table in step %0d (%s)",
+            expect_cycle,
+            step,
+            cfg.sprint()
+            ));
+      job = make_job(cfg);
+      submit(job);
+      wait_idle(100000);
+      check(job.errored && job.status == int'(ST_ILV_ERR), $sformatf(
+            "job %0d: status %0d for a conflicting interleaver", job.id, job.status));
+      check(job.released && !job.passed && !job.out_done, $sformatf(
+            "job %0d after ILV_ERR: released %0d passed %0d output %0d",
+            job.id,
+            job.released,
+            job.passed,
+            job.out_done
+            ));
+      check(job.trace_halves >= 1 && job.trace_halves <= 2, $sformatf(
+            "job %0d wrote half-iterations up to %0d before ILV_ERR", job.id, job.trace_halves));
+      check(ilv_first == expect_cycle, $sformatf(
+            "job %0d (P=%0d K=%0d F1=%0d F2=%0d DB=%0d): conflict first in read cycle %0d, expected %0d",
+            job.id,
+            p,
+            k,
+            f1,
+            f2,
+            kind,
+            ilv_first,
+            expect_cycle
+            ));
+      ran++;
+    end
+    if (fd != 0) $fclose(fd);
+    check(ran > 0 || NUM_MAP < 3, "no late conflict case run");
+    if (ran > 0) begin
+      cfg = cfg.copy();
+      cfg.random_qpp();
+      submit(make_job(cfg));
+      wait_idle(200000);
+    end
+    $display("%0d late conflict cases", ran);
+  endtask
+
   // kill points of a double-binary job
   typedef enum int {
     KILL_LOAD,
@@ -2142,6 +2245,7 @@ module hk_dec_tb
     if (STEPS == 2 && selected("dbstop") && mode != "all") mode_db_stop();
     if (STEPS == 2 && selected("dbecc") && mode != "all") mode_db_ecc();
     if (STEPS == 2 && selected("dbilv") && mode != "all") mode_db_interleaver(1 + count / 8);
+    if (selected("ilvlate") && mode != "all") mode_late_interleaver();
     if (STEPS == 2 && selected("dbkill") && mode != "all") mode_db_kill(kills);
     if (selected("stoplate") && mode != "all") begin
       if (REAL_OUT) fail("the stoplate test needs the behavioural check lane");

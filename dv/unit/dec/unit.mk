@@ -109,6 +109,11 @@ $(eval $(call dec_run,r4_m16_llr8_basic,r4_m16_llr8,$(DEC_R4_BASIC) +count=8 +se
 $(eval $(call dec_run,r4_m16_llr8_random,r4_m16_llr8,$(DEC_R4_RANDOM) +count=8 +seed=417))
 $(eval $(call dec_run,r4_m16_llr8_errors,r4_m16_llr8,$(DEC_R4_ERRORS) +count=8 +seed=418))
 
+# interleavers whose first bank conflict comes as late as any can, binary at both radices and
+# double-binary at radix 4, for every P of the table that sixteen engines take
+$(eval $(call dec_run,m16_ilvlate,m16,+test=ilvlate +seed=17))
+$(eval $(call dec_run,r4_m16_llr8_ilvlate,r4_m16_llr8,+test=ilvlate +seed=419))
+
 $(eval $(call dec_build,r4_m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5 -GRADIX=4))
 $(eval $(call dec_run,r4_m1_llr5,r4_m1_llr5,+test=all +count=16 +seed=41))
 

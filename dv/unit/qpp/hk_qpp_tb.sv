@@ -63,6 +63,8 @@ module hk_qpp_tb #(
   int checks;
   int cycle;
   int conflicts_seen;
+  int first_conflict;
+  int late_cases;
   int db_jobs;
   int setup_max;
   int setup_max_p;
@@ -335,6 +337,7 @@ module hk_qpp_tb #(
     written_in_window = 0;
     local_cycle = 0;
     clash_steps = 0;
+    first_conflict = -1;
     while (rd_cycle < cycles || wr_idx < cycles) begin
       int w;
       int expect_addr;
@@ -399,6 +402,7 @@ module hk_qpp_tb #(
              clash
              ));
       end
+      if (addr.conflict && first_conflict == -1) first_conflict = do_rd ? rd_cycle : -2;
 
       if (do_wr) begin
         for (int j = 0; j < p; j++) begin
@@ -511,8 +515,8 @@ module hk_qpp_tb #(
     run_half(1'b1, 1'b0, -1);
   endtask
 
-  // DB jobs at every power-of-two P up to 8 and K with one, two and three odd primes, then the
-  // double-binary job of K = 64, f1 = 3, f2 = 2 between binary jobs at the same P
+  // DB jobs at every power-of-two P up to 8 and K with one, two and three odd primes, then at
+  // the same P the double-binary job of K = 64, f1 = 3, f2 = 2 between binary jobs
   task automatic run_db_directed();
     int sizes[6] = '{64, 192, 960, 840, 3360, 6720};
     for (int job_p = 1; job_p <= NUM_MAP && job_p <= 8; job_p *= 2) begin
@@ -524,12 +528,72 @@ module hk_qpp_tb #(
         run_fixed(sizes[n], job_p, f1, f2, 1'b1);
       end
     end
-    for (int job_p = 1; job_p <= NUM_MAP && job_p <= 2; job_p *= 2) begin
+    for (int job_p = 1; job_p <= NUM_MAP && job_p <= 8; job_p *= 2) begin
       run_fixed(64, job_p, 7, 16, 1'b0);
       run_fixed(64, job_p, 3, 2, 1'b1);
       run_fixed(64, job_p, 7, 16, 1'b0);
       run_fixed(64, job_p, 3, 2, 1'b1);
     end
+  endtask
+
+  // The table holds, for each P, coefficients whose first bank conflict comes as late as any
+  // can, and that step from an exhaustive search of its generator. The reference must find the
+  // same step before the design is judged against it.
+  task automatic run_late(input bit job_db, input int job_p, input int job_k, input int job_f1,
+                          input int job_f2, input int step);
+    int expect_cycle;
+    set_mode(job_db);
+    k   = job_k;
+    p   = job_p;
+    l   = k / p;
+    win = 8 * $urandom_range(4, 8);
+    f1  = job_f1;
+    f2  = job_f2;
+    expect_cycle = -1;
+    for (int c = 0; c < l / LANES && expect_cycle < 0; c++) begin
+      if (clash_at(c, 1'b1)) expect_cycle = c;
+    end
+    checks++;
+    if (expect_cycle != (db_mode ? step : step / LANES)) begin
+      fail($sformatf("reference conflicts first in cycle %0d, the table in step %0d", expect_cycle,
+                     step));
+    end
+    do_setup();
+    run_half(1'b1, 1'b1, -1);
+    checks++;
+    if (first_conflict != expect_cycle) begin
+      fail($sformatf("first conflict in read cycle %0d, expected %0d", first_conflict,
+                     expect_cycle));
+    end
+    late_cases++;
+  endtask
+
+  task automatic run_late_table();
+    int fd;
+    string line;
+    int kind;
+    int job_p;
+    int job_k;
+    int job_f1;
+    int job_f2;
+    int step;
+    fd = $fopen("dv/tests/cases/qpp_late_conflict.txt", "r");
+    if (fd == 0) begin
+      fail("cannot open dv/tests/cases/qpp_late_conflict.txt");
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d %d", kind, job_p, job_k, job_f1, job_f2, step) != 6) begin
+        fail($sformatf("unreadable line of the late conflict table: %s", line));
+        continue;
+      end
+      // double-binary steps are couple steps, which only radix 4 decodes
+      if (kind == 1 && RADIX == 2) continue;
+      if (job_p > NUM_MAP || job_k > KMAX || job_k / job_p > L_MAX) continue;
+      run_late(kind == 1, job_p, job_k, job_f1, job_f2, step);
+    end
+    $fclose(fd);
   endtask
 
   initial begin
@@ -541,6 +605,7 @@ module hk_qpp_tb #(
     checks = 0;
     cycle = 0;
     conflicts_seen = 0;
+    late_cases = 0;
     db_jobs = 0;
     setup_max = 0;
     idle_inputs();
@@ -600,6 +665,13 @@ module hk_qpp_tb #(
       if (conflicts_seen == 0) fail("no conflict raised");
     end
 
+    // latest first conflicts
+    if (NUM_MAP >= 3) begin
+      run_late_table();
+      checks++;
+      if (late_cases == 0) fail("no late conflict case run");
+    end
+
     // reset in the middle of a half-iteration, then a fresh job
     set_mode($urandom_range(1));
     pick_shape(1'b0);
@@ -620,7 +692,7 @@ module hk_qpp_tb #(
     $display("qpp: NUM_MAP=%0d KMAX=%0d RADIX=%0d setup takes at most %0d cycles (P=%0d K=%0d)",
              NUM_MAP, KMAX, RADIX, setup_max, setup_max_p, setup_max_k);
     $display("qpp: %0d conflict steps flagged for invalid coefficients", conflicts_seen);
-    $display("qpp: %0d DB jobs", db_jobs);
+    $display("qpp: %0d DB jobs, %0d late conflict cases", db_jobs, late_cases);
     checks++;
     if (RADIX == 4 && db_jobs == 0) fail("no DB job run");
     $display("qpp: %0d checks, %0d errors", checks, errors);
