@@ -1756,6 +1756,10 @@ Decoder 2 ends the job with ILV_ERR in the first step in which two segments
 name one bank. Validation accepts only coefficients that make π a permutation,
 and for those no two segments ever name one bank, so an accepted job never ends
 with ILV_ERR. The check stays in place as a guard on the address generators.
+At RADIX = 4 an engine reads two steps in one cycle, and each bank is split into
+a half for even and a half for odd positions, so the guard also ends the job in
+the first cycle in which two reads name one half of one bank, the two reads of
+one engine included.
 
 Metrics are vectors over the 2^ν states. A state is either reachable with an
 integer value or unreachable. Forward recursion over local steps::

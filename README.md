@@ -242,8 +242,6 @@ issues in detail).
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
 | CI time | `.ci/run` on a clean clone of commit 1be78da, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 68 min 44 s with 137.0 min of CPU time (129.7 user, 7.3 system), over both the 60 min and the 110 min budget, on an otherwise idle machine. By kind the pool took 50.0 min for the shared builds, 47.8 min for the tests, 13.8 min for the mutants, 11.2 min for the proofs, 6.5 min for elaboration and 3.7 min for lint. On eight cores of an otherwise idle machine commit b5b220b took 145.3 min of CPU time, 55.2 min of it for the shared builds and 47.0 min for the tests (`doc/verification.rst`, CI run) |
-| Interleaver conflicts late in a half-iteration | a QPP polynomial that is not a permutation gives its first bank conflict within the first NUM_MAP steps, so the tests reach ILV_ERR early in a half-iteration only, and at NUM_MAP = 2 only at step 0 |
-| Job sequences of hk_qpp in DB mode | the binary, double-binary, binary sequence is directed at P = 1 and 2 only, and at P = 4 and 8 it comes from the random jobs of the unit test |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
