@@ -536,6 +536,11 @@ and IRQ_STATUS.ABORT_DONE are set one cycle later and read 1 from cycle b + 6.
 When no record of the ring is still to be written, an ABORT write in cycle a
 sets them in cycle a + 1, so they read 1 from cycle a + 2.
 
+A job holds its slot, and RING_STATUS.JOBS counts it, until its completion
+write has ended. Slots are released one per cycle, so a job whose write ended in
+cycle b is no longer counted from cycle b + 8 when no other slot is released in
+cycles b to b + 7, and from one cycle later for each slot that is.
+
 Statistics registers
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -843,12 +848,14 @@ beat.
 
 A job that ends with BURST_LEN, AXI_ERR, ECC_ERR, BUF_LOST or ILV_ERR is killed
 in the same way when its status is recorded, and keeps that status. A killed job
-releases every resource within 200 cycles: its unissued DMA requests are dropped
-and the decoder abandons it. The rest of its burst is accepted and discarded up
-to the burst's last beat, however long the source takes, and neither the job's
-record nor its job slot waits for that beat. Its issued reads and writes end by
-response or time limit before its completion is written, so the record can come
-later than 200 cycles after the kill, by up to DMA_TIMEOUT cycles. With
+releases every resource of the units within 200 cycles: its unissued DMA
+requests are dropped and the decoder abandons it. Its job slot holds its record
+until its completion write has ended (Ring registers). The rest of its burst is
+accepted and discarded up to the burst's last beat, however long the source
+takes, and neither the job's record nor its job slot waits for that beat. Its
+issued reads and writes end by response or time limit before its completion is
+written, and the records of a ring are written in the order in which its jobs
+end, so the record can come later than 200 cycles after the kill. With
 DMA_TIMEOUT at its reset value or lower and space in the completion queue, the
 record of a job that is aborted, fails an AXI transaction, meets a double-bit
 error or expires is written within 2,000 cycles of that event, and an abort sets
