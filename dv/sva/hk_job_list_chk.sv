@@ -1,7 +1,8 @@
 module hk_job_list_chk #(
     parameter  int SLOTS       = 64,
-    // a member that can no longer be offered leaves within this many cycles
-    parameter  int STALE_LIMIT = 4 * SLOTS,
+    // A killed job must give up its slot within 200 cycles of the kill, and its slot is not
+    // free while it is still listed, so the unlink has the same bound.
+    parameter  int STALE_LIMIT = 200,
     localparam int SLOT_W      = $clog2(SLOTS)
 ) (
     input logic              clk,
