@@ -1454,13 +1454,21 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
    * - ``top_enc_kill_slots``
      - three encode jobs of ring 1 queued behind ring 0's encode job, whose
        payload read is answered after 3,000 cycles (DMA_TIMEOUT 4,000), and
-       ring 1 aborted: RING_STATUS.JOBS and ACTIVE read 0 200 cycles after the
-       abort, three ABORTED records and ABORT_DONE, the ring's configuration
+       ring 1 aborted: RING_STATUS.JOBS and ACTIVE read 0 in the release
+       cycle, three ABORTED records and ABORT_DONE, the ring's configuration
        writable again and ring 0's block as the model gives it. Then 63 encode
        jobs of rings 1 to 6 killed in three abort rounds behind a payload read
-       that never answers, each round's rings at JOBS 0 200 cycles after
-       their abort, and a decode job of ring 7 fetched within 2,000 cycles and
-       decoded. A lowered DMA_TIMEOUT then ends ring 0's job with AXI_ERR
+       that never answers, each round's rings at JOBS 0 and ACTIVE 0 in their
+       own release cycle, and a decode job of ring 7 fetched within 2,000
+       cycles and decoded. A lowered DMA_TIMEOUT then ends ring 0's job with
+       AXI_ERR. The release cycle of an abort written in cycle a that kills n
+       jobs is a + n + 201, because the jobs are killed one per cycle from
+       a + 1 and each releases its slot within 200 cycles of its kill. The
+       deciding RING_STATUS read is placed in exactly that cycle, after reads
+       back to back from the abort, and a ring that fails it is read on so
+       that the log shows when it let go. The aborts of a round are placed so
+       that every ring's deciding read has a cycle of its own, and the second
+       round aborts the rings in reverse order
    * - ``top_enc_ring_abort``, ``top_enc_ring_error``
      - an encode job of ring 0 aborted 50 cycles after its payload read was
        issued (answered after 3,000 cycles, DMA_TIMEOUT 20,000), or failed by
@@ -1508,10 +1516,29 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        first with its last label held by the sink, and ring 1 aborted in
        every cycle from 8 before to 12 after the sink takes that label, with
        the two jobs from ring 0 and from ring 1: one record per job, ABORTED
-       for every killed job, JOBS 0 200 cycles after the abort, whole blocks
-       for ring 0 and a closing beat after every killed block that presented
-       a label. ``top_enc_kill_take_full`` in ``make regress`` sweeps from 30
-       before to 20 after, also with a bus that answers in one cycle
+       for every killed job, JOBS 0 and ACTIVE 0 in the release cycle of
+       ``top_enc_kill_slots``, whole blocks for ring 0 and a closing beat
+       after every killed block that presented a label.
+       ``top_enc_kill_take_full`` in ``make regress`` sweeps from 30 before to
+       20 after, also with a bus that answers in one cycle
+   * - ``top_abort_held_slots``
+     - ring 0 aborted while it holds ten slots: a decode job of K = 6,144
+       decoding, three decode jobs whose bursts have bound behind it (two
+       received, the last still arriving), two encode jobs in the encoder
+       (the first with its last label held by the sink until after the
+       deciding read), and at its cap of four two queued encode jobs and two
+       decode jobs posted without a burst. Ring 1 has a decode job whose burst
+       has been received, a decode job posted with its burst queued behind
+       ring 0's, and an encode job queued behind ring 0's. RING_STATUS of
+       ring 0 must read JOBS 0 and ACTIVE 0 in the release cycle of
+       ``top_enc_kill_slots``, every record of both rings must be the
+       model's, each ABORTED record must come within 2,000 cycles, and ring
+       1's jobs must complete after the abort. The release verdict is given
+       at the end, so that the records are checked also when it fails. It
+       fails on the present design and is listed in
+       ``dv/known_failures.tsv``: a killed job keeps its slot until its record
+       is written, the ring's ten records are written one at a time, and the
+       ring reads JOBS 0 only 490 cycles after the abort (seed 1)
    * - ``top_db_encode``
      - double-binary encode jobs at ν = 2, 3 and 4, with and without TERM and
        SWAP, in QPSK, 8PSK and 16APSK, at K = 64, K = KMAX and drawn sizes

@@ -15,6 +15,15 @@ localparam int QUEUED_PAYLOAD_DELAY = 3000;
 localparam int QUEUED_POST_AFTER = 300;
 localparam int QUEUED_ABORT_AFTER = 1500;
 
+// a ring aborted with every slot its cap allows held
+localparam int HELD_LONG_K = 6144;
+localparam int HELD_LONG_HALVES = 24;
+localparam int HELD_SHORT_K = 1024;
+localparam int HELD_SHORT_HALVES = 8;
+localparam int HELD_POST_LEAD = 100;
+localparam int HELD_SETUP_LIMIT = 60000;
+localparam int HELD_JOB_LIMIT = 100000;
+
 // abort offsets against the last label handshake of the block ahead
 localparam int TAKE_FIRST = -30;
 localparam int TAKE_LAST = 20;
@@ -36,6 +45,16 @@ class hk_enc_watch;
   longint unsigned status_at[int];
   bit [31:0] status_seen[int];
   longint unsigned block_end;
+
+  // cycles from a register read's call at a falling edge to its access
+  int read_delay;
+
+  // RING_STATUS reads after an abort, in cycles from the ABORT write, and the verdicts that wait
+  // for the last of them
+  longint first_free[int];
+  longint last_held[int];
+  bit verdicts[$];
+  string verdict_texts[$];
 
   local longint unsigned addr_of[int];
 
@@ -92,6 +111,17 @@ class hk_enc_watch;
     end
   endfunction
 
+  // the last RING_STATUS read of the ring, noted against its abort
+  function bit released(int ring);
+    longint elapsed;
+    bit free;
+    elapsed = longint'(status_at[ring]) - longint'(abort_at[ring]);
+    free = status_seen[ring][14:8] == 0 && !status_seen[ring][3];
+    if (!free) last_held[ring] = elapsed;
+    else if (first_free[ring] < 0) first_free[ring] = elapsed;
+    return free;
+  endfunction
+
   function longint unsigned read_of(longint unsigned addr);
     return read_at.exists(addr) ? read_at[addr] : 0;
   endfunction
@@ -130,61 +160,117 @@ task hk_top_tests::abort_at_cycle(hk_enc_watch watch, hk_tb_ring ring, longint u
   env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
 endtask
 
-// RING_STATUS polled from the ring's last ABORT write until a read falls 200 cycles or more after
-// it. That read must show no job holding a slot and ACTIVE low, because every descriptor read of
-// the ring has ended. Record polling stops meanwhile, so that the deciding read is not held up
-// on the register port. With follow set, a ring that fails is polled on, so that the log shows
-// when it let go.
-task hk_top_tests::slots_released(hk_enc_watch watch, hk_tb_ring ring, string what,
+// RING_STATUS of the ring read exactly in the cycle in which its killed jobs must have let go. The
+// jobs are killed one per cycle from the cycle after the ABORT write, and each releases its slot
+// within 200 cycles of its kill, so a release in the last allowed cycle shows from the cycle after
+// it. The read must show no job holding a slot and ACTIVE low, because every descriptor read of
+// the ring has ended. Until then the register is polled back to back, and record polling stops,
+// so that nothing else holds up the deciding read. The verdict is given by slots_follow at once
+// with follow set, and otherwise when the caller calls slots_follow or slots_judge.
+task hk_top_tests::slots_released(hk_enc_watch watch, hk_tb_ring ring, int killed, string what,
                                   bit follow = 1'b1);
   longint unsigned aborted_at;
+  longint unsigned deciding;
+  longint unsigned issued;
   longint elapsed;
-  longint first_free;
   bit [31:0] value;
   bit held[NUM_RINGS];
+  int rings[$];
 
   foreach (env.rings[r]) begin
     held[r] = env.rings[r].hold_cq;
     env.rings[r].hold_cq = 1'b1;
   end
   aborted_at = watch.abort_at[ring.index];
-  first_free = -1;
-  do begin
-    if (longint'(watch.now) + 16 < longint'(aborted_at) + SLOT_RELEASE_LIMIT) env.wait_cycles(8);
+  deciding = aborted_at + longint'(killed + SLOT_RELEASE_LIMIT + 1);
+  watch.first_free[ring.index] = -1;
+  watch.last_held[ring.index] = -1;
+
+  // Probes run while one more still leaves room for the deciding read. A call at a falling edge
+  // starts there, so that back-to-back calls for rings aborted one write apart keep their cycles.
+  if (env.ctl.clk) @(negedge env.ctl.clk);
+  while (watch.read_delay == 0 || watch.now + longint'(2 * watch.read_delay) <= deciding) begin
+    issued = watch.now;
     env.apb.read(ring.reg_addr(RING_STATUS), value);
     @(negedge env.ctl.clk);
-    value = watch.status_seen[ring.index];
-    elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
-    if (first_free < 0 && value[14:8] == 0 && !value[3]) first_free = elapsed;
-  end while (elapsed < SLOT_RELEASE_LIMIT);
+    watch.read_delay = int'(watch.status_at[ring.index] - issued);
+    void'(watch.released(ring.index));
+  end
+
+  while (watch.now + longint'(watch.read_delay) < deciding) @(negedge env.ctl.clk);
+  env.apb.read(ring.reg_addr(RING_STATUS), value);
+  @(negedge env.ctl.clk);
+  value = watch.status_seen[ring.index];
+  elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
   foreach (env.rings[r]) env.rings[r].hold_cq = held[r];
 
-  hk_tb_log::check(value[14:8] == 0 && !value[3], $sformatf(
-                   "%s: ring %0d RING_STATUS reads %08h (JOBS %0d, ACTIVE %0d) %0d cycles after the abort",
-                   what,
-                   ring.index,
-                   value,
-                   value[14:8],
-                   value[3],
-                   elapsed
-                   ));
-  while (follow && first_free < 0 && elapsed < SLOT_FOLLOW_LIMIT) begin
-    env.wait_cycles(32);
-    env.apb.read(ring.reg_addr(RING_STATUS), value);
-    @(negedge env.ctl.clk);
-    value = watch.status_seen[ring.index];
-    elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
-    if (value[14:8] == 0 && !value[3]) first_free = elapsed;
+  watch.verdicts.push_back(watch.status_at[ring.index] == deciding);
+  watch.verdict_texts.push_back($sformatf(
+                                "%s: bench: ring %0d RING_STATUS read %0d cycles after the abort, not %0d",
+                                what,
+                                ring.index,
+                                elapsed,
+                                longint'(deciding) - longint'(aborted_at)
+                                ));
+  watch.verdicts.push_back(watch.released(ring.index));
+  watch.verdict_texts.push_back($sformatf(
+                                "%s: ring %0d RING_STATUS reads %08h (JOBS %0d, ACTIVE %0d) %0d cycles after the abort, %0d jobs killed",
+                                what,
+                                ring.index,
+                                value,
+                                value[14:8],
+                                value[3],
+                                elapsed,
+                                killed
+                                ));
+  if (follow) begin
+    rings.push_back(ring.index);
+    slots_follow(watch, rings, what);
   end
-  if (first_free < 0) hk_tb_log::note($sformatf("%s: ring %0d kept its slots", what, ring.index));
-  else
-    hk_tb_log::note($sformatf(
-                    "%s: ring %0d JOBS 0 and ACTIVE 0 %0d cycles after the abort",
-                    what,
-                    ring.index,
-                    first_free
-                    ));
 endtask
+
+// The aborted rings that still held a slot at their deciding read are polled on in turn, so that
+// the log shows when each let go, and only then are the verdicts given, because the first error
+// ends the run. Without judge the verdicts wait for the caller's slots_judge.
+task hk_top_tests::slots_follow(hk_enc_watch watch, int rings[$], string what,
+                                bit judge = 1'b1);
+  longint unsigned give_up;
+  bit [31:0] value;
+  bit waiting;
+
+  give_up = watch.now + SLOT_FOLLOW_LIMIT;
+  do begin
+    waiting = 1'b0;
+    foreach (rings[i]) begin
+      if (watch.first_free[rings[i]] >= 0) continue;
+      waiting = 1'b1;
+      env.apb.read(env.rings[rings[i]].reg_addr(RING_STATUS), value);
+      @(negedge env.ctl.clk);
+      void'(watch.released(rings[i]));
+    end
+  end while (waiting && watch.now < give_up);
+
+  foreach (rings[i]) begin
+    if (watch.first_free[rings[i]] < 0) begin
+      hk_tb_log::note($sformatf("%s: ring %0d kept its slots", what, rings[i]));
+    end else begin
+      hk_tb_log::note($sformatf(
+                      "%s: ring %0d JOBS 0 and ACTIVE 0 %0d cycles after the abort, last held at %0d",
+                      what,
+                      rings[i],
+                      watch.first_free[rings[i]],
+                      watch.last_held[rings[i]]
+                      ));
+    end
+  end
+  if (judge) slots_judge(watch);
+endtask
+
+function void hk_top_tests::slots_judge(hk_enc_watch watch);
+  foreach (watch.verdicts[n]) hk_tb_log::check(watch.verdicts[n], watch.verdict_texts[n]);
+  watch.verdicts.delete();
+  watch.verdict_texts.delete();
+endfunction
 
 // Ring 0's encode job waits in the encoder for a payload read that the slave answers inside the
 // time limit, and ring 1 queues three encode jobs behind it and is aborted. Ring 1's jobs must
@@ -245,7 +331,7 @@ task hk_top_tests::enc_kill_queued(hk_enc_watch watch);
   abort_cycle = watch.abort_at[1];
   hk_tb_log::check(payload_read + QUEUED_PAYLOAD_DELAY > abort_cycle + SLOT_RELEASE_LIMIT,
                    "bench: ring 0's payload answers before the release limit");
-  slots_released(watch, aborted, "queued behind an answered payload read");
+  slots_released(watch, aborted, batch.size(), "queued behind an answered payload read");
 
   // The records may wait for issued transactions, by up to the time limit beyond the usual bound.
   env.wait_jobs(batch, RECOVERY_LIMIT + QUEUED_DMA_TIMEOUT, "killed queued encode jobs");
@@ -286,6 +372,8 @@ task hk_top_tests::enc_kill_fill(hk_enc_watch watch);
   int remaining;
   int killed;
   int round;
+  int port_delay;
+  longint unsigned next_abort;
   bit in_time;
 
   env.apb.write(REG_DMA_TIMEOUT, FILL_DMA_TIMEOUT);
@@ -312,6 +400,7 @@ task hk_top_tests::enc_kill_fill(hk_enc_watch watch);
   while (remaining > 0 && round < FILL_ROUNDS_MAX) begin
     hk_tb_job jobs[$];
     int rings[$];
+    int counts[$];
     string what;
     int queued;
 
@@ -322,6 +411,7 @@ task hk_top_tests::enc_kill_fill(hk_enc_watch watch);
       if (count > remaining) count = remaining;
       if (count == 0) continue;
       rings.push_back(r);
+      counts.push_back(count);
       remaining -= count;
       repeat (count) begin
         hk_tb_job job;
@@ -344,11 +434,27 @@ task hk_top_tests::enc_kill_fill(hk_enc_watch watch);
     end
     env.wait_cycles(POST_DELAY + 9 * jobs.size());
 
-    foreach (rings[i]) begin
-      env.apb.write(env.rings[rings[i]].reg_addr(RING_CTRL), 32'((env.rings[rings[i]].cap << 8) | 2
-                    ));
+    // Each abort is placed so that its deciding read comes at least one register access after the
+    // one before, and record polling waits until the last of them. Odd rounds abort the rings in
+    // reverse order, so that ring 6 has the earliest release cycle there.
+    foreach (env.rings[r]) env.rings[r].hold_cq = 1'b1;
+    if (round % 2 == 1) begin
+      rings.reverse();
+      counts.reverse();
     end
-    foreach (rings[i]) slots_released(watch, env.rings[rings[i]], what, 1'b0);
+    port_delay = watch.read_delay > 0 ? watch.read_delay : 3;
+    @(negedge env.ctl.clk);
+    next_abort = watch.now + longint'(port_delay);
+    foreach (rings[i]) begin
+      if (i > 0) begin
+        next_abort = watch.abort_at[rings[i-1]] + longint'(port_delay);
+        if (counts[i-1] > counts[i]) next_abort += longint'(counts[i-1] - counts[i]);
+      end
+      abort_at_cycle(watch, env.rings[rings[i]], next_abort, port_delay);
+    end
+    foreach (rings[i]) slots_released(watch, env.rings[rings[i]], counts[i], what, 1'b0);
+    slots_follow(watch, rings, what);
+    foreach (env.rings[r]) env.rings[r].hold_cq = 1'b0;
     env.wait_jobs(jobs, KILL_JOB_LIMIT, what);
     foreach (rings[i]) abort_reenable(env.rings[rings[i]], what);
     killed += jobs.size();
@@ -531,7 +637,8 @@ task hk_top_tests::take_pass(hk_enc_watch watch, bit own_ring, bit fast_bus, int
         killed.push_back(sending);
       end else sending.alternatives = {ST_ABORTED};
     end
-    slots_released(watch, ring, what);
+    // an abort in the cycle of the tlast handshake kills the sending job too
+    slots_released(watch, ring, killed.size() + int'(own_ring && seen == 0), what);
     foreach (env.rings[r]) env.rings[r].hold_cq = 1'b0;
 
     batch = {sending, encoded, head, behind};
@@ -630,4 +737,190 @@ task hk_top_tests::enc_kill_take();
   env.wait_cycles(SLOT_RELEASE_LIMIT);
   $display("RECOVERY enc_kill_take %0d", worst);
   env.finish();
+endtask
+
+// Ring 0 is aborted while it holds as many slots as its cap lets it: four jobs in the decoder (one
+// decoding, two combined or loading, one whose burst waits for a soft buffer slot), two in the
+// encoder (one with its last label held by the sink, one with its payload read), and at its cap of
+// four, two encode jobs queued behind them and two decode jobs posted without a burst. Ring 1 has a
+// decode job loaded behind the one decoding, a decode job whose burst follows ring 0's, and an
+// encode job queued behind ring 0's. The last label stays held until the deciding RING_STATUS read,
+// because a killed encode job is released at once. Every record of both rings comes from the model.
+task hk_top_tests::abort_held_slots();
+  hk_enc_watch watch;
+  hk_tb_ring aborted;
+  hk_job_cfg cfg;
+  hk_tb_job decoding;
+  hk_tb_job sending;
+  hk_tb_job taken;
+  hk_tb_job bound[$];
+  hk_tb_job reserved[$];
+  hk_tb_job killed[$];
+  hk_tb_job running[$];
+  hk_tb_job bursts[$];
+  hk_tb_job everything[$];
+  hk_tb_job encode_other;
+  int rings[$];
+  longint unsigned limit;
+  longint unsigned aborted_at;
+  longint worst;
+  bit [31:0] value;
+  bit ready;
+  string what;
+
+  env.power_up();
+  watch = new(env);
+  watch.start();
+  env.setup_ring(0, 16, 16, CAP_MAX);
+  env.setup_ring(1, 16, 16, CAP_MAX);
+  aborted = env.rings[0];
+  env.sink.ready_pct = 100;
+  what = "abort with every slot held";
+
+  // decode jobs of both rings, in burst order
+  cfg = env.decode_cfg(HELD_LONG_K, engines(), 3, 0, 1.0 / 3.0);
+  cfg.stop_crc = 0;
+  cfg.max_half = HELD_LONG_HALVES;
+  decoding = env.decode_job(cfg, env.esn0_for(cfg, 2.0));
+  decoding.expected = env.model.record(cfg, 0, ST_ABORTED);
+  decoding.auto_burst = 1'b0;
+  env.submit(decoding, 0);
+  killed.push_back(decoding);
+  bursts.push_back(decoding);
+
+  cfg = env.decode_cfg(HELD_SHORT_K, engines(), 3, 0, 1.0 / 3.0);
+  running.push_back(env.decode_job(cfg, env.esn0_for(cfg, 2.0)));
+  running[0].auto_burst = 1'b0;
+  env.submit(running[0], 1);
+  bursts.push_back(running[0]);
+
+  for (int n = 0; n < 3; n++) begin
+    hk_tb_job job;
+    cfg = env.decode_cfg(HELD_SHORT_K, engines(), 3, 0, 1.0 / 3.0);
+    cfg.stop_crc = 0;
+    cfg.max_half = HELD_SHORT_HALVES;
+    job = env.decode_job(cfg, env.esn0_for(cfg, 2.0));
+    job.expected = env.model.record(cfg, 0, ST_ABORTED);
+    job.auto_burst = 1'b0;
+    env.submit(job, 0);
+    bound.push_back(job);
+    killed.push_back(job);
+    bursts.push_back(job);
+  end
+
+  cfg = env.decode_cfg(HELD_SHORT_K, engines(), 3, 0, 1.0 / 3.0);
+  running.push_back(env.decode_job(cfg, env.esn0_for(cfg, 2.0)));
+  running[1].auto_burst = 1'b0;
+  env.submit(running[1], 1);
+  bursts.push_back(running[1]);
+
+  // two encode jobs in the encoder, the first held at its last label, and two queued
+  sending = slot_job(128, 200);
+  sending.expected = env.model.record(sending.cfg, 0, ST_ABORTED);
+  env.sink.hold_at = sending.labels.size() - 1;
+  env.submit(sending, 0);
+  killed.push_back(sending);
+  taken = killed_slot_job(128, 200);
+  env.submit(taken, 0);
+  killed.push_back(taken);
+  for (int n = 0; n < 2; n++) begin
+    hk_tb_job job;
+    job = killed_slot_job(128, 200);
+    env.submit(job, 0);
+    reserved.push_back(job);
+    killed.push_back(job);
+  end
+
+  // two decode jobs posted without a burst, which the cap admits once the bursts above bind
+  for (int n = 0; n < 2; n++) begin
+    hk_tb_job job;
+    cfg = env.decode_cfg(HELD_SHORT_K, engines(), 3, 0, 1.0 / 3.0);
+    job = env.decode_job(cfg, env.esn0_for(cfg, 2.0));
+    job.auto_burst = 1'b0;
+    job.expected = env.model.record(cfg, 0, ST_ABORTED);
+    env.submit(job, 0);
+    reserved.push_back(job);
+    killed.push_back(job);
+  end
+
+  // descriptor reads may answer out of order, so the bursts go in job order
+  limit = watch.now + HELD_SETUP_LIMIT;
+  foreach (bursts[n]) begin
+    env.wait_fetched(bursts[n]);
+    env.source.push(bursts[n].burst);
+    bursts[n].burst_queued = 1'b1;
+  end
+
+  // ring 1's encode job is fetched behind ring 0's
+  while (!reserved[1].fetched && watch.now < limit) env.wait_cycles(1);
+  encode_other = slot_job(128, 200);
+  env.submit(encode_other, 1);
+  running.push_back(encode_other);
+
+  // every ring 0 job in place, the long decode still running
+  ready = 1'b0;
+  while (!ready && watch.now < limit) begin
+    env.wait_cycles(1);
+    ready = decoding.burst.done && !decoding.done && env.sink.holding && env.lbl_vif.tvalid &&
+        env.lbl_vif.tlast && watch.read_end.exists(longint'(taken.cfg.data_addr)) &&
+        encode_other.fetched;
+    foreach (bound[n]) ready &= bound[n].burst.header_cycle != 0;
+    foreach (reserved[n]) begin
+      ready &= reserved[n].fetched && hk_tb_log::cycle >= reserved[n].fetch_cycle + HELD_POST_LEAD;
+    end
+    foreach (killed[n]) ready &= !killed[n].done;
+  end
+  foreach (killed[n]) hk_tb_log::note($sformatf("%s: %s", killed[n].name(), job_stage(killed[n])));
+  foreach (running[n]) hk_tb_log::note($sformatf("%s: %s", running[n].name(), job_stage(running[n])));
+  hk_tb_log::check(ready, "bench: ring 0's jobs did not reach their places");
+  if (!ready) begin
+    env.finish();
+    return;
+  end
+
+  // no record polling until the deciding read
+  foreach (env.rings[r]) env.rings[r].hold_cq = 1'b1;
+  env.wait_cycles(8);
+  env.apb.read(aborted.reg_addr(RING_STATUS), value);
+  hk_tb_log::check(value[14:8] == killed.size(), $sformatf(
+                   "%s: ring 0 RING_STATUS reads %08h before the abort, JOBS %0d expected",
+                   what,
+                   value,
+                   killed.size()
+                   ));
+  @(negedge env.ctl.clk);
+  hk_tb_log::note($sformatf("%s: AXI open reads %0d writes %0d at the abort", what,
+                            env.monitor.open_reads(), env.monitor.open_writes()));
+  env.apb.write(aborted.reg_addr(RING_CTRL), 32'((aborted.cap << 8) | 2));
+  @(negedge env.ctl.clk);
+  aborted_at = watch.abort_at[aborted.index];
+  foreach (bound[n]) env.model.invalidate(bound[n].cfg.proc);
+
+  // the release verdict comes last, so that a late release does not hide the records
+  slots_released(watch, aborted, killed.size(), what, 1'b0);
+  rings.push_back(aborted.index);
+  slots_follow(watch, rings, what, 1'b0);
+
+  // the held label goes, followed by a closing beat
+  env.sink.holding = 1'b0;
+  foreach (env.rings[r]) env.rings[r].hold_cq = 1'b0;
+  everything = {killed, running};
+  env.wait_jobs(everything, HELD_JOB_LIMIT, what);
+  worst = -1;
+  foreach (killed[n]) recovery_measure(what, watch.bench(aborted_at), killed[n], worst);
+  hk_tb_log::check(sending.labels_done && sending.labels_closed, $sformatf(
+                   "%s: %s: held block %s",
+                   what,
+                   sending.name(),
+                   sending.labels_done ? "without a closing beat" : "not sent"
+                   ));
+  foreach (running[n]) begin
+    hk_tb_log::check(running[n].done && running[n].done_cycle > watch.bench(aborted_at),
+                     $sformatf("%s: %s did not complete after the abort", what, running[n].name()));
+  end
+  abort_reenable(aborted, what);
+  env.wait_source();
+  $display("RECOVERY abort_held_slots %0d", worst);
+  env.finish();
+  slots_judge(watch);
 endtask

@@ -169,6 +169,7 @@ package hk_top_tests_pkg;
         "abort_crc_pass": abort_crc_pass();
         "enc_kill_slots": enc_kill_slots();
         "enc_kill_take": enc_kill_take();
+        "abort_held_slots": abort_held_slots();
         "abort_slow_burst": abort_slow_burst();
         "rings": rings();
         "reset_rings": reset_rings();
@@ -299,8 +300,11 @@ package hk_top_tests_pkg;
     extern function hk_tb_job killed_slot_job(int k, int e);
     extern task abort_at_cycle(hk_enc_watch watch, hk_tb_ring ring, longint unsigned cycle,
                                int port_delay);
-    extern task slots_released(hk_enc_watch watch, hk_tb_ring ring, string what,
+    extern task slots_released(hk_enc_watch watch, hk_tb_ring ring, int killed, string what,
                                bit follow = 1'b1);
+    extern task slots_follow(hk_enc_watch watch, int rings[$], string what,
+                             bit judge = 1'b1);
+    extern function void slots_judge(hk_enc_watch watch);
     extern task enc_kill_queued(hk_enc_watch watch);
     extern task enc_kill_fill(hk_enc_watch watch);
     extern task enc_kill_slots();
@@ -308,6 +312,7 @@ package hk_top_tests_pkg;
                           ref int port_delay, ref int release_lead, ref longint worst,
                           output bit hung);
     extern task enc_kill_take();
+    extern task abort_held_slots();
     // kills of a job whose burst arrives slowly
     extern function hk_tb_job slow_job(int k);
     extern function hk_tb_job slow_next_job(int k);

@@ -37,6 +37,7 @@ TOP_DIRECTED += enc_ring_abort enc_ring_error enc_ring_reuse
 TOP_DIRECTED += meet_w1c meet_count meet_tlast meet_round_robin meet_tail_abort
 TOP_DIRECTED += meet_abort_expiry
 TOP_DIRECTED += cap_bound
+TOP_DIRECTED += abort_held_slots
 TOP_RANDOM := random
 
 TOP_SMALL := directed random db_encode db_invalid
