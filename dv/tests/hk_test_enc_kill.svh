@@ -56,7 +56,16 @@ class hk_enc_watch;
   bit verdicts[$];
   string verdict_texts[$];
 
+  // B responses of completion writes, all rings, and by ring and RING_SLOT with the job written
+  longint unsigned record_ends[$];
+  longint unsigned record_end[int];
+  hk_tb_job record_job[int];
+
   local longint unsigned addr_of[int];
+  local longint unsigned write_addr[int];
+  local int write_slot[int];
+  local int owed_ids[$];
+  local int owed_beats[$];
 
   function new(hk_tb_env env);
     this.env = env;
@@ -88,6 +97,13 @@ class hk_enc_watch;
           !read_end.exists(addr_of[int'(env.bus.rid)])) begin
         read_end[addr_of[int'(env.bus.rid)]] = now;
       end
+      if (env.bus.awvalid && env.bus.awready) begin
+        write_addr[int'(env.bus.awid)] = longint'(env.bus.awaddr);
+        owed_ids.push_back(int'(env.bus.awid));
+        owed_beats.push_back(int'(env.bus.awlen) + 1);
+      end
+      if (env.bus.wvalid && env.bus.wready && owed_ids.size() > 0) written_beat();
+      if (env.bus.bvalid && env.bus.bready) write_ended(int'(env.bus.bid));
       if (env.lbl_vif.tvalid && env.lbl_vif.tready && env.lbl_vif.tlast && !env.lbl_vif.tuser) begin
         block_end = now;
         block_ends.push_back(now);
@@ -96,6 +112,97 @@ class hk_enc_watch;
           int'(env.apb_vif.paddr));
     end
   endtask
+
+  // The cycle from which no holder counts in RING_STATUS.JOBS, from a job's B response b on
+  // b + 8 and one more for each other slot that can be released in b to b + 7, and never
+  // before the given cycle. 0 while a holder's write has not ended, which is also the case for a
+  // write past its time limit, because it gives no B response here.
+  function longint unsigned free_from(hk_tb_job holders[$], longint unsigned earliest);
+    longint unsigned latest;
+    latest = earliest;
+    foreach (holders[n]) begin
+      longint unsigned b;
+      longint unsigned free;
+      b = ended(holders[n]);
+      if (b == 0) return 0;
+      free = b + 8 + longint'(releases_near(b));
+      if (free > latest) latest = free;
+    end
+    return latest;
+  endfunction
+
+  function int queue_of(longint unsigned addr);
+    foreach (env.rings[r]) begin
+      if (env.rings[r].configured && addr >= env.rings[r].cq_base &&
+          addr < env.rings[r].cq_base + longint'(CPL_BYTES * env.rings[r].cq_size)) return r;
+    end
+    return -1;
+  endfunction
+
+  // a record is one beat, RING_SLOT in bits 63:48
+  local function void written_beat();
+    int id;
+    id = owed_ids[0];
+    if (queue_of(write_addr[id]) >= 0) write_slot[id] = int'(env.bus.wdata[63:48]);
+    owed_beats[0]--;
+    if (owed_beats[0] == 0) begin
+      void'(owed_ids.pop_front());
+      void'(owed_beats.pop_front());
+    end
+  endfunction
+
+  local function void write_ended(int id);
+    int ring;
+    int key;
+    if (!write_addr.exists(id)) return;
+    ring = queue_of(write_addr[id]);
+    write_addr.delete(id);
+    if (ring < 0 || !write_slot.exists(id)) return;
+    record_ends.push_back(now);
+    key = 65536 * ring + write_slot[id];
+    record_end[key] = now;
+    record_job[key] = env.rings[ring].slots.exists(write_slot[id]) ?
+        env.rings[ring].slots[write_slot[id]] : null;
+    write_slot.delete(id);
+  endfunction
+
+  // cycle of the B response of the job's completion write, 0 while none was seen
+  function longint unsigned ended(hk_tb_job job);
+    int key;
+    key = 65536 * job.ring + job.slot;
+    return record_end.exists(key) && record_job[key] == job ? record_end[key] : 0;
+  endfunction
+
+  // Bound on the slots released in cycles b to b + 7 besides the one of the write ending in b. A
+  // write ending in c frees its slot in c or later and before c + 8 + its own bound, and releases
+  // come one per cycle, so eight bounds every write. The bounds of the writes ending from b - 16
+  // on are tightened from there, the older ones keep eight. Writes end one per cycle at most, so
+  // only the 16 before and 8 after a write can overlap it.
+  function int releases_near(longint unsigned b);
+    int bound[$];
+    int start;
+    bit changed;
+    start = record_ends.size();
+    while (start > 0 && record_ends[start-1] + 16 >= b) start--;
+    foreach (record_ends[i]) bound.push_back(8);
+    do begin
+      changed = 1'b0;
+      for (int j = start; j < record_ends.size(); j++) begin
+        int count;
+        count = 0;
+        for (int i = (j > 16 ? j - 16 : 0); i < record_ends.size() && i <= j + 8; i++) begin
+          if (i == j || record_ends[i] > record_ends[j] + 7) continue;
+          if (record_ends[i] + 7 + longint'(bound[i]) >= record_ends[j]) count++;
+        end
+        if (count < bound[j]) begin
+          bound[j] = count;
+          changed = 1'b1;
+        end
+      end
+    end while (changed);
+    for (int i = start; i < record_ends.size(); i++) if (record_ends[i] == b) return bound[i];
+    return 8;
+  endfunction
 
   local function void register(int addr);
     int ring;
@@ -160,57 +267,126 @@ task hk_top_tests::abort_at_cycle(hk_enc_watch watch, hk_tb_ring ring, longint u
   env.apb.write(ring.reg_addr(RING_CTRL), 32'((ring.cap << 8) | 2));
 endtask
 
-// RING_STATUS of the ring read exactly in the cycle in which its killed jobs must have let go. The
-// jobs are killed one per cycle from the cycle after the ABORT write, and each releases its slot
-// within 200 cycles of its kill, so a release in the last allowed cycle shows from the cycle after
-// it. The read must show no job holding a slot and ACTIVE low, because every descriptor read of
-// the ring has ended. Until then the register is polled back to back, and record polling stops,
-// so that nothing else holds up the deciding read. The verdict is given by slots_follow at once
-// with follow set, and otherwise when the caller calls slots_follow or slots_judge.
+// RING_STATUS of the ring read exactly in the cycle from which its jobs must have let go. The
+// kills come one per cycle from the cycle after the ABORT write and each job releases the units
+// within 200 cycles of its kill, but a job holds its slot until its completion write has ended,
+// and JOBS counts it until 8 cycles after the B response, later by one for each other slot freed
+// in those cycles. The deciding read is placed in the later of the two, and must show no job and
+// ACTIVE low, because every descriptor read of the ring has ended. Every job of the ring that
+// the bench has seen fetched and has not seen recorded holds a slot, and its completion write
+// must end within record_limit cycles of the abort. Until the deciding read the register is
+// polled back to back, and record polling stops, so that nothing else holds up the port. The
+// verdicts are given by slots_follow at once with follow set, and otherwise when the caller calls
+// slots_follow or slots_judge.
 task hk_top_tests::slots_released(hk_enc_watch watch, hk_tb_ring ring, int killed, string what,
-                                  bit follow = 1'b1);
+                                  bit follow = 1'b1, int record_limit = RECOVERY_LIMIT);
   longint unsigned aborted_at;
+  longint unsigned unit_bound;
   longint unsigned deciding;
+  longint unsigned settled;
+  longint unsigned give_up;
+  longint unsigned last_end;
   longint unsigned issued;
   longint elapsed;
   bit [31:0] value;
   bit held[NUM_RINGS];
+  bit moved;
+  bit in_time;
   int rings[$];
+  hk_tb_job holders[$];
 
   foreach (env.rings[r]) begin
     held[r] = env.rings[r].hold_cq;
     env.rings[r].hold_cq = 1'b1;
   end
   aborted_at = watch.abort_at[ring.index];
-  deciding = aborted_at + longint'(killed + SLOT_RELEASE_LIMIT + 1);
+  unit_bound = aborted_at + longint'(killed + SLOT_RELEASE_LIMIT + 1);
+  give_up = aborted_at + longint'(record_limit);
   watch.first_free[ring.index] = -1;
   watch.last_held[ring.index] = -1;
+  foreach (ring.slots[i]) begin
+    if (ring.slots[i].fetch_issued || ring.slots[i].fetched) holders.push_back(ring.slots[i]);
+  end
 
   // Probes run while one more still leaves room for the deciding read. A call at a falling edge
   // starts there, so that back-to-back calls for rings aborted one write apart keep their cycles.
+  // A write that ends while the deciding read is under way can move the release cycle past it,
+  // and the read then counts as a probe.
   if (env.ctl.clk) @(negedge env.ctl.clk);
-  while (watch.read_delay == 0 || watch.now + longint'(2 * watch.read_delay) <= deciding) begin
-    issued = watch.now;
+  moved = 1'b0;
+  forever begin
+    deciding = watch.free_from(holders, unit_bound);
+    if (deciding == 0 && watch.now > give_up) break;
+    if (deciding == 0 || watch.read_delay == 0 ||
+        watch.now + longint'(2 * watch.read_delay) <= deciding) begin
+      issued = watch.now;
+      env.apb.read(ring.reg_addr(RING_STATUS), value);
+      @(negedge env.ctl.clk);
+      watch.read_delay = int'(watch.status_at[ring.index] - issued);
+      void'(watch.released(ring.index));
+      continue;
+    end
+    while (watch.now + longint'(watch.read_delay) < deciding) @(negedge env.ctl.clk);
     env.apb.read(ring.reg_addr(RING_STATUS), value);
     @(negedge env.ctl.clk);
-    watch.read_delay = int'(watch.status_at[ring.index] - issued);
+    settled = watch.free_from(holders, unit_bound);
+    if (watch.status_at[ring.index] >= settled) break;
     void'(watch.released(ring.index));
+    moved = 1'b1;
   end
-
-  while (watch.now + longint'(watch.read_delay) < deciding) @(negedge env.ctl.clk);
-  env.apb.read(ring.reg_addr(RING_STATUS), value);
-  @(negedge env.ctl.clk);
-  value = watch.status_seen[ring.index];
-  elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
   foreach (env.rings[r]) env.rings[r].hold_cq = held[r];
 
-  watch.verdicts.push_back(watch.status_at[ring.index] == deciding);
+  // every holder's completion write in time
+  last_end = 0;
+  in_time = 1'b1;
+  foreach (holders[n]) begin
+    longint unsigned b;
+    b = watch.ended(holders[n]);
+    if (b > last_end) last_end = b;
+    if (b == 0 || b > give_up) begin
+      in_time = 1'b0;
+      watch.verdicts.push_back(1'b0);
+      watch.verdict_texts.push_back($sformatf(
+                                    "%s: %s: completion write %s %0d cycles after the abort",
+                                    what,
+                                    holders[n].name(),
+                                    b == 0 ? "not ended" : "ended more than",
+                                    record_limit
+                                    ));
+    end
+  end
+  if (!in_time) begin
+    if (follow) slots_judge(watch);
+    return;
+  end
+
+  value = watch.status_seen[ring.index];
+  elapsed = longint'(watch.status_at[ring.index]) - longint'(aborted_at);
+  hk_tb_log::note($sformatf(
+                  "%s: ring %0d deciding read %0d cycles after the abort, %0d jobs killed, %0d held, units bound %0d, last completion write ended at %0d",
+                  what,
+                  ring.index,
+                  longint'(settled) - longint'(aborted_at),
+                  killed,
+                  holders.size(),
+                  longint'(unit_bound) - longint'(aborted_at),
+                  holders.size() > 0 ? longint'(last_end) - longint'(aborted_at) : -1
+                  ));
+  if (moved && watch.status_at[ring.index] > settled) begin
+    hk_tb_log::note($sformatf(
+                    "%s: ring %0d release cycle moved by a write during the read before, read %0d cycles late",
+                    what,
+                    ring.index,
+                    watch.status_at[ring.index] - settled
+                    ));
+  end
+  watch.verdicts.push_back(watch.status_at[ring.index] == settled || moved);
   watch.verdict_texts.push_back($sformatf(
                                 "%s: bench: ring %0d RING_STATUS read %0d cycles after the abort, not %0d",
                                 what,
                                 ring.index,
                                 elapsed,
-                                longint'(deciding) - longint'(aborted_at)
+                                longint'(settled) - longint'(aborted_at)
                                 ));
   watch.verdicts.push_back(watch.released(ring.index));
   watch.verdict_texts.push_back($sformatf(
@@ -331,11 +507,11 @@ task hk_top_tests::enc_kill_queued(hk_enc_watch watch);
   abort_cycle = watch.abort_at[1];
   hk_tb_log::check(payload_read + QUEUED_PAYLOAD_DELAY > abort_cycle + SLOT_RELEASE_LIMIT,
                    "bench: ring 0's payload answers before the release limit");
-  slots_released(watch, aborted, batch.size(), "queued behind an answered payload read");
-
   // The records may wait for issued transactions, by up to the time limit beyond the usual bound.
-  env.wait_jobs(batch, RECOVERY_LIMIT + QUEUED_DMA_TIMEOUT, "killed queued encode jobs");
   limit = longint'(RECOVERY_LIMIT + QUEUED_DMA_TIMEOUT - DMA_TIMEOUT_DEFAULT);
+  slots_released(watch, aborted, batch.size(), "queued behind an answered payload read", 1'b1,
+                 int'(limit));
+  env.wait_jobs(batch, RECOVERY_LIMIT + QUEUED_DMA_TIMEOUT, "killed queued encode jobs");
   foreach (batch[n]) begin
     longint cycles;
     cycles = longint'(batch[n].done_cycle) - longint'(watch.bench(abort_cycle));
@@ -452,7 +628,10 @@ task hk_top_tests::enc_kill_fill(hk_enc_watch watch);
       end
       abort_at_cycle(watch, env.rings[rings[i]], next_abort, port_delay);
     end
-    foreach (rings[i]) slots_released(watch, env.rings[rings[i]], counts[i], what, 1'b0);
+    foreach (rings[i]) begin
+      slots_released(watch, env.rings[rings[i]], counts[i], what, 1'b0,
+                     RECOVERY_LIMIT + FILL_DMA_TIMEOUT - DMA_TIMEOUT_DEFAULT);
+    end
     slots_follow(watch, rings, what);
     foreach (env.rings[r]) env.rings[r].hold_cq = 1'b0;
     env.wait_jobs(jobs, KILL_JOB_LIMIT, what);

@@ -301,7 +301,7 @@ package hk_top_tests_pkg;
     extern task abort_at_cycle(hk_enc_watch watch, hk_tb_ring ring, longint unsigned cycle,
                                int port_delay);
     extern task slots_released(hk_enc_watch watch, hk_tb_ring ring, int killed, string what,
-                               bit follow = 1'b1);
+                               bit follow = 1'b1, int record_limit = RECOVERY_LIMIT);
     extern task slots_follow(hk_enc_watch watch, int rings[$], string what,
                              bit judge = 1'b1);
     extern function void slots_judge(hk_enc_watch watch);
