@@ -1461,32 +1461,18 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        that never answers, each round's rings at JOBS 0 and ACTIVE 0 in their
        own release cycle, and a decode job of ring 7 fetched within 2,000
        cycles and decoded. A lowered DMA_TIMEOUT then ends ring 0's job with
-       AXI_ERR. The release cycle of an abort written in cycle a that kills n
-       jobs is the later of two. The units let go by a + n + 201, because the
-       jobs are killed one per cycle from a + 1 and each releases them within
-       200 cycles of its kill. A job holds its slot until its completion write
-       has ended, so a job whose write has its B response in cycle b is no
-       longer counted in JOBS from b + 8, one cycle later for each other slot
-       that can be released in b to b + 7. The bench takes b from its own watch
-       of the AXI bus, with the job named by the record's RING_SLOT, and bounds
-       the other releases from the B responses of every ring's completion
-       writes. Because a slot is freed no earlier than its own B response and
-       releases come one per cycle, at most eight others fall in those cycles,
-       and the bench tightens that bound from the writes that end nearby.
-       Every job of the ring that the bench saw fetched and not yet recorded
-       holds a slot, and its completion write must end within 2,000 cycles of
-       the abort. Where DMA_TIMEOUT is raised (4,000 in the first part and
-       10,000 in the rounds) the bench allows 2,000 cycles plus the raise over
-       the reset value, a bound that the specification does not give. The
-       deciding RING_STATUS read is placed in exactly the release cycle, after
-       reads back to back from the abort, and a ring that fails it is read on
-       so that the log shows when it let go. A write that ends while the
-       deciding read is under way can move the release cycle, and the next
-       read that the port allows then decides. The aborts of a round are placed
-       so that every ring's deciding read has a cycle of its own, and the
-       second round aborts the rings in reverse order. On seed 1 every
-       deciding read came at a + n + 201, every record write having ended by
-       a + 185
+       AXI_ERR. The release cycle of an abort in cycle a that kills n jobs is
+       the later of a + n + 201 and, for each job of the ring, the cycle from
+       which the specification stops counting it in JOBS after its completion
+       write (Ring registers). The bench takes each B response from its own
+       watch of the AXI bus and bounds the other slot releases of those
+       cycles from every ring's completion writes. The deciding RING_STATUS
+       read is placed in exactly that cycle, and a ring that fails it is read
+       on so that the log shows when it let go. Each such record must end
+       within 2,000 cycles of the abort, plus the raise of DMA_TIMEOUT over its
+       reset value where the test raises it, an allowance that the
+       specification does not give. On seed 1 every deciding read came at
+       a + n + 201
    * - ``top_enc_ring_abort``, ``top_enc_ring_error``
      - an encode job of ring 0 aborted 50 cycles after its payload read was
        issued (answered after 3,000 cycles, DMA_TIMEOUT 20,000), or failed by
@@ -1551,12 +1537,10 @@ RADIX = 4 only, and ``+test=all`` leaves them out.
        ring 0 must read JOBS 0 and ACTIVE 0 in the release cycle of
        ``top_enc_kill_slots``, every record of both rings must be the
        model's, each ABORTED record must come within 2,000 cycles, and ring
-       1's jobs must complete after the abort. The release verdict is given
-       at the end, so that the records are checked also when it fails. The
-       ring's ten records are written one at a time, so the release cycle
-       follows the last of them. On seed 1 its B response came 483 cycles
-       after the abort, and the deciding read 491 cycles after it found JOBS 0
-       and ACTIVE 0
+       1's jobs must complete after the abort. The ring's ten records are
+       written in turn, so the release cycle follows the last of them. On
+       seed 1 its B response came 483 cycles after the abort, and the read
+       8 cycles later found JOBS 0 and ACTIVE 0
    * - ``top_db_encode``
      - double-binary encode jobs at ν = 2, 3 and 4, with and without TERM and
        SWAP, in QPSK, 8PSK and 16APSK, at K = 64, K = KMAX and drawn sizes

@@ -1,7 +1,6 @@
 module hk_job_list_chk #(
     parameter  int SLOTS       = 64,
-    // A killed job must give up its slot within 200 cycles of the kill, and its slot is not
-    // free while it is still listed, so the unlink has the same bound.
+    // a killed member leaves within the 200 cycles in which the units let a killed job go
     parameter  int STALE_LIMIT = 200,
     localparam int SLOT_W      = $clog2(SLOTS)
 ) (

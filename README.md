@@ -236,8 +236,8 @@ issues in detail).
 | Hard-decision buffers of hk_iter | kept in flops, because engines write single bits at interleaved offsets and the RAM wrappers write whole words only |
 | hk_iter at NUM_MAP = 16 | its bank RAMs fall to flops in the wrapper at KMAX ≤ 4,096, and at RADIX = 4 at every KMAX, so that build of hk_iter has not been timed |
 | One completion per job | at most one record per job, no early slot reuse and a bounded record time are proved, but that every accepted job ends is shown in simulation only |
-| Release bound of a killed job | the top-level tests poll RING_STATUS from the abort on and decide on the first read at or after 200 cycles, which can fall up to about 16 cycles later, and the checker of the hand-over lists bounds an unlink by 256 cycles, so a release a few cycles past the specification's 200 would not be caught |
-| Record of a killed job | it waits for the job's issued reads and writes, so it can come up to DMA_TIMEOUT cycles after the job's other resources are released, as specified |
+| Release bound of a killed job | the top-level tests read RING_STATUS in exactly the cycle from which the specification stops counting the aborted ring's jobs, but they bound the other slot releases of those cycles from the completion writes that they see, a bound that can exceed the true count when writes of several rings end together, and a completion write that exceeds its time limit is not covered |
+| Record of a killed job | it waits for the job's issued reads and writes and for the records of its ring that are written before it, so it can come well after the 200 cycles in which the units let the job go, and the job keeps its slot until then, as specified |
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout on tree 9879ddf has 15,085 cells against 7,236 with the former queues (tree a3cb623) |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
