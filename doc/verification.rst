@@ -4905,8 +4905,10 @@ nothing beyond its README line.
        limits are in Formal proofs. That every accepted job ends is shown by
        simulation, the recovery tests and ``a_abort_record_in_time`` only.
    * - Record of a killed job
-     - The job's other resources are released within 200 cycles, and its
-       record can come up to DMA_TIMEOUT cycles after those.
+     - The units let the job go within 200 cycles. Its record waits for its
+       issued reads and writes and for the ring's earlier records, and
+       ``top_abort_held_slots`` shows ten ABORTED records of one ring ending
+       483 cycles after the abort.
    * - Flop array in hk_demap_queue
      - No more.
    * - Closing beat after a complete block
