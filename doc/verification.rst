@@ -3933,7 +3933,9 @@ both radices. The first layout of hk_map_llr at RADIX = 4 under this budget
 the branch-metric select of an LLR lane into ``branch_sum_q``. ``nu`` is
 ``nu_q`` of hk_map_ctrl and holds through the half-iteration, so from commit
 b5b220b the radix-4 LLR unit keeps a copy of it one cycle late, as the
-radix-4 recursion does. It has not been laid out again.
+radix-4 recursion does. The second layout (tree c2d380a, one run on six flow
+threads beside a gate-level run) passes with +9.2 ps setup at WC, from an
+input port into a register, and +455.2 ps register to register.
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1
@@ -4178,12 +4180,12 @@ radix-4 recursion does. It has not been laid out again.
      - 16 min 28 s + 19 min 20 s
      - 15.4 GB
    * - hk_map_llr, RADIX = 4
-     - 52,943
-     - −64.7
-     - +813.9
-     - f14bb7a
-     - 61 min 52 s + 21 min 19 s
-     - 16.4 GB
+     - 50,143
+     - +9.2
+     - +455.2
+     - c2d380a
+     - 78 min 1 s
+     - 16.0 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
@@ -4302,7 +4304,7 @@ of 3.5 GB. It passes with +461.3 ps setup and +87.0 ps hold at WC, +750.2 ps
 setup and +15.8 ps hold at BC and +776.2 ps register to register.
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` has been laid out under
-the present budget. All pass but hk_map_llr at RADIX = 4 (above).
+the present budget, and all pass.
 
 Placed block
 ~~~~~~~~~~~~
@@ -4640,10 +4642,11 @@ built with ``HK_GATE_NETLIST`` defined, which leaves that watch out (commit
 this one was on commit 9a9de6f, before the MAP engine and interleaver modules
 were regrouped.
 
-``make gate`` on commit f14bb7a (two flow threads beside layouts, 35 min 23 s,
-peak 5.4 GB) passes both checks, with 34 checks in 3,389 cycles in
-``top_directed``. So did the run on commit 34e59a3 (six flow threads, 34 min
-50 s, peak 5.4 GB). On trees f40ac0c and e022b63 ``gate-sim`` passed and
+``make gate`` on commit c2d380a, the RTL of commit b5b220b (two flow threads
+beside a layout, 49 min 53 s, peak 5.4 GB), passes both checks, with 34 checks
+in 3,389 cycles in ``top_directed``. So did the runs on commit f14bb7a (two
+flow threads beside layouts, 35 min 23 s, peak 5.4 GB) and on commit 34e59a3
+(six flow threads, 34 min 50 s, peak 5.4 GB). On trees f40ac0c and e022b63 ``gate-sim`` passed and
 ``gate-reset`` failed. On f40ac0c ``m_axi_arvalid`` and ``m_axis_tvalid`` were
 unknown from the fifth edge: the front and back job handles of hk_enc had no
 reset, and the synthesized kill multiplexer that they select gave X with every
@@ -4867,12 +4870,6 @@ nothing beyond its README line.
 
    * - Item
      - Detail
-   * - Layout at RADIX = 4
-     - Layout gives the result of every module, hk_map_llr and hk_iter at
-       RADIX = 4 among them, and each miss with its path or the step where it
-       stopped and the settings of the layout that follows it. The syntheses
-       of hk_map at RADIX = 4 (trees 92635e6 and 644ccd9 and commits 7b278b2
-       and f14bb7a) are in Synthesis (Double-binary logic).
    * - Size of hk_regs_jobq
      - In the run that gave its cells in the unit sizes of Layout (commit
        9a9de6f), its register-to-register slack was +488.9 ps. Those cells are
@@ -4933,8 +4930,7 @@ nothing beyond its README line.
      - The runs of the full-size ``make synth RADIX=4`` and the full-size
        syntheses of the units that RADIX changes (tree 216840a) are in
        Synthesis (Radix-4 build). The radix-4 layouts are in Layout, where
-       hk_qpp, hk_map_recursion and hk_iter pass at RADIX = 4 and hk_map_llr
-       misses setup in its first layout under the half-period budget.
+       every module passes at RADIX = 4.
    * - Check-lane read of the hard decisions
      - The synthesis of hk_iter_hd alone and its figures are in Synthesis.
    * - Prefetch order against a kill

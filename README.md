@@ -10,9 +10,10 @@ register port and a 128-bit AXI4 master.
 This is release 1.0 (the VERSION register at offset 0x01C reads 0x00000100,
 `HK_VERSION_RESET`). Radix-4 engines (RADIX = 4), the first feature after the
 release, are built and tested, and every unit that RADIX changes has been
-synthesized alone at full size and laid out at the layout build, hk_qpp and
-hk_map_recursion under the present port budget and the others under the former
-one (Known issues). The default build stays at RADIX = 2.
+synthesized alone at full size and laid out at the layout build under the
+present port budget. The full-size synthesis at RADIX = 4 and the cell count of
+the radix-4 engine still miss (Known issues). The default build stays at
+RADIX = 2.
 Double-binary constituent codes, the next feature, are built and tested. The
 encoder encodes them at every build, and every RADIX = 4 build decodes them,
 where CONFIG.DB reads 1. At RADIX = 2 a double-binary decode descriptor ends
@@ -171,8 +172,8 @@ them and hk_iter is given the other 0.8 ("read addresses split"). A path from
 an input port straight to an output port is left to `make pnr-block`, which
 places the whole block and times it. That run does not close (Known issues).
 Every row was laid out under these constraints on the tree in the last column
-and routed every net with no router DRC violation. Every row but hk_map_llr at
-RADIX = 4, which misses setup at WC (Known issues), passed `make pnr-report`.
+and routed every net with no router DRC violation, and every row passed
+`make pnr-report`.
 Slack is over all paths that the constraints time, ports included. The
 method, the unit sizes, the runs that failed and the figures behind this table
 are in `doc/verification.rst` (Layout).
@@ -200,24 +201,21 @@ are in `doc/verification.rst` (Layout).
 | hk_iter | 55,098 | +56.2 ps | +44.3 ps | +573.1 ps | +22.7 ps | half, read addresses split | 8705b3a |
 | hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
-| hk_map_llr (RADIX = 4) | 52,943 | −64.7 ps | +47.3 ps | +493.9 ps | +19.6 ps | half | f14bb7a |
+| hk_map_llr (RADIX = 4) | 50,143 | +9.2 ps | +55.3 ps | +508.5 ps | +24.6 ps | half | c2d380a |
 | hk_iter (RADIX = 4) | 57,520 | +48.1 ps | +32.4 ps | +559.3 ps | +9.2 ps | half, read addresses split | 48e30c2 |
 
 ## Gate-level checks
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
 checks the netlist, outside CI. Both checks pass on the netlist of commit
-f14bb7a (35 min 23 s on two flow threads beside layouts, peak 5.4 GB). The
-two later changes to the RTL, the registered spill read data of
-hk_softbuf_data and hk_softbuf_spill (merge 48e30c2) and the copy of `nu` in
-the radix-4 LLR unit (b5b220b), have not been through `make gate`. The runs
-on earlier trees are recorded in
+c2d380a (49 min 53 s on two flow threads beside a layout, peak 5.4 GB), whose
+RTL is that of commit b5b220b. The runs on earlier trees are recorded in
 `doc/verification.rst` (Gate-level checks).
 
 | Step | Result |
 | --- | --- |
-| `gate-sim`, `top_directed`, commit f14bb7a | PASS, 34 checks in 3,389 cycles, as many as at RTL |
-| `gate-reset`, Icarus from X, commit f14bb7a | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
+| `gate-sim`, `top_directed`, commit c2d380a | PASS, 34 checks in 3,389 cycles, as many as at RTL |
+| `gate-reset`, Icarus from X, commit c2d380a | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
 
 ## Known issues
 
@@ -227,7 +225,6 @@ issues in detail).
 
 | Item | Reason |
 | --- | --- |
-| Layout at RADIX = 4 | hk_map_llr at RADIX = 4 missed setup at WC by 64.7 ps in its first layout under the half-period port budget (tree f14bb7a), from the `nu` input through the branch-metric select of an LLR lane into its branch sum register. Since commit b5b220b the radix-4 LLR unit keeps a copy of `nu` one cycle late, as the radix-4 recursion does, and it has not been laid out again. hk_qpp, hk_map_recursion and hk_iter at RADIX = 4 pass under that budget |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 113,812 cells on commit f14bb7a, 32.2 % more than its 86,060 cells without the couple path, against a target of about 15 % |
 | Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
