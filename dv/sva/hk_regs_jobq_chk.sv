@@ -90,6 +90,7 @@ module hk_regs_jobq_chk
     input status_e                    sweep_status,
     input logic      [ NUM_RINGS-1:0] aborting,
     input ring_t                      ring_of        [JOB_SLOTS],
+    input logic      [ JOB_SLOTS-1:0] slot_aborting,
     // descriptor check
     input logic                       check_parsed,
     input logic                       check_capture,
@@ -633,15 +634,39 @@ module hk_regs_jobq_chk
         |-> (hold[h] & ~(phase[h] == PHASE_POSTED ? NUM_UNITS'(1) << UNIT_SOFTBUF : '0)) == '0);
   end
 
+  // the abort flag kept per slot is the delayed flag of the slot's present ring
+  logic [NUM_RINGS-1:0] aborting_q;
+
+  always_ff @(posedge clk) begin
+    aborting_q <= rst_n ? aborting : '0;
+  end
+
+  for (genvar h = 0; h < JOB_SLOTS; h++) begin : g_slot_abort
+    a_slot_abort_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_aborting[h] == aborting_q[ring_of[h]]);
+  end
+
   a_end_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) end_queue_count <= JOBS_W'(JOB_SLOTS));
 
-  // corrected words are counted from the memory units only
+  // Corrected words are counted from the memory units only. The job table counts them a cycle
+  // after the event, so the job must not be completable in that cycle.
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_ecc_unit
     if (!ECC_UNITS[u]) begin : g_other
       a_ecc_from_memory_units :
       assert property (@(posedge clk) disable iff (!rst_n)
         !(evt_valid[u] && evt_kind[u] == EVT_ECC_CORR));
+    end else begin : g_memory
+      logic    corr_q;
+      handle_t corr_handle_q;
+
+      always_ff @(posedge clk) begin
+        corr_q <= rst_n && evt_valid[u] && evt_kind[u] == EVT_ECC_CORR;
+        corr_handle_q <= evt_handle[u];
+      end
+
+      a_ecc_counted_before_record :
+      assert property (@(posedge clk) disable iff (!rst_n) corr_q |-> !completable[corr_handle_q]);
     end
   end
 
@@ -771,6 +796,7 @@ bind hk_regs_jobq hk_regs_jobq_chk u_hk_regs_jobq_chk (
     .sweep_status(sweep_status),
     .aborting(ring_aborting),
     .ring_of(ring_of),
+    .slot_aborting(u_job_table.ring_aborting_q),
     .check_parsed(u_desc_check.a_valid_q),
     .check_capture(u_desc_check.capture_q),
     .check_pop(u_desc_check.pop),

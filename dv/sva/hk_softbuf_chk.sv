@@ -73,6 +73,7 @@ module hk_softbuf_chk
     input logic                                          bind_busy_q,
     input proc_t                                         bind_proc_q,
     input proc_t                                         post_proc_q,
+    input logic                                          post_go,
     input proc_state_e [         1:0]                    ahead_state_q,
     input logic        [         1:0][       SLOT_W-1:0] ahead_slot_q,
     input logic        [NUM_PROC-1:0][ SPILL_ADDR_W-1:0] loc_addr_q,
@@ -535,9 +536,20 @@ module hk_softbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_state_q[0] == table_state_q[bind_proc_q] && ahead_slot_q[0] == table_slot_q[bind_proc_q]);
 
+  // The post read is addressed with post_proc_q, so it names a new request from the second cycle
+  // after its handshake, and the post decision is taken only from then on.
+  logic post_taken_q;
+
+  always_ff @(posedge clk) begin
+    post_taken_q <= rst_n && post_valid && post_ready;
+  end
+
   a_post_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) !post_taken_q |->
       ahead_state_q[1] == table_state_q[post_proc_q] && ahead_slot_q[1] == table_slot_q[post_proc_q]);
+
+  a_post_decision_read :
+  assert property (@(posedge clk) disable iff (!rst_n) post_go |-> !post_taken_q);
 
   // A process in these states has had its location written by a spill since reset. Its
   // registered copies are checked from the cycle after the spill start, ahead of any refill.
@@ -553,7 +565,8 @@ module hk_softbuf_chk
   a_post_location :
   assert property (@(posedge clk) disable iff (!rst_n) located(
       table_state_q[post_proc_q]
-  ) |-> ahead_addr_q[1] == loc_addr_q[post_proc_q] && ahead_words_q[1] == loc_words_q[post_proc_q]);
+  ) && !post_taken_q |-> ahead_addr_q[1] == loc_addr_q[post_proc_q] &&
+      ahead_words_q[1] == loc_words_q[post_proc_q]);
 
   a_fill_kill :
   assert property (@(posedge clk) disable iff (!rst_n) fill_kill_q == kill_seen[fill_handle_q]);
@@ -829,6 +842,7 @@ bind hk_softbuf hk_softbuf_chk #(
     .bind_busy_q(u_ctrl.bind_busy_q),
     .bind_proc_q(u_ctrl.bind_proc_q),
     .post_proc_q(u_ctrl.post_proc_q),
+    .post_go(u_ctrl.post_go),
     .ahead_state_q(u_ctrl.u_table.ahead_state_q),
     .ahead_slot_q(u_ctrl.u_table.ahead_slot_q),
     .loc_addr_q(u_ctrl.u_table.loc_addr_q),

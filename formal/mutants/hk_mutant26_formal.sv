@@ -201,7 +201,9 @@ module hk_mutant26_formal
       assume (u_gold.u_job_table.error_valid_q == u_mutant.u_job_table.error_valid_q);
       assume (u_gold.u_job_table.error_handle_q == u_mutant.u_job_table.error_handle_q);
       assume (u_gold.u_job_table.ended_seen_q == u_mutant.u_job_table.ended_seen_q);
-      assume (u_gold.u_job_table.aborting_q == u_mutant.u_job_table.aborting_q);
+      assume (u_gold.u_job_table.corr_valid_q == u_mutant.u_job_table.corr_valid_q);
+      assume (u_gold.u_job_table.corr_handle_q == u_mutant.u_job_table.corr_handle_q);
+      assume (u_gold.u_job_table.ring_aborting_q == u_mutant.u_job_table.ring_aborting_q);
       assume (u_gold.u_cpl_writer.listed_q == u_mutant.u_cpl_writer.listed_q);
       assume (u_gold.u_cpl_writer.tail_q == u_mutant.u_cpl_writer.tail_q);
       assume (u_gold.u_cpl_writer.head_q == u_mutant.u_cpl_writer.head_q);
@@ -284,8 +286,12 @@ module hk_mutant26_formal
       assert (u_gold.u_job_table.error_handle_q == u_mutant.u_job_table.error_handle_q);
       a_same_table_ended_seen_q :
       assert (u_gold.u_job_table.ended_seen_q == u_mutant.u_job_table.ended_seen_q);
-      a_same_table_aborting_q :
-      assert (u_gold.u_job_table.aborting_q == u_mutant.u_job_table.aborting_q);
+      a_same_table_corr_valid_q :
+      assert (u_gold.u_job_table.corr_valid_q == u_mutant.u_job_table.corr_valid_q);
+      a_same_table_corr_handle_q :
+      assert (u_gold.u_job_table.corr_handle_q == u_mutant.u_job_table.corr_handle_q);
+      a_same_table_ring_aborting_q :
+      assert (u_gold.u_job_table.ring_aborting_q == u_mutant.u_job_table.ring_aborting_q);
       a_same_writer_listed_q :
       assert (u_gold.u_cpl_writer.listed_q == u_mutant.u_cpl_writer.listed_q);
       a_same_writer_tail_q : assert (u_gold.u_cpl_writer.tail_q == u_mutant.u_cpl_writer.tail_q);

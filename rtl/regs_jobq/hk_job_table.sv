@@ -110,9 +110,11 @@ module hk_job_table
   slots_t                     posted_end;
   slots_t                     abort_end;
   slots_t                     ended_seen_q;
-  logic     [      RINGS-1:0] aborting_q;
+  slots_t                     ring_aborting_q;
   logic     [      UNITS-1:0] error_valid_q;
   logic     [     SLOT_W-1:0] error_handle_q     [UNITS];
+  logic     [      UNITS-1:0] corr_valid_q;
+  logic     [     SLOT_W-1:0] corr_handle_q      [UNITS];
 
   // requests decoded to slots
   slots_t                     alloc_hit;
@@ -163,7 +165,7 @@ module hk_job_table
       take_hit[u] = evt_kind[u] == EVT_TAKE ? unit_hit : '0;
       drop_hit[u] = evt_kind[u] == EVT_PASS || evt_kind[u] == EVT_DONE
           || evt_kind[u] == EVT_RELEASED ? unit_hit : '0;
-      ecc_hit[u] = ECC_UNITS[u] && evt_kind[u] == EVT_ECC_CORR ? unit_hit : '0;
+      ecc_hit[u] = decode(corr_valid_q[u], corr_handle_q[u]);
       error_hit = error_hit | decode(error_valid_q[u], error_handle_q[u]);
     end
   end
@@ -188,6 +190,27 @@ module hk_job_table
     end
   end
 
+  // Corrected-word events are registered too, so that they count a cycle late. A unit reports
+  // them only while it holds the job and drops the job in a later event, so the job becomes
+  // completable two cycles after the event at the earliest and its count is then in ecc_q.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_valid_q <= '0;
+    end else begin
+      for (int u = 0; u < UNITS; u++) begin
+        corr_valid_q[u] <= ECC_UNITS[u] && evt_valid[u] && evt_kind[u] == EVT_ECC_CORR;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < UNITS; u++) begin
+      if (evt_valid[u] && evt_kind[u] == EVT_ECC_CORR) begin
+        corr_handle_q[u] <= evt_handle[u];
+      end
+    end
+  end
+
   // A take needs the posted or queued phase or a holder in its own cycle, and a completable job
   // has neither, so it can never be taken again while its record is written. A read or write that
   // hk_dma has accepted for the job and not ended keeps both the record and the slot, so a unit
@@ -200,7 +223,7 @@ module hk_job_table
       reserved[h] = busy_q[h] && (phase_q[h] != PHASE_NONE || (ended_q[h] && !cpl_done_q[h]));
       completable[h] = busy_q[h] && ended_q[h] && !cpl_done_q[h] && phase_q[h] == PHASE_NONE
           && !held[h] && !rd_pending[h] && !wr_pending[h];
-      posted[h] = phase_q[h] == PHASE_POSTED && !killed[h] && !ended_q[h];
+      posted[h] = phase_q[h] == PHASE_POSTED && !(kill_q[h] && busy_q[h]) && !ended_q[h];
       queued[h] = phase_q[h] == PHASE_QUEUED && !killed[h];
     end
   end
@@ -209,23 +232,37 @@ module hk_job_table
   // aborting, reads killed from the cycle after its end, as its end flag rises, and kill_q follows
   // a cycle later. The abort walk ends its jobs that way, and so does the encoder's end of a job in
   // the cycle after its tlast handshake, so that the encoder closes the block it has sent. kill_q
-  // is cleared a cycle after the release, so busy_q masks it in between.
+  // is cleared a cycle after the release, so busy_q masks it in between. The posting test leaves
+  // out ended jobs, and every other kill needs the end flag, so it masks with kill_q alone.
   always_comb begin
     for (int h = 0; h < SLOTS; h++) begin
       posted_end[h] = ended_q[h] && phase_q[h] == PHASE_POSTED;
-      abort_end[h] = ended_q[h] && !ended_seen_q[h] && aborting_q[ring_q[h]];
+      abort_end[h] = ended_q[h] && !ended_seen_q[h] && ring_aborting_q[h];
       killed[h] = (kill_q[h] && busy_q[h]) || posted_end[h] || abort_end[h];
     end
   end
 
-  // end flags and abort flags as they were a cycle earlier
+  // end flags as they were a cycle earlier
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ended_seen_q <= '0;
-      aborting_q <= '0;
     end else begin
       ended_seen_q <= ended_q;
-      aborting_q <= aborting;
+    end
+  end
+
+  // The abort flag of each slot's ring, a cycle late, is kept per slot so that the kills leave
+  // through one gate. It is loaded from the ring that ring_q holds after the same edge, the
+  // allocated one on an allocation, so it equals the flag of the slot's ring in every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_aborting_q <= '0;
+    end else begin
+      for (int h = 0; h < SLOTS; h++) begin
+        logic [RING_SEL_W-1:0] ring;
+        ring = alloc_hit[h] ? alloc_ring : ring_q[h];
+        ring_aborting_q[h] <= aborting[ring];
+      end
     end
   end
 

@@ -429,10 +429,12 @@ module hk_softbuf_ctrl
   );
 
   // The bind and post decisions reach the event port, and the refill location follows the order
-  // to the refill engine, so their reads are addressed with the process their request register
-  // takes at the clock edge and come from registers.
+  // to the refill engine, so their reads come from registers. The bind read is addressed with the
+  // process its request register takes at the clock edge. The post read is addressed with the
+  // request register itself, because the post port comes from the job queue late in the cycle,
+  // and a post waits a cycle for it.
   assign table_ahead_proc[0] = bind_req_valid && bind_req_ready ? bind_req_proc : bind_proc_q;
-  assign table_ahead_proc[1] = post_valid && post_ready ? post_proc : post_proc_q;
+  assign table_ahead_proc[1] = post_proc_q;
   assign table_rd_proc[2] = release_proc_q;
   assign table_rd_proc[3] = spill_end_proc_q;
   assign table_rd_proc[4] = slot_proc_q[fill_slot_q];

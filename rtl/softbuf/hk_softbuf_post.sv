@@ -42,6 +42,7 @@ module hk_softbuf_post
 );
 
   logic post_busy_q;
+  logic post_wait_q;
   logic post_new_q;
 
   // a post prefetches a slot while fewer than SB_SLOTS - 2 are prefetched, and starts a spill
@@ -63,7 +64,7 @@ module hk_softbuf_post
         post_spill = !free_any && old_any && spill_idle;
       end
     end
-    post_go = post_busy_q && !kill[post_handle_q];
+    post_go = post_busy_q && !post_wait_q && !kill[post_handle_q];
   end
 
   assign post_ready = rst_n && !post_busy_q;
@@ -75,6 +76,16 @@ module hk_softbuf_post
       post_busy_q <= 1'b1;
     end else if (post_busy_q && (op_post || kill[post_handle_q])) begin
       post_busy_q <= 1'b0;
+    end
+  end
+
+  // The process table is read ahead with the process of the request register, so its state
+  // names the new request from the second cycle after the handshake, and the decision waits.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      post_wait_q <= 1'b0;
+    end else begin
+      post_wait_q <= post_valid && post_ready;
     end
   end
 

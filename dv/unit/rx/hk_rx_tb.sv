@@ -2276,7 +2276,9 @@ module hk_rx_tb;
     int at_prefetch;
     int at_bind;
     int at_bind_fill;
+    longint limit;
     rx_job j;
+    rx_job jobs[$];
     test_name = "slot_kill";
     knobs(0, 100, 100);
     release_all();
@@ -2284,9 +2286,17 @@ module hk_rx_tb;
     at_bind      = reach[REACH_KILL_AT_BIND];
     at_bind_fill = reach[REACH_KILL_AT_BIND_FILL];
 
+    // The burst is sent once the kill has come, because a prefetch is decided two cycles after
+    // its post and a bind that arrives first takes the slot instead.
     j = make_job(small_cfg(48, 0), 0);
     kill_at_slot_write(j, AT_PREFETCH);
-    run_one_killed(j);
+    post(j);
+    limit = cycle + 1000;
+    while (!j.killed && cycle < limit) @(posedge clk);
+    check(j.killed, "the prefetch is ordered");
+    burst_q.push_back(j);
+    jobs = '{j};
+    wait_done(jobs, 200000);
     check(j.killed && j.finished && !j.bound, "kill at the prefetch");
     release_all();
 
