@@ -659,9 +659,13 @@ writes the result into the slot, which is the only write of a slot's result,
 and hk_cpl_writer takes the job for its ring's list in the same cycle.
 
 Only hk_softbuf and hk_iter report corrected words, and the job table counts
-corrected-word events from those two ports alone. An event adds one to the
-slot's counter in the cycle in which it arrives, so a counter steps by up to
-two, and it saturates at 65,535.
+corrected-word events from those two ports alone. An event is registered, as an
+error event is, and adds one to the slot's counter in the next cycle, so a
+counter steps by up to two, and it saturates at 65,535. A unit reports corrected
+words only while it holds the job and lets the job go in a later event, so the
+job becomes completable two cycles after its last corrected-word event at the
+earliest, when its count is already complete. ``a_ecc_counted_before_record``
+checks this order.
 
 Each ring has three counts. The job count steps up a cycle after a slot of the
 ring is allocated and down a cycle after it is released. Slots are released one
@@ -697,14 +701,19 @@ cycle of the ABORT write, so that the encoder closes the block it has sent) and
 a job that ends while still posted, both from the cycle after the end. An
 expired job is therefore killed as an aborted one is, and keeps NO_BURST. An
 error event of a unit kills its job two cycles after the event. Each kill is
-set from registers (the end, phase and delayed abort flags, and a register of
-the error events), so no priority pick and no event logic of a unit reaches
-the kill bits. The kill bit stays set until the slot is released. A slot is
-released once its record is written, no unit holds it, no read or write of it
-is pending and it is on neither hand-over list. hk_dma_rd keeps a pending bit
-for each job from the cycle after the handshake of a read request (descriptor,
-refill or payload) to the done of the request, which follows the last R beat
-or the time limit of every burst it issued.
+set from registers (the end and phase flags, a register of the error events,
+and a register per slot that holds the abort flag of the slot's ring as it was
+a cycle earlier), so no priority pick, no ring select and no event logic of a
+unit reaches the kill bits. The per-slot abort flag is loaded through the ring
+that the slot holds after the same clock edge, the new ring on an allocation,
+so it always equals the delayed flag of the slot's ring. The posting test masks
+a slot with its registered kill alone, because every other kill needs the end
+flag, which the test excludes anyway. The kill bit stays set until the slot is
+released. A slot is released once its record is written, no unit holds it, no
+read or write of it is pending and it is on neither hand-over list. hk_dma_rd
+keeps a pending bit for each job from the cycle after the handshake of a read
+request (descriptor, refill or payload) to the done of the request, which
+follows the last R beat or the time limit of every burst it issued.
 
 hk_cpl_writer lists the ended jobs of each ring through the slots, in the order
 in which they leave the end queue, which is the order in which they ended. A
@@ -754,11 +763,14 @@ cycle, ahead of error and corrected-word events. Kills and image releases are
 taken one cycle late, so that no input port reaches the event port through this
 chain. The one exception is the kill that drops a prefetch order (see Refill).
 The process table entries that a bind or a post acts on, and the spill
-location of each, are read a cycle ahead, addressed by the process that the
-request register takes next, with a write of the same cycle passed through. A
-refill order therefore sends its spill address through a two-way select on the
-order alone. Each slot, and the refill, keeps the
-kill of its job in a register that is loaded with the handle. The operation
+location of each, are read into registers, with a write of the same cycle
+passed through. The bind read is addressed by the process that the bind request
+register takes next. The post read is addressed by the post request register
+itself, so that no input of the post port reaches the read select, and a post
+is decided from the second cycle after its handshake. A refill order therefore
+sends its spill address through a two-way select on the order alone. Each
+slot, and the refill, keeps the kill of its job in a register that is loaded
+with the handle. The operation
 chain therefore starts at flops.
 hk_softbuf_spill and hk_softbuf_refill move images on slots that no other
 client uses.

@@ -2817,7 +2817,10 @@ that a prefetch is ordered only for a job whose kill is low
 open (``a_refill_held``). The same checker holds the early reads of the
 process table equal to the entries that a bind and a post act on
 (``a_bind_read``, ``a_post_read``), their spill locations equal to the table's
-(``a_bind_location``, ``a_post_location``), the address and size of every
+(``a_bind_location``, ``a_post_location``). The post read names a new request
+from the second cycle after its handshake, so the two post checks leave out the
+cycle after it, and ``a_post_decision_read`` asserts that no post is decided in
+that cycle. The checker also holds the address and size of every
 refill order equal to the spilled image's (``a_refill_location``), and the kill registers of the slots and the
 refill equal to the kill of their handles (``a_slot_kill``, ``a_fill_kill``).
 hk_ratematch_chk asserts that a job killed during the context read gets no
@@ -3257,7 +3260,9 @@ back through their event ports into the ECC counts of the job table
 (``ecc_q``). The worst paths of hk_dma (−99.6 ps, into the job links of its
 read slots) start at the same flags. Every port path meets its half-period
 budget, and the APB read path of the run below is gone. The hold figures come
-before placement, with an ideal clock and without hold repair.
+before placement, with an ideal clock and without hold repair. hk_job_table and
+hk_softbuf_ctrl have changed since (see Placed block), and this synthesis has
+not been repeated.
 
 The earlier run with the hierarchy kept
 (``make synth RADIX=4 SYNTH_HIERARCHICAL=1``) on tree 4ed77c3, with the
@@ -4351,6 +4356,66 @@ shortens in this run. Per unit the worst endpoints are in hk_softbuf_ctrl
 hk_enc (−502.5 ps, from the unit reset register), hk_dma (−496.4 ps),
 hk_ratematch (−400.0 ps) and hk_crc_out (−301.9 ps). After three runs the
 block is not closed at 480 MHz.
+
+Later changes take the abort flags off these paths. hk_job_table keeps for
+every slot the abort flag of the slot's ring as it was a cycle earlier, so the
+kill vector leaves registers through one gate. Its posting test masks with the
+registered kill alone, and corrected-word events are registered before they
+step the counts. hk_softbuf_ctrl addresses the post read of the process table
+with its own request register and decides a post a cycle later (see Job queue
+and Soft buffer in the architecture). Both modules were synthesized alone at
+the layout build (``make synth-unit`` with NUM_MAP = 2, KMAX = 2,048 and
+LLR_W = 6, one flow thread) before and after the change.
+
+.. list-table:: Modules alone at the layout build, setup slack at WC
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - hk_job_table, register to register
+     - +1,209.6 ps
+     - +1,185.8 ps
+   * - hk_job_table, input to register
+     - +275.7 ps
+     - +268.4 ps
+   * - hk_job_table, register to output
+     - +323.2 ps
+     - +293.2 ps
+   * - hk_job_table, register to ``kill``
+     - +462.4 ps
+     - +732.5 ps
+   * - hk_job_table, register to ``posted``
+     - +699.6 ps
+     - +738.4 ps
+   * - hk_job_table, event inputs to register
+     - +275.7 ps
+     - +688.3 ps
+   * - hk_softbuf_ctrl, register to register
+     - +1,114.6 ps
+     - +1,068.1 ps
+   * - hk_softbuf_ctrl, input to register
+     - +262.0 ps
+     - +201.9 ps
+   * - hk_softbuf_ctrl, register to output
+     - +217.6 ps
+     - +189.3 ps
+   * - hk_softbuf_ctrl, ``post_valid`` to register
+     - +389.7 ps
+     - +850.8 ps
+
+The kill outputs now arrive 309.0 ps after the clock instead of 579.1 ps,
+from the busy flags through three buffers and one gate, where they came through
+a ring select of ``aborting_q``. The worst event input of hk_job_table now ends
+in the holder flags and no longer in the ECC counts. The post port of
+hk_softbuf_ctrl reaches only the request registers. The worst input path before
+the change ran into the post read-ahead. The worst paths of both modules
+elsewhere (the pending flags into the registered releases, a phase flag into
+``ring_settled``, the operation chain from ``slot_busy`` into the process
+table, which was +263.3 ps before, and the bind answer into the event port) run
+through logic that the change leaves in place, and they came out up to 61 ps
+worse in the new mapping. The whole block has not been synthesized or placed
+since these changes.
 
 Modules laid out more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
