@@ -81,8 +81,9 @@ VL_TEST_FLAGS := --binary --timing -j $(JOBS) --assert -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --no-decoration $(VL_OPT_FLAGS) $(LINT_WAIVERS)
 VL_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-# Every RTL simulation counts lines, branches and cover points, and each run writes its own
-# data file next to its log for make coverage. COVERAGE=0 builds without the counters.
+# An RTL simulation counts lines, branches and cover points unless UNCOUNTED_TESTS lists its
+# tests, and each counted run writes its own data file next to its log for make coverage.
+# COVERAGE=0 builds every simulation without the counters.
 COVERAGE ?= 1
 VL_COVERAGE_FLAGS := $(if $(filter 0,$(COVERAGE)),,--coverage-line --coverage-user dv/coverage/coverage.vlt)
 # $(call vl_coverage_file,test,run)
@@ -93,17 +94,22 @@ vl_coverage_file = +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage_$(2).dat
 cover_units = $(sort $(patsubst rtl/%/,%,$(dir $(filter rtl/%.f,$(1) $(shell cat $(1))))))
 cover_files = $(wildcard $(addprefix dv/coverage/,$(addsuffix /*.sv,$(call cover_units,$(1)))))
 
+# $(call vl_counted,test,text), the text unless UNCOUNTED_TESTS lists the test
+vl_counted = $(if $(filter $(1),$(UNCOUNTED_TESTS)),,$(2))
+
 # $(call vl_test,test,top module,file lists,sources,extra verilator flags,run arguments)
 # The cover files are listed when the recipe runs, because each of the pool's 500 make calls
-# reads this file, and listing them on every read took 0.14 s of its 0.18 s of CPU time.
+# reads this file, and listing them on every read took 0.14 s of its 0.18 s of CPU time. The
+# counters are chosen then too, once every unit.mk has added its tests to UNCOUNTED_TESTS.
 define vl_test
 .PHONY: run-$(1)
 run-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/coverage_*.dat
-	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(5) --top-module $(2) \
-	  --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
-	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) $$(call cover_files,$(3))
+	$(VL_BUILD) $(VL_TEST_FLAGS) $$(call vl_counted,$(1),$$(VL_COVERAGE_FLAGS)) $(5) \
+	  --top-module $(2) --Mdir $(BUILD_DIR)/$(1)/obj -o sim \
+	  $(addprefix -f ,$(3) $(MACRO_FILES) $(SVA_COMMON)) $(4) \
+	  $$(call vl_counted,$(1),$$(call cover_files,$(3)))
 	$(BUILD_DIR)/$(1)/obj/sim $(VL_RUN_FLAGS) $(call vl_coverage_file,$(1),1) $(6)
 endef
 

@@ -2,6 +2,10 @@ COMMON_TB := dv/unit/common
 
 TESTS += common_secded common_ram common_stream
 
+# dec_r4_m2 reaches every line, branch and cover point of hk_secded, and the default top-level
+# build every one of the stream primitives
+UNCOUNTED_TESTS += common_secded common_stream
+
 $(eval $(call vl_test,common_secded,hk_secded_tb,rtl/common/common.f,\
   $(COMMON_TB)/hk_secded_tb_width.sv $(COMMON_TB)/hk_secded_tb.sv))
 

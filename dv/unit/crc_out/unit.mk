@@ -5,6 +5,9 @@ CRC_OUT_SOURCES := dv/sva/hk_crc_out_chk.sv $(CRC_OUT_TB)/hk_crc_out_tb.sv
 # check lane of 8 bits at the default build, 16 at NUM_MAP 16, 32 at NUM_MAP 16 and RADIX 4
 TESTS += crc_out crc_out_chk16 crc_out_chk32
 
+# crc_out_chk16 and dec_r4_m2 reach every line, branch and cover point of the 8-bit lane
+UNCOUNTED_TESTS += crc_out
+
 $(eval $(call vl_test,crc_out,hk_crc_out_tb,$(CRC_OUT_FILES),$(CRC_OUT_SOURCES),,+seed=3))
 $(eval $(call vl_test,crc_out_chk16,hk_crc_out_tb,$(CRC_OUT_FILES),$(CRC_OUT_SOURCES),\
   -GNUM_MAP=16 -GRADIX=2,+seed=16))

@@ -12,14 +12,17 @@ $(eval $(call vl_test,dec_$(1),hk_dec_tb,$(DEC_FILES),$(DEC_SOURCES),$(2),$(3)))
 endef
 
 $(eval $(call dec_test,m1_llr5,-GNUM_MAP=1 -GKMAX=1024 -GLLR_W=5,+test=all +count=16 +seed=1))
+# the default top-level build reaches every line, branch and cover point that this one reaches
+UNCOUNTED_TESTS += dec_m1_llr5
 
 # Shared builds, each built once and run by one or more tests
 DEC_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.svh \
   dv/coverage/*/*.sv $(DEC_TB)/*.sv)
 
-# Of the shared builds only dec_m2, dec_m8 and dec_r4_m2 count coverage. The lines, branches and
-# cover points that the larger sizes reach are reached by them and the one-test builds as well.
-DEC_COUNTED := m2 m8 r4_m2
+# Of the shared builds only dec_r4_m2 counts coverage. The lines, branches and cover points that
+# the others reach are reached by the counted builds as well, dec_m2 and dec_m8 by dec_r4_m2 and
+# the default top-level build.
+DEC_COUNTED := r4_m2
 dec_counted = $(filter $(1),$(DEC_COUNTED))
 
 # the build of the hk_iter mutant rows
@@ -124,6 +127,8 @@ $(eval $(call dec_run_full,r4_m8_db_full,r4_m8,$(DEC_DB) +count=16 +kills=21 +se
 
 # CRC results held back past the next half-iteration at radix 4
 $(eval $(call dec_test,r4_m2_late,-GNUM_MAP=2 -GKMAX=2048 -GLLR_W=6 -GRADIX=4 -GREAL_OUT=0,+test=stoplate +count=12 +seed=6))
+# dec_m2_late and dec_r4_m2 reach every line, branch and cover point that this test reaches
+UNCOUNTED_TESTS += dec_r4_m2_late
 
 # The whole block at the one radix-4 decoder-core size that no top-level build has. The other
 # four sizes are the top-level builds r4_map8, r4_map16, r4_map1 and r4_small.

@@ -6,6 +6,10 @@ DEMAP_SOURCES := dv/sva/hk_demap_chk.sv dv/unit/common/hk_ctx_tb_pkg.sv $(DEMAP_
 # one build per LLR width runs every demapper test
 TESTS += demap_llr5 demap_llr6 demap_llr8
 
+# demap_llr5 and the default top-level build reach every line, branch and cover point of the
+# other two
+UNCOUNTED_TESTS += demap_llr6 demap_llr8
+
 $(eval $(call vl_test,demap_llr5,hk_demap_tb,$(DEMAP_FILES),$(DEMAP_SOURCES),-GLLR_W=5,+count=20))
 $(eval $(call vl_test,demap_llr6,hk_demap_tb,$(DEMAP_FILES),$(DEMAP_SOURCES),-GLLR_W=6,+count=30))
 $(eval $(call vl_test,demap_llr8,hk_demap_tb,$(DEMAP_FILES),$(DEMAP_SOURCES),-GLLR_W=8,+count=20))

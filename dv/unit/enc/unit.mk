@@ -5,6 +5,10 @@ ENC_SOURCES := dv/sva/hk_enc_chk.sv $(ENC_TB)/hk_enc_tb_pkg.sv $(ENC_TB)/hk_enc_
 # the smallest and the default block size
 TESTS += enc_kmax1024 enc_kmax8192
 
+# enc_kmax8192 and the default top-level build reach every line, branch and cover point of
+# enc_kmax1024
+UNCOUNTED_TESTS += enc_kmax1024
+
 $(eval $(call vl_test,enc_kmax1024,hk_enc_tb,$(ENC_FILES),$(ENC_SOURCES),-GKMAX=1024,+count=40))
 $(eval $(call vl_test,enc_kmax8192,hk_enc_tb,$(ENC_FILES),$(ENC_SOURCES),-GKMAX=8192,+count=12))
 

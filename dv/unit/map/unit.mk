@@ -13,6 +13,11 @@ $(eval $(call vl_test,map_r4_llr5_full,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GL
 # one build per LLR width and radix runs every engine test
 TESTS += map_llr5 map_llr6 map_llr8 map_r4_llr5 map_r4_llr6 map_r4_llr8
 
+# No engine build counts coverage. The default top-level build reaches every line, branch and
+# cover point of the radix-2 builds, and dec_r4_m2 every one of the radix-4 builds. make coverage
+# never merges the long form.
+UNCOUNTED_TESTS += map_llr5 map_llr6 map_llr8 map_r4_llr5 map_r4_llr6 map_r4_llr8 map_r4_llr5_full
+
 $(eval $(call vl_test,map_llr5,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GLLR_W=5 -GL_MAX=8192,$(MAP_RUN) +seed=5))
 $(eval $(call vl_test,map_llr6,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GLLR_W=6,$(MAP_RUN) +seed=6))
 $(eval $(call vl_test,map_llr8,hk_map_tb,$(MAP_FILES),$(MAP_SOURCES),-GLLR_W=8,$(MAP_RUN) +seed=8))

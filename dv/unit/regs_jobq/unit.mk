@@ -43,3 +43,6 @@ LINT_FILES_regs_jobq := $(JOBQ_LISTS) $(JOBQ_TB)/lint.f
 LINT_PARAMS_regs_jobq :=
 
 include $(JOBQ_TB)/desc_check.mk
+
+# the jobq build reaches every line, branch and cover point of both descriptor-check builds
+UNCOUNTED_TESTS += desc_check_m8 desc_check_m1_k1024

@@ -16,13 +16,16 @@ RX_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.f dv/sva/*.sv dv/model/*.sv dv/model/*.
   dv/coverage/*/*.sv $(RX_TB)/*.sv) dv/unit/common/hk_ctx_tb_pkg.sv
 SHARED_SIMS += $(RX_SIM)
 
+# no counters, because rx_w8 and the default top-level build reach every line, branch and cover
+# point that the runs of this build reach
+UNCOUNTED_TESTS += rx rx_ctx_kill
+
 $(RX_SIM): $(RX_DEPS)
 	@mkdir -p $(BUILD_DIR)/rx
-	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(VL_MUTANT_SPLIT_FLAGS) $(RX_FLAGS) \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_MUTANT_SPLIT_FLAGS) $(RX_FLAGS) \
 	  --top-module hk_rx_tb \
 	  --Mdir $(BUILD_DIR)/rx/obj -o sim \
-	  $(addprefix -f ,$(RX_LISTS) dv/model/model.f $(MACRO_FILES) $(SVA_COMMON)) $(RX_SOURCES) \
-	  $(call cover_files,$(RX_LISTS) dv/model/model.f)
+	  $(addprefix -f ,$(RX_LISTS) dv/model/model.f $(MACRO_FILES) $(SVA_COMMON)) $(RX_SOURCES)
 
 # $(call rx_run,test,run arguments)
 define rx_run
@@ -38,6 +41,8 @@ endef
 $(eval $(call rx_run,rx,+cycles=2000000))
 $(eval $(call rx_run,rx_ctx_kill,+tests=ctx_kill))
 $(eval $(call rx_run,rx_ctx_lift,+tests=ctx_lift))
+# rx_w8 and the default top-level build reach every line, branch and cover point of rx_w5
+UNCOUNTED_TESTS += rx_w5
 $(eval $(call vl_test,rx_w5,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=5 -GKMAX=1024,+random=20))
 $(eval $(call vl_test,rx_w8,hk_rx_tb,$(RX_LISTS) dv/model/model.f,$(RX_SOURCES),$(RX_FLAGS) -GLLR_W=8 -GKMAX=2048,+random=20))
 
@@ -49,12 +54,15 @@ SB_SIM := $(BUILD_DIR)/rx_softbuf/obj/sim
 SB_SOURCES := $(filter-out %ratematch_chk.sv,$(RX_CHECKERS)) $(RX_TB)/hk_sb_tb.sv
 SHARED_SIMS += $(SB_SIM)
 
+# no counters, because the default top-level build reaches every line, branch and cover point
+# that the runs of this build reach
+UNCOUNTED_TESTS += rx_softbuf rx_softbuf_lost rx_softbuf_cases
+
 $(SB_SIM): $(RX_DEPS)
 	@mkdir -p $(BUILD_DIR)/rx_softbuf
-	$(VL_BUILD) $(VL_TEST_FLAGS) $(VL_COVERAGE_FLAGS) $(RX_FLAGS) --top-module hk_sb_tb \
+	$(VL_BUILD) $(VL_TEST_FLAGS) $(RX_FLAGS) --top-module hk_sb_tb \
 	  --Mdir $(BUILD_DIR)/rx_softbuf/obj -o sim \
-	  $(addprefix -f ,$(RX_LISTS) $(MACRO_FILES) $(SVA_COMMON)) $(SB_SOURCES) \
-	  $(call cover_files,$(RX_LISTS))
+	  $(addprefix -f ,$(RX_LISTS) $(MACRO_FILES) $(SVA_COMMON)) $(SB_SOURCES)
 
 # $(call sb_run,test,run arguments)
 define sb_run

@@ -46,8 +46,8 @@ UNCOUNTED_TESTS += $(addprefix top_small_,$(TOP_SMALL))
 TESTS += top_spill
 
 # Only the default build counts coverage. Every line, branch and cover point that the other
-# builds reach is also reached by the default build, the unit benches and the counted decoder
-# benches, so their counters would cost time and add nothing to the figure.
+# builds reach is also reached by the counted builds, so their counters would cost time and add
+# nothing to the figure.
 TOP_COUNTED = $(VL_COVERAGE_FLAGS)
 
 # $(call top_build,build folder,parameter overrides,coverage flags), the cover points with the
