@@ -174,6 +174,12 @@ double-binary work had moved, and every other item passed. The rows now name
 their lines, and run alone they gave the results of the table in Planted
 faults.
 
+Commit 8924962 builds 21 more simulations without coverage counters, whose
+lines, branches and cover points the counted builds reach as well
+(Coverage). Measured one at a time, their builds and CI runs took 211 s less
+CPU time, about 3.5 min of the 145.3 min of commit b5b220b, which stays over
+the budget. No whole ``.ci/run`` has been run on that commit.
+
 ``hk_map_chk`` checks its own trellis table against the package
 at time zero, over every memory, direction, state, path and feedback
 polynomial. With its trellis functions inlined, Verilator unrolled that check
@@ -2205,16 +2211,34 @@ Coverage
 --------
 
 The counted builds are built with Verilator line, branch and user coverage:
-every unit bench, the decoder builds dec_m2, dec_m8 and dec_r4_m2 and the
-decoder benches of one test each, and the default top-level build. Each of
-their runs writes its own data file next to its log
-(``build/<test>/coverage_<run>.dat``). The other top-level builds and the
-larger decoder builds carry no counters, and ``UNCOUNTED_TESTS`` lists their
-tests. On the data of a run in which every build counted (commit 04f851b),
-leaving those tests out changed neither figure (lines 3,208 of 3,240,
-branches 2,573 of 2,627) and left every cover point hit, while leaving out all
+the default top-level build, the decoder build dec_r4_m2, the benches of
+``jobq`` and ``dma``, the eight qpp builds, and the single-test builds
+dec_m2_late, rx_w8, enc_kmax8192, demap_llr5, common_ram, crc_out_chk16 and
+crc_out_chk32. Each of their runs writes its own data file next to its log
+(``build/<test>/coverage_<run>.dat``). The other builds carry no counters,
+and ``UNCOUNTED_TESTS`` lists their tests. On the data of a run in which every
+build counted (commit 04f851b), leaving out the other top-level builds and the
+larger decoder builds changed neither figure (lines 3,208 of 3,240, branches
+2,573 of 2,627) and left every cover point hit, while leaving out all
 top-level tests lost ``c_abort_crc_out`` and leaving out all decoder benches
-lost ``c_stop_crc_late``. ``make coverage`` does not simulate.
+lost ``c_stop_crc_late``.
+
+On the data of the CI run of commit b5b220b, 21 more builds lost their
+counters: rx, rx_w5, rx_softbuf, dec_m2, dec_m8, dec_m1_llr5, dec_r4_m2_late,
+enc_kmax1024, demap_llr6, demap_llr8, the six map builds, both desc_check
+builds, crc_out, common_secded and common_stream. They were taken one at a
+time, largest measured saving first, and a build was taken only when the
+builds still counted reached every line, branch and cover point that it had
+reached. Where two builds reached the same points (enc_kmax1024 and
+enc_kmax8192, the demapper widths, dec_m2_late and dec_r4_m2_late), the one
+whose counters cost more lost them. Merged by
+``scripts/coverage_report.py``, the files of the tests that stay counted gave
+the same covered and total lines and branches in every unit as the whole run
+(3,399 of 3,427 lines, 2,741 of 2,785 branches), the same missed lines and
+branches, and all 88 cover points hit. On commit 8924962 the 138 tests that
+stay counted and the 26 tests of the builds that lost their counters passed,
+run one at a time, and ``make coverage`` on their data gave those figures
+again. ``make coverage`` does not simulate.
 It merges the files of the counted tests that passed with ``verilator_coverage``,
 writes annotated sources to ``build/coverage/annotated`` and the report to
 ``build/coverage/report.txt``, and lists every missed line and branch in
@@ -2236,11 +2260,101 @@ target. The tests
 that simulate no RTL (the model self-tests and the register header check) are
 named in ``dv/coverage/flow.mk``.
 
-The counters slow simulation by about a quarter. On an earlier tree the
-top-level throughput run took 18.9 s of CPU time instrumented against 15.4 s
-without, and the instrumented top-level simulation was 7.1 MB against 4.2 MB,
+The counters slow simulation by a quarter or more, and the runs of rx took
+twice the CPU time with them (below). On an earlier tree the top-level
+throughput run took 18.9 s of CPU time instrumented against 15.4 s without, and the instrumented top-level simulation was 7.1 MB against 4.2 MB,
 which lengthens its C++ build. ``COVERAGE=0`` builds without the counters.
-The mutant copies build with the flags of their test, counters included.
+The mutant copies build with the flags of their test's build, so the rows of
+an uncounted test build without counters.
+
+The table gives the CPU time (user and system) of each build that lost its
+counters, with its CI runs, on commit 8924962 and with counters as on
+b5b220b. Each was measured alone at ``JOBS=1`` with ``/usr/bin/time``, on a
+machine that ran layout jobs beside it. Each variant had a ccache of its own,
+which the builds before it had filled, as in CI. The 21 builds and their runs
+took 211 s less, about 3.5 min of a CI run. The saving is largest at the
+decoder and radix-4 engine benches, and the runs of rx and dec_m2 took about
+half the CPU time without counters. Five mutant rows of these tests (4, 10,
+22, 28 and 33) took 212 s with counters and 175 s without, with the same
+results, and the other 24 rows of these tests were not measured. The eight qpp builds, built in turn on fresh caches, took 177.5 s
+with counters and 178.3 s without, so they keep them. Without counters each
+compiles into fewer C++ files (13 against 20 at qpp_r4_m4), and its build
+took longer, most likely because fewer of those files are served by ccache
+from the qpp builds before it.
+
+.. list-table:: CPU time of the builds without counters, commit 8924962
+   :header-rows: 1
+   :widths: 34 16 16
+
+   * - Build and its CI runs
+     - With counters
+     - Without
+   * - ``dec_r4_m2_late``
+     - 104 s
+     - 64 s
+   * - ``dec_m8`` build and its test
+     - 108 s
+     - 78 s
+   * - ``map_r4_llr8``
+     - 52 s
+     - 30 s
+   * - ``dec_m2`` build and its three tests
+     - 83 s
+     - 62 s
+   * - ``map_r4_llr5``
+     - 59 s
+     - 40 s
+   * - ``map_r4_llr6``
+     - 50 s
+     - 35 s
+   * - ``dec_m1_llr5``
+     - 42 s
+     - 33 s
+   * - ``rx`` build and its two tests
+     - 116 s
+     - 107 s
+   * - ``map_llr8``
+     - 30 s
+     - 23 s
+   * - ``rx_softbuf`` build and its three tests
+     - 28 s
+     - 22 s
+   * - ``map_llr6``
+     - 29 s
+     - 24 s
+   * - ``desc_check_m1_k1024``
+     - 25 s
+     - 21 s
+   * - ``demap_llr8``
+     - 43 s
+     - 39 s
+   * - ``map_llr5``
+     - 34 s
+     - 30 s
+   * - ``common_secded``
+     - 20 s
+     - 17 s
+   * - ``demap_llr6``
+     - 42 s
+     - 39 s
+   * - ``enc_kmax1024``
+     - 58 s
+     - 55 s
+   * - ``crc_out``
+     - 19 s
+     - 16 s
+   * - ``common_stream``
+     - 5 s
+     - 3 s
+   * - ``rx_w5``
+     - 92 s
+     - 91 s
+   * - ``desc_check_m8``
+     - 26 s
+     - 25 s
+   * - all 21
+     - 1067 s
+     - 855 s
 
 A run of every test of ``make test`` in CI on the release tree (commit
 a3cb623) gave these figures. Every cover point of the test plan was hit, and
