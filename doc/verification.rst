@@ -3185,13 +3185,9 @@ build, run and proof).
 
 ``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to its
 own copy of the tree and runs the row's test there with the build flags of
-the test's own build, coverage counters included, so that ccache can serve
-the C++ files that the mutated line leaves alone. Without counters a copy
-would take nothing from its test's build, and a cold rx build without
-counters took 158 s of CPU time against 150 to 170 s for a whole rx mutant
-(copy, build from the cache and run) with them, so the counters were kept
-there,
-with a time limit of 1,800 s. A failing test kills the mutant. A survivor
+the test's own build, with its counters where that build has them, so that
+ccache can serve the C++ files that the mutated line leaves alone, with a time
+limit of 1,800 s. A failing test kills the mutant. A survivor
 counts only when it is proved equivalent (below) or waived in
 ``dv/mutants/waivers.tsv``, which holds rows 3 and 10 with their reasons. A
 survivor without either, a row that does not build, a time-out and a line that

@@ -101,7 +101,7 @@ with N the number of cores, at most eight, and M half of N, rounded up.
 | `elab` | Yosys elaboration of every lint configuration, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv`, each on its own copy of the tree |
 | `ci` | the items of `lint`, `test`, `elab`, `mutants` and `formal` in one pool of `RUN_JOBS`, each test once its shared build is made and each mutant after the run of its test, and then `coverage`. Each kind prints its own lines and summary and fails on its own failures |
-| `coverage` | merges the coverage of the counted builds (the default top-level build, every unit bench, the decoder builds dec_m2, dec_m8 and dec_r4_m2, and the one-test decoder builds) and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
+| `coverage` | merges the coverage of the counted builds (listed in `doc/verification.rst`, Coverage) and fails below 90 % of RTL lines or branches or on a cover point of the test plan that was never hit |
 | `regress` | everything that `ci` runs, and beside it the tests of `REGRESS_TESTS`, outside CI: the long forms of the tests that CI runs short (the 200-job rings tests and the full decoder benches among them), the tests of the smaller top-level builds that CI leaves out, and the soak of ring traffic with aborts, bus errors, expiry and resets (`top_soak_1` to `_3`). The last whole run on record passed on commit f75d664, before the soak was added, and the three soak tests passed on commit 4e39cdc |
 | `formal` | every SymbiYosys task of `$(FORMAL)`, failing on a failed, undecided or timed-out proof or an unreached cover |
 | `model-target2` | the accuracy target with the float and bit-exact models, outside CI |
