@@ -3412,7 +3412,44 @@ At RADIX = 4 the recursions of hk_map must close one cycle at 480 MHz with
 10 % of the period (208.3 ps) left register to register at the slow corner,
 as a margin for routing.
 
-The full-size ``make synth RADIX=4 SYNTH_HIERARCHICAL=1`` on commit f14bb7a,
+The full-size ``make synth RADIX=4 SYNTH_HIERARCHICAL=1`` on commit 75716d0,
+with the per-slot abort flags, the registered corrected-word events of
+hk_job_table and the later post read of hk_softbuf_ctrl, meets setup at WC on
+every path but ``rst_n``. It took 1 h 40 min 59 s on four flow threads beside
+two unit layouts, the placed block and a gate-level run, 1 h 19 min 54 s of it
+synthesis with a peak of 5.8 GB, and the timing run peaked at 10.7 GB.
+
+.. list-table:: Full-size synthesis at RADIX = 4, commit 75716d0
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops, macros
+     - 1,760,969, 183,540, 349
+   * - Area
+     - 313,266 µm²
+   * - Setup WC, register to register
+     - +331.4 ps
+   * - Setup WC, input to register
+     - +376.7 ps
+   * - Setup WC, register to output
+     - +201.0 ps
+   * - Setup WC, input to output
+     - no timed path
+   * - Setup BC, all paths, ``rst_n`` included
+     - −53.6 ps
+   * - Hold WC and BC, all paths, ideal clock
+     - −14.1 ps and −6.3 ps
+
+The worst register paths start at the phase flags of hk_job_table and end in
+the job links of the read slots of hk_dma (+331.4 ps), the read register of
+hk_crc_out (+520.6 ps) and the front handle of hk_enc (+619.0 ps). Inside the
+other units the worst are +358.6 ps (hk_ratematch), +367.3 ps (hk_softbuf,
+from its unit reset register), +663.3 ps (hk_iter), +710.0 ps (hk_map),
++785.6 ps (hk_demap) and +1,037.6 ps (hk_qpp). The hold figures come before
+placement, with an ideal clock and without hold repair.
+
+The run on commit f14bb7a,
 with the APB decode registered in the setup phase, took 1 h 12 min 26 s of
 synthesis on two flow threads beside layouts, with a peak of 5.8 GB, and
 23 min 11 s of timing, with a peak of 10.2 GB.
@@ -3445,9 +3482,7 @@ back through their event ports into the ECC counts of the job table
 (``ecc_q``). The worst paths of hk_dma (−99.6 ps, into the job links of its
 read slots) start at the same flags. Every port path meets its half-period
 budget, and the APB read path of the run below is gone. The hold figures come
-before placement, with an ideal clock and without hold repair. hk_job_table and
-hk_softbuf_ctrl have changed since (see Placed block), and this synthesis has
-not been repeated.
+before placement, with an ideal clock and without hold repair.
 
 The earlier run with the hierarchy kept
 (``make synth RADIX=4 SYNTH_HIERARCHICAL=1``) on tree 4ed77c3, with the
@@ -5101,11 +5136,6 @@ nothing beyond its README line.
        odd halves are injected in the binary ECC tests.
    * - Planted faults in the double-binary logic of hk_iter
      - The draw of rows 39 to 44, on commit a661ab9, is in Planted faults.
-   * - Full-size radix-4 synthesis
-     - The runs of the full-size ``make synth RADIX=4`` and the full-size
-       syntheses of the units that RADIX changes (tree 216840a) are in
-       Synthesis (Radix-4 build). The radix-4 layouts are in Layout, where
-       every module passes at RADIX = 4.
    * - Check-lane read of the hard decisions
      - The synthesis of hk_iter_hd alone and its figures are in Synthesis.
    * - Prefetch order against a kill

@@ -150,7 +150,7 @@ The recovery cases and the figures without a target of their own are in
 | Radix-4 throughput, target 1 workload, NUM_MAP = 4 | ≥ 0.58 decoded bits per clock | 0.617 | `test` (top_r4_map4_radix_throughput) |
 | Radix-4 half-iteration at K = 6,144, P = 8, W = 64, against RADIX = 2 | ≤ 55 % | 51.7 % at the top level (decode-time difference of 4 and 12 half-iterations, 6,872 cycles over 8 half-iterations at RADIX = 2), and 442 against 857 cycles (51.6 %) in the decoder-core bench | `test` (top_r4_map8_half_iter, dec_r4_m8_basic) |
 | hk_iter at RADIX = 4 with the double-binary third halves, full size | cells, macros and register-to-register slack given, no negative setup slack | 220,067 cells, 160 macros, +773.8 ps register to register, +198.8 ps over all paths but `rst_n` at WC, tree 5aad301 | `synth-unit UNIT=hk_iter RADIX=4` |
-| Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,763,431 cells, 183,385 flops, 349 macros, 313,508 µm², −128.3 ps register to register at WC (from the abort flags of hk_job_table to its ECC counts), +319.4 ps input to register, +201.0 ps register to output, no input-to-output path, on commit f14bb7a | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
+| Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,760,969 cells, 183,540 flops, 349 macros, 313,266 µm², +331.4 ps register to register at WC, +376.7 ps input to register, +201.0 ps register to output, no input-to-output path, on commit 75716d0 | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 with the couple path (tree 644ccd9), and at LLR_W = 8 and in the backward recursion alone on the engine before the couple path (commit 03235ad), with the slacks in `doc/verification.rst`, Synthesis | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
 | Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,399 of 3,427), branches 98.4 % (2,741 of 2,785), all 88 cover points hit, no exclusions | `coverage` |
 | hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 on commit b5b220b, the last change to the engine (6 min 45 s), and before it on commits f14bb7a, 7b278b2 and d14af43 | `eqv-map-r2` |
@@ -197,7 +197,7 @@ are in `doc/verification.rst` (Layout).
 | hk_demap | 49,032 | +233.7 ps | +50.5 ps | +674.0 ps | +18.8 ps | half | 48e30c2 |
 | hk_softbuf_data | 28,304 | +41.1 ps | +38.6 ps | +517.1 ps | +18.7 ps | half | 48e30c2 |
 | hk_enc | 29,418 | +71.6 ps | +56.0 ps | +593.0 ps | +7.3 ps | half | f14bb7a |
-| hk_job_table | 30,368 | +57.6 ps | +62.7 ps | +587.7 ps | +26.6 ps | half | 9879ddf |
+| hk_job_table | 30,863 | +81.1 ps | +55.1 ps | +605.4 ps | +23.1 ps | half | 75716d0 |
 | hk_iter | 55,098 | +56.2 ps | +44.3 ps | +573.1 ps | +22.7 ps | half, read addresses split | 8705b3a |
 | hk_map_recursion (RADIX = 4) | 23,559 | +37.8 ps | +48.8 ps | +566.0 ps | +21.9 ps | half | 0c793ae |
 | hk_qpp (RADIX = 4) | 6,261 | +72.7 ps | +55.9 ps | +599.6 ps | +17.9 ps | half | 4ed77c3 |
@@ -242,7 +242,6 @@ issues in detail).
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
-| Full-size radix-4 synthesis | `make synth RADIX=4` (hierarchy kept, commit f14bb7a) misses setup at WC by 128.3 ps register to register, from the abort flags of hk_job_table through the kill vector and the units' event ports back into the ECC counts of the job table. The worst path of the placed block starts at the same abort flags (row above). Every port path meets its budget. The two later RTL changes, in hk_softbuf_data and hk_softbuf_spill (48e30c2) and in the radix-4 LLR unit (b5b220b), have not been through this synthesis |
 | Check-lane read of the hard decisions | at CHK_W = 16 and 32 it is CHK_W/8 byte multiplexers over every HD buffer flop, timed in hk_iter_hd alone at NUM_MAP = 16 but not in the whole hk_iter |
 | Prefetch order against a kill | the soft buffer orders a prefetch refill only while the job's kill is low in that cycle, so the kill reaches the event port without a register |
 | Kill during the rate matcher's context read at the top level | the case of design-review row R10 cannot occur at the top level, where a kill is held until the job's record is written, so it is tested in the rx bench only |
