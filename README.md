@@ -11,9 +11,8 @@ This is release 1.0 (the VERSION register at offset 0x01C reads 0x00000100,
 `HK_VERSION_RESET`). Radix-4 engines (RADIX = 4), the first feature after the
 release, are built and tested, and every unit that RADIX changes has been
 synthesized alone at full size and laid out at the layout build under the
-present port budget. The full-size synthesis at RADIX = 4 and the cell count of
-the radix-4 engine still miss (Known issues). The default build stays at
-RADIX = 2.
+present port budget. The cell count of the radix-4 engine still misses its
+target (Known issues). The default build stays at RADIX = 2.
 Double-binary constituent codes, the next feature, are built and tested. The
 encoder encodes them at every build, and every RADIX = 4 build decodes them,
 where CONFIG.DB reads 1. At RADIX = 2 a double-binary decode descriptor ends
@@ -130,8 +129,13 @@ The list is empty on this tree.
 Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
 are from seed 1 of one run of `.ci/run` on a clean clone of commit b5b220b
 with an empty HOME on eight cores, unless a row says otherwise. The CPU and
-wall time on two cores are from the run on commit 1be78da. Later commits
-change documents only.
+wall time on two cores are from the run on commit 1be78da. Later commits add
+the tests `top_abort_held_slots`, `dec_m16_ilvlate` and
+`dec_r4_m16_llr8_ilvlate` and the late conflict cases of the qpp benches,
+place the release check of the top-level abort tests in the specified cycle,
+build 21 simulations without coverage counters (commit 8924962) and change
+hk_job_table, hk_softbuf_ctrl and hk_softbuf_post (merge 75716d0). No whole
+`.ci/run` has been run on them.
 The recovery cases and the figures without a target of their own are in
 `doc/verification.rst`.
 
@@ -208,14 +212,14 @@ are in `doc/verification.rst` (Layout).
 
 `make gate` synthesizes hk_tdec at the layout build with its hierarchy kept and
 checks the netlist, outside CI. Both checks pass on the netlist of commit
-c2d380a (49 min 53 s on two flow threads beside a layout, peak 5.4 GB), whose
-RTL is that of commit b5b220b. The runs on earlier trees are recorded in
-`doc/verification.rst` (Gate-level checks).
+75716d0 (40 min 46 s, peak 5.4 GB), the last change to the RTL, as they did on
+commit c2d380a, whose RTL is that of commit b5b220b. The runs on earlier trees
+are recorded in `doc/verification.rst` (Gate-level checks).
 
 | Step | Result |
 | --- | --- |
-| `gate-sim`, `top_directed`, commit c2d380a | PASS, 34 checks in 3,389 cycles, as many as at RTL |
-| `gate-reset`, Icarus from X, commit c2d380a | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
+| `gate-sim`, `top_directed`, commit 75716d0 | PASS, 34 checks in 3,389 cycles, as many as at RTL |
+| `gate-reset`, Icarus from X, commit 75716d0 | PASS, the 10 control outputs as specified from X through a reset of one cycle, the first cycle after it and 32 cycles more |
 
 ## Known issues
 
