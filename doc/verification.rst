@@ -1022,9 +1022,10 @@ arguments of each test are in its ``unit.mk``. Every hk_dma test runs on seeds
 fixed seed. Every decoder bench but those of ``dec_m1_llr5``, ``dec_m2_late``
 and ``dec_r4_m2_late`` is built with the shared builds ahead of every run. The
 larger ones take far longer to compile than to simulate, and ``dec_m2`` serves
-two tests. The RADIX = 4 benches of eight and sixteen engines run their cases
-as three tests each, and the bench of eight engines runs its
-double-binary cases as a fourth. The double-binary modes of hk_dec_tb run at
+three tests in CI and its long form. The RADIX = 4 benches of eight and sixteen
+engines run their cases as three tests each. The bench of eight engines runs
+its double-binary cases as a fourth, and both benches of sixteen engines run
+mode ilvlate as a test of its own. The double-binary modes of hk_dec_tb run at
 RADIX = 4 only, and ``+test=all`` leaves them out.
 
 .. list-table:: Unit tests
@@ -3477,7 +3478,8 @@ synthesis on two flow threads beside layouts, with a peak of 5.8 GB, and
      - −14.1 ps and −6.3 ps
 
 The register-to-register miss starts at ``aborting_q`` of hk_job_table, the
-abort flags of the rings, and runs through the kill vector into the units and
+abort flags of the rings that the per-slot flags of commit 75716d0 replace,
+and runs through the kill vector into the units and
 back through their event ports into the ECC counts of the job table
 (``ecc_q``). The worst paths of hk_dma (−99.6 ps, into the job links of its
 read slots) start at the same flags. Every port path meets its half-period
@@ -3518,9 +3520,8 @@ of the walk's start into ``nxt_len_q``, which commit 93ba1f3 takes off the
 start. Every port-to-port path that misses runs from ``paddr`` through the
 combinational APB read multiplexer to ``prdata``, which gets no time with
 half the period on each side. The APB decode has been registered in the setup
-phase since (Placed block), and the synthesis has not been run again on that
-RTL. The hold figures come before placement, with an ideal clock and without
-hold repair.
+phase since (Placed block), as in the runs above. The hold figures come before
+placement, with an ideal clock and without hold repair.
 
 The earlier run on tree 8e60713, whose RTL is that of commit 92635e6, before
 hk_iter took double-binary jobs, was made under the former port budget of
@@ -4086,6 +4087,11 @@ b5b220b the radix-4 LLR unit keeps a copy of it one cycle late, as the
 radix-4 recursion does. The second layout (tree c2d380a, one run on six flow
 threads beside a gate-level run) passes with +9.2 ps setup at WC, from an
 input port into a register, and +455.2 ps register to register.
+hk_job_table was laid out again on commit 75716d0, with the per-slot abort
+flags and the registered corrected-word events, and passes with 30,863 cells,
++81.1 ps setup and +55.1 ps hold at WC and +605.4 ps setup and +23.1 ps hold
+at BC (README, Layout). Its register-to-register slack, run time and peak
+memory are not recorded here, so the table keeps its layout on tree 9879ddf.
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1
@@ -4636,8 +4642,9 @@ elsewhere (the pending flags into the registered releases, a phase flag into
 ``ring_settled``, the operation chain from ``slot_busy`` into the process
 table, which was +263.3 ps before, and the bind answer into the event port) run
 through logic that the change leaves in place, and they came out up to 61 ps
-worse in the new mapping. The whole block has not been synthesized or placed
-since these changes.
+worse in the new mapping. Since these changes the whole block has been
+synthesized at full size at RADIX = 4 (Synthesis, Radix-4 build) and at the
+layout build by ``make gate`` (Gate-level checks), but it has not been placed.
 
 Modules laid out more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4852,11 +4859,13 @@ built with ``HK_GATE_NETLIST`` defined, which leaves that watch out (commit
 this one was on commit 9a9de6f, before the MAP engine and interleaver modules
 were regrouped.
 
-``make gate`` on commit c2d380a, the RTL of commit b5b220b (two flow threads
-beside a layout, 49 min 53 s, peak 5.4 GB), passes both checks, with 34 checks
-in 3,389 cycles in ``top_directed``. So did the runs on commit f14bb7a (two
-flow threads beside layouts, 35 min 23 s, peak 5.4 GB) and on commit 34e59a3
-(six flow threads, 34 min 50 s, peak 5.4 GB). On trees f40ac0c and e022b63 ``gate-sim`` passed and
+``make gate`` on commit 75716d0, with the per-slot abort flags of
+hk_job_table and the later post read of hk_softbuf_ctrl (40 min 46 s, peak
+5.4 GB), passes both checks, with 34 checks in 3,389 cycles in
+``top_directed``. So did the runs on commit c2d380a, the RTL of commit
+b5b220b (two flow threads beside a layout, 49 min 53 s, peak 5.4 GB), on
+commit f14bb7a (two flow threads beside layouts, 35 min 23 s, peak 5.4 GB)
+and on commit 34e59a3 (six flow threads, 34 min 50 s, peak 5.4 GB). On trees f40ac0c and e022b63 ``gate-sim`` passed and
 ``gate-reset`` failed. On f40ac0c ``m_axi_arvalid`` and ``m_axis_tvalid`` were
 unknown from the fifth edge: the front and back job handles of hk_enc had no
 reset, and the synthesized kill multiplexer that they select gave X with every
