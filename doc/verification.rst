@@ -5089,6 +5089,15 @@ nothing beyond its README line.
 
    * - Item
      - Detail
+   * - Cells of hk_map at RADIX = 4
+     - The syntheses of hk_map at RADIX = 4 with its double-binary inputs
+       free (tree 644ccd9 and commits 7b278b2 and f14bb7a), and on tree
+       92635e6 without them, are in Synthesis (Double-binary logic).
+   * - Timing of the whole block
+     - The three runs and the worst paths of each unit are in Placed block,
+       with the later changes of hk_job_table and hk_softbuf_ctrl that take
+       the abort flags off those paths and their synthesis alone. The block
+       has not been placed since those changes.
    * - Size of hk_regs_jobq
      - In the run that gave its cells in the unit sizes of Layout (commit
        9a9de6f), its register-to-register slack was +488.9 ps. Those cells are
@@ -5120,22 +5129,35 @@ nothing beyond its README line.
      - The proofs, the record-time bound of ``jobq_live`` and its environment
        limits are in Formal proofs. That every accepted job ends is shown by
        simulation, the recovery tests and ``a_abort_record_in_time`` only.
+   * - Release bound of a killed job
+     - The release cycle and the bound on the other slot releases are given
+       with ``top_enc_kill_slots`` in the table of top-level tests at the
+       default build. On seed 1 every deciding read of that test came n + 201
+       cycles after an abort that killed n jobs, and that of
+       ``top_abort_held_slots`` 8 cycles after the B response of the ring's
+       last record. ``hk_job_list_chk`` bounds the
+       unlink of a list member that can no longer be offered by 200 cycles
+       (``STALE_LIMIT``).
    * - Record of a killed job
      - The units let the job go within 200 cycles. Its record waits for its
        issued reads and writes and for the ring's earlier records, and
        ``top_abort_held_slots`` shows ten ABORTED records of one ring ending
        483 cycles after the abort.
+   * - Area of hk_job_issue
+     - No more.
    * - Flop array in hk_demap_queue
      - No more.
    * - Closing beat after a complete block
      - No more.
    * - CI time
      - The two-core runs (commits ebaf927, f75d664, 10bd7c2 and 1be78da), the
-       eight-core runs (commits bba5e7e, 56fc5e5 and e022b63) and the savings
-       between them are in CI run. On an otherwise idle machine the
-       eight-core runs took 19 min 1 s and 16 min 43 s, within the half-hour
-       aim, and beside a gate-level run and other builds the run on commit
-       e022b63 took 31 min 45 s.
+       eight-core runs (commits bba5e7e, 56fc5e5, e022b63, 0f0dfcc and
+       b5b220b), the savings between them and the saving of the builds
+       without coverage counters (commit 8924962) are in CI run. On an
+       otherwise idle machine the eight-core runs took 19 min 1 s, 16 min
+       43 s, 20 min 19 s and 21 min 59 s, within the half-hour aim, and
+       beside a gate-level run and other builds the run on commit e022b63
+       took 31 min 45 s.
    * - W channel latency
      - No more.
    * - ECC injection in a double-binary job
@@ -5173,6 +5195,8 @@ nothing beyond its README line.
        ``make run-rx`` passed at seeds 1 to 40 and ``rx_w5`` and ``rx_w8`` at
        seeds 1 to 8, but CI runs seed 1 only.
    * - ECC event counts
+     - No more.
+   * - Counter clear against a count
      - No more.
    * - RING_STATUS.JOBS
      - No more.
