@@ -690,8 +690,8 @@ two pieces of a failed refill read can still be presented after cycle f + 3,
 once the live limits and the read IDs allow them.
 
 When a job is killed, its transfers that are not yet issued are dropped, except
-its completion write, so no transaction of the job is presented later than the
-200 cycles in which a killed job releases its resources (see Abort). A
+its completion write, so no other transaction of the job is presented later
+than the 200 cycles in which the units release a killed job (see Abort). A
 transaction presented before that is issued and ends as usual. Completion writes
 and spill writes are not counted as writes of a job, so they neither wait for
 nor count against the limit of 4 writes per job. Descriptor reads count against
