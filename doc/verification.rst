@@ -3961,7 +3961,7 @@ to 905 ps long after synthesis at WC. ``syn/constraint.sdc`` therefore leaves
 them out of the layout of a unit, and ``make pnr-block`` times them whole in
 the placed block (Placed block). The top keeps its own port-to-port paths.
 
-The layouts before this budget (the README names their trees) gave 30 % of the
+The layouts before this budget (their trees are in Results) gave 30 % of the
 period to each side of a port, so two layouts could together accept a path of
 1.4 periods, and a path through a third unit was timed against 40 % of the
 period in that unit. ``syn/sta.tcl`` now also gives the worst setup slack of
@@ -4346,8 +4346,7 @@ memory are not recorded here, so the table keeps its layout on tree 9879ddf.
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a
 port, with every net routed and no router DRC violation, on the trees of the
-table below, and the README (Layout) gives the slacks of those not laid out
-again. The layouts on tree d0be047 ran with ``make pnr-<module>
+table below. The layouts on tree d0be047 ran with ``make pnr-<module>
 SYN_CORES=6``, except hk_map_llr, which ran on two flow threads.
 
 .. list-table:: Layout of each module under the former budget, layout build
@@ -4833,7 +4832,7 @@ it.
    * - Step
      - Time
      - Peak memory
-   * - Hierarchical synthesis (``gate-synth``, netlist size in the README)
+   * - Hierarchical synthesis (``gate-synth``)
      - 14 min 21 s
      - 1.7 GB
    * - Unit libraries (18, one after another)
