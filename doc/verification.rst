@@ -5197,8 +5197,6 @@ nothing beyond its README line.
      - No more.
    * - Counter clear against a count
      - No more.
-   * - RING_STATUS.JOBS
-     - No more.
    * - ``top_stop_mirror``
      - No more.
    * - ``top_refill_window``

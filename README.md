@@ -253,6 +253,5 @@ issues in detail).
 | TAKE and PASS checks of the rx bench | the bench judges them for bound jobs against the kill as the unit registers it, as the architecture states, so one in the cycle of a raw kill is not flagged |
 | ECC event counts | counted from the soft buffer and decoder ports only, because those units own the ECC memories, and `a_ecc_from_memory_units` checks that no other unit reports one |
 | Counter clear against a count | the specification gives the outcome of a write of DROPPED, a counter or STAT_CLEAR in the cycle of a count but not the cycle in which a count occurs, so `top_meet_count` checks that outcome only to within a cycle |
-| RING_STATUS.JOBS | slots are released one per cycle, lowest first, so when several slots of a ring become free in one cycle the count steps down over a few cycles |
 | `top_stop_mirror` | the mirror case is found by a model search that only succeeds often enough at K = 512, so it is tested at that size only |
 | `top_refill_window` | kills by ring abort only, because the specification gives expiry a window of 64 cycles that a test cannot place on one cycle, and `top_refill_expire` covers expiry |
