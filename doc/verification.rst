@@ -4087,11 +4087,11 @@ b5b220b the radix-4 LLR unit keeps a copy of it one cycle late, as the
 radix-4 recursion does. The second layout (tree c2d380a, one run on six flow
 threads beside a gate-level run) passes with +9.2 ps setup at WC, from an
 input port into a register, and +455.2 ps register to register.
-hk_job_table was laid out again on commit 75716d0, with the per-slot abort
-flags and the registered corrected-word events, and passes with 30,863 cells,
-+81.1 ps setup and +55.1 ps hold at WC and +605.4 ps setup and +23.1 ps hold
-at BC (README, Layout). Its register-to-register slack, run time and peak
-memory are not recorded here, so the table keeps its layout on tree 9879ddf.
+hk_job_table and hk_softbuf_ctrl were laid out again on commit 75716d0, with
+the per-slot abort flags, the registered corrected-word events and the later
+post read, in two parts as above but with four flow threads for the routing,
+beside the full-size synthesis, the placed block and a gate-level run. Both
+pass (table below).
 
 .. list-table:: Layouts under the half-period port budget
    :header-rows: 1
@@ -4342,6 +4342,20 @@ memory are not recorded here, so the table keeps its layout on tree 9879ddf.
      - c2d380a
      - 78 min 1 s
      - 16.0 GB
+   * - hk_job_table
+     - 30,863
+     - +81.1
+     - +761.9
+     - 75716d0
+     - 15 min 42 s + 40 min 42 s
+     - 12.0 GB
+   * - hk_softbuf_ctrl
+     - 34,085
+     - +22.9
+     - +522.4
+     - 75716d0
+     - 17 min 44 s + 33 min 50 s
+     - 11.3 GB
 
 Every module of ``PNR_MODULES`` and ``PNR_MODULES_R4`` passed ``make
 pnr-report`` under the former budget of 30 % of the period on each side of a

@@ -196,7 +196,7 @@ are in `doc/verification.rst` (Layout).
 | hk_crc_out | 23,122 | +65.8 ps | +57.8 ps | +327.0 ps | +26.1 ps | half, read addresses split | 8705b3a |
 | hk_dma_wr | 23,842 | +62.4 ps | +42.5 ps | +537.3 ps | +18.9 ps | half | 72475c8 |
 | hk_map | 41,776 | +199.8 ps | +68.2 ps | +572.8 ps | +24.8 ps | half | f14bb7a |
-| hk_softbuf_ctrl | 34,147 | +34.6 ps | +54.9 ps | +535.0 ps | +23.3 ps | half | f14bb7a |
+| hk_softbuf_ctrl | 34,085 | +22.9 ps | +52.9 ps | +530.5 ps | +22.2 ps | half | 75716d0 |
 | hk_cpl_writer | 24,147 | +144.7 ps | +62.0 ps | +606.2 ps | +26.9 ps | half | 9879ddf |
 | hk_demap | 49,032 | +233.7 ps | +50.5 ps | +674.0 ps | +18.8 ps | half | 48e30c2 |
 | hk_softbuf_data | 28,304 | +41.1 ps | +38.6 ps | +517.1 ps | +18.7 ps | half | 48e30c2 |
