@@ -4488,7 +4488,7 @@ paths between units as the RTL builds them rather than what a full flow could
 reach. Paths inside one unit that miss here (hk_ratematch_cmb, hk_iter) pass
 in that unit's own layout, where setup repair runs.
 
-It has run three times. The first run (tree bbba306) found the worst register path
+It has run four times. The first run (tree bbba306) found the worst register path
 in the event logic of hk_softbuf_ctrl running into the crossbar of the job-end
 queue, and paths from the ``rst_n`` port through the reset terms of the units'
 handshakes. The second run (tree 33ff44f) has the units on a register of
@@ -4497,44 +4497,53 @@ flow threads beside other layouts, with a peak of 5.1 GB.
 
 .. list-table:: Placed block, WC unless named
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 17 17 17 17
 
    * - Figure
      - bbba306
      - 33ff44f
      - f40ac0c
+     - 75716d0
    * - Cells, flops, macros
      - 497,534, 69,088, 107
      - 503,070, 70,219, 107
      - 507,253, 70,828, 107
+     - 509,054, 70,959, 107
    * - Setup slack, register to register
      - −1,294.7 ps
      - −745.6 ps
      - −1,053.2 ps
+     - −944.7 ps
    * - Setup slack, all paths
      - −2,583.7 ps
      - −2,009.8 ps
      - −1,053.2 ps
+     - −944.7 ps
    * - Setup slack, input to register
      - −2,583.7 ps
      - −1,595.0 ps
      - +3.7 ps
+     - −403.1 ps
    * - Setup slack, register to output port
      - −215.3 ps
      - −172.1 ps
      - −235.6 ps
+     - −228.8 ps
    * - Setup slack, input to output port
      - −1,756.2 ps
      - −2,009.8 ps
      - −556.9 ps
+     - −699.7 ps
    * - Hold slack at BC, all paths
      - −1.1 ps
      - −1.1 ps
+     - −1.2 ps
      - −1.2 ps
    * - Setup slack at BC, all paths
      - −1,160.6 ps
      - −1,162.3 ps
      - −356.9 ps
+     - −499.5 ps
 
 The block does not close at 480 MHz. In the second run the worst register
 paths run from the abort flag of a ring in hk_ring_ctrl, and from the busy flags
@@ -4655,9 +4664,27 @@ elsewhere (the pending flags into the registered releases, a phase flag into
 ``ring_settled``, the operation chain from ``slot_busy`` into the process
 table, which was +263.3 ps before, and the bind answer into the event port) run
 through logic that the change leaves in place, and they came out up to 61 ps
-worse in the new mapping. Since these changes the whole block has been
-synthesized at full size at RADIX = 4 (Synthesis, Radix-4 build) and at the
-layout build by ``make gate`` (Gate-level checks), but it has not been placed.
+worse in the new mapping.
+
+The fourth run (tree 75716d0, with these changes) took 1 h 0 min 23 s on four
+flow threads beside a unit layout and the full-size synthesis, with a peak of
+5.2 GB. No path from the abort flags of hk_job_table is among the worst any
+more. The worst register path now lies inside hk_iter, from the lane select of
+hk_iter_stop into the check-lane read register of hk_iter_hd (−944.7 ps).
+More than 1,000 ps of it is chains of slew buffers on the selects of the
+hard-decision flops, which no setup repair shortens in this run, and hk_iter
+passes in its own layout, where setup repair runs. Per unit the worst endpoints
+are in hk_regs_jobq (−722.1 ps, the abort flag of a ring in hk_ring_ctrl
+through the tag lookup and the abort walk of hk_job_sweep into the staged
+records of hk_job_end), hk_softbuf (−504.8 ps, from the unit reset register
+into the read-ahead address of the process table), hk_ratematch (−492.5 ps,
+inside the combiner), hk_dma (−404.7 ps, from the end flags of hk_job_table
+into the read addresses of hk_dma_rd), hk_crc_out (−324.5 ps, from its
+output stage into the beat buffer of the packer) and hk_enc (−63.6 ps). The worst input path runs from
+``m_axi_arready`` through the read slots of hk_dma_rd into its address
+register (−403.1 ps), and the input-to-output paths are those of ``rst_n`` to
+the handshake ports (−699.7 ps to ``m_axi_arvalid``). After four runs the
+block is not closed at 480 MHz.
 
 Modules laid out more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

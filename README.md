@@ -230,7 +230,7 @@ issues in detail).
 | Item | Reason |
 | --- | --- |
 | Cells of hk_map at RADIX = 4 | with its double-binary inputs free the engine has 113,812 cells on commit f14bb7a, 32.2 % more than its 86,060 cells without the couple path, against a target of about 15 % |
-| Timing of the whole block | the placed block (`make pnr-block`, tree f40ac0c, third run) misses setup at WC by 1,053.2 ps register to register, from the abort flags of hk_job_table through the head of the posting list of hk_job_issue into the read-ahead address of the process table of hk_softbuf_ctrl, about 1,000 ps of it a chain of slew buffers that this run does not repair. Every APB input now meets its budget (+3.7 ps), and the only input-to-output paths are from `rst_n` to the handshake ports (−556.9 ps). The first two runs missed by 1,294.7 ps and 745.6 ps register to register and by 2,583.7 ps and 2,009.8 ps on all paths. After three runs the miss stands, and the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
+| Timing of the whole block | the placed block (`make pnr-block`, commit 75716d0, fourth run) misses setup at WC by 944.7 ps register to register, inside hk_iter from the lane select of hk_iter_stop into the check-lane read of hk_iter_hd, more than 1,000 ps of it slew buffers that this run does not repair (hk_iter passes in its own layout). Between units the worst are the abort flag of hk_ring_ctrl through the tag lookup and the abort walk into the staged records of hk_job_end (−722.1 ps) and the end flags of hk_job_table into the read addresses of hk_dma (−404.7 ps). `m_axi_arready` misses into the read address register of hk_dma (−403.1 ps), and `rst_n` reaches the handshake ports with −699.7 ps. The path from the abort flags of hk_job_table that ended the third run (−1,053.2 ps) is gone. After four runs the block is not closed at 480 MHz (`doc/verification.rst`, Placed block) |
 | Size of hk_regs_jobq | still past the size aimed at so that it can be laid out whole, so it is laid out as its sub-modules |
 | Size of hk_rx | most flops are the soft buffer's written flags and the spill location table, and the packed refill adds a buffer in two macros |
 | `rst_n` timed before placement | it fans out unbuffered until placement, so the synthesis figures leave it out (as a data input it has negative slack there), and the layouts time it |
