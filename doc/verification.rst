@@ -5134,10 +5134,9 @@ nothing beyond its README line.
        free (tree 644ccd9 and commits 7b278b2 and f14bb7a), and on tree
        92635e6 without them, are in Synthesis (Double-binary logic).
    * - Timing of the whole block
-     - The three runs and the worst paths of each unit are in Placed block,
-       with the later changes of hk_job_table and hk_softbuf_ctrl that take
-       the abort flags off those paths and their synthesis alone. The block
-       has not been placed since those changes.
+     - The four runs and the worst paths of each unit are in Placed block,
+       with the changes of hk_job_table and hk_softbuf_ctrl that took the
+       abort flags off the worst path of the third run.
    * - Size of hk_regs_jobq
      - In the run that gave its cells in the unit sizes of Layout (commit
        9a9de6f), its register-to-register slack was +488.9 ps. Those cells are
