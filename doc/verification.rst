@@ -139,6 +139,18 @@ runs to depth 29, and the mutant 26 miter has the new registers of the
 completion writer and the job table), the tests 4.7 min more and the builds
 6.1 min more.
 
+``.ci/run`` on a clean clone of commit 3c4039d with an empty HOME, pinned to
+two cores (``taskset -c 0,1``) on an otherwise idle machine, passed in 59 min
+26 s with 111.7 min of user and 6.6 min of system time, 118.3 min in all. The
+wall time is within its 60 min on this machine and the CPU time is 8.3 min
+over its 110 min. By kind the pool took 43.0 min for the shared builds,
+40.4 min for the 253 tests, 14.4 min for the mutants, 10.0 min for the
+proofs, 6.1 min for elaboration and 4.0 min for lint. Against 1be78da the
+shared builds took 7.0 min less and the tests 7.4 min less, with three tests
+more and 21 builds without coverage counters. That tree's per-build saving
+measured alone was 3.5 min, so most of the difference lies in how the runs
+shared the two cores, which was not measured further.
+
 ``.ci/run`` on a clean clone of commit b5b220b with an empty HOME, on all
 eight cores of an otherwise idle machine, passed in 21 min 59 s with 137.5 min
 of user and 7.8 min of system time, 145.3 min in all, over the CPU budget. By
@@ -2484,8 +2496,9 @@ The 90 % figures apply to the whole of ``rtl/``, and every unit is above them
 on its own too. A later CI run, on commit d88b0b5 with the radix-4 engines,
 gave 3,208 of 3,240 lines and 2,573 of 2,627 branches over the whole of
 ``rtl/``, with every unit above 93 % in both. The coverage figures of the
-README come from its CI run on commit b5b220b, whose per-unit figures are not
-given here.
+README come from its CI run on commit 3c4039d, the first with the 21 builds
+without counters, in which every unit is above 94 % in both (hk_enc is the
+lowest, 264 of 277 lines and 236 of 250 branches).
 
 Test plan
 ---------

@@ -127,15 +127,9 @@ The list is empty on this tree.
 ## Measured results
 
 Figures from `make test`, `lint`, `elab`, `mutants`, `coverage` and `formal`
-are from seed 1 of one run of `.ci/run` on a clean clone of commit b5b220b
-with an empty HOME on eight cores, unless a row says otherwise. The CPU and
-wall time on two cores are from the run on commit 1be78da. Later commits add
-the tests `top_abort_held_slots`, `dec_m16_ilvlate` and
-`dec_r4_m16_llr8_ilvlate` and the late conflict cases of the qpp benches,
-place the release check of the top-level abort tests in the specified cycle,
-build 21 simulations without coverage counters (commit 8924962) and change
-hk_job_table, hk_softbuf_ctrl and hk_softbuf_post (merge 75716d0). No whole
-`.ci/run` has been run on them.
+are from seed 1 of one run of `.ci/run` on a clean clone of commit 3c4039d
+with an empty HOME, pinned to two cores (`taskset -c 0,1`) on an otherwise
+idle machine, unless a row says otherwise. Later commits change documents only.
 The recovery cases and the figures without a target of their own are in
 `doc/verification.rst`.
 
@@ -156,12 +150,12 @@ The recovery cases and the figures without a target of their own are in
 | hk_iter at RADIX = 4 with the double-binary third halves, full size | cells, macros and register-to-register slack given, no negative setup slack | 220,067 cells, 160 macros, +773.8 ps register to register, +198.8 ps over all paths but `rst_n` at WC, tree 5aad301 | `synth-unit UNIT=hk_iter RADIX=4` |
 | Full-size synthesis at RADIX = 4, hierarchy kept | synthesized and timed at 480 MHz | 1,760,969 cells, 183,540 flops, 349 macros, 313,266 µm², +331.4 ps register to register at WC, +376.7 ps input to register, +201.0 ps register to output, no input-to-output path, on commit 75716d0 | `synth RADIX=4 SYNTH_HIERARCHICAL=1` |
 | Radix-4 ACS on LLR_W + 5 bit metrics, after synthesis at the slow corner | one cycle at 480 MHz with ≥ 10 % slack (208.3 ps) | met at LLR_W = 6 with the couple path (tree 644ccd9), and at LLR_W = 8 and in the backward recursion alone on the engine before the couple path (commit 03235ad), with the slacks in `doc/verification.rst`, Synthesis | `synth-unit UNIT=hk_map RADIX=4`, `UNIT=hk_map_recursion` |
-| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,399 of 3,427), branches 98.4 % (2,741 of 2,785), all 88 cover points hit, no exclusions | `coverage` |
+| Line and branch coverage of `rtl/` | ≥ 90 % each, every test-plan cover point hit | lines 99.2 % (3,410 of 3,438), branches 98.4 % (2,746 of 2,791), all 88 cover points hit, no exclusions | `coverage` |
 | hk_map at RADIX = 2 against the released engine (commit 1c81a6d) | sequentially equivalent | proved at LLR_W = 5, 6 and 8 on commit b5b220b, the last change to the engine (6 min 45 s), and before it on commits f14bb7a, 7b278b2 and d14af43 | `eqv-map-r2` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 43 rows: 35 killed, 6 proved equivalent, 2 waived | `mutants` |
 | Proofs | every entry passes | 25 entries pass | `formal` |
-| Tests | every test passes | 250 of 250, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
-| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 68 min 44 s on two cores (`taskset -c 0,1`) and 137.0 min CPU time (129.7 user, 7.3 system), both missed, on commit 1be78da. On eight cores of an otherwise idle machine commit b5b220b took 21 min 59 s and 145.3 min CPU time (137.5 user, 7.8 system) | `.ci/run` |
+| Tests | every test passes | 253 of 253, no known failures, and lint and elab 73 of 73 configurations | `test`, `lint`, `elab` |
+| CPU and wall time of `.ci/run`, clean clone, empty HOME | < 110 min CPU time, < 60 min on two cores | 59 min 26 s on two cores (`taskset -c 0,1`), met, and 118.3 min CPU time (111.7 user, 6.6 system), missed, on commit 3c4039d | `.ci/run` |
 
 ## Layout
 
@@ -242,7 +236,7 @@ issues in detail).
 | Area of hk_job_issue | its two hand-over lists keep next and previous links for every job slot, so its layout on tree 9879ddf has 15,085 cells against 7,236 with the former queues (tree a3cb623) |
 | Flop array in hk_demap_queue | written without a RAM wrapper, so it carries no reset-quiet assertion, and a write in reset does no harm there |
 | Closing beat after a complete block | a killed encode job whose tlast beat was already presented still gets a closing beat, as the specification states |
-| CI time | `.ci/run` on a clean clone of commit 1be78da, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 68 min 44 s with 137.0 min of CPU time (129.7 user, 7.3 system), over both the 60 min and the 110 min budget, on an otherwise idle machine. By kind the pool took 50.0 min for the shared builds, 47.8 min for the tests, 13.8 min for the mutants, 11.2 min for the proofs, 6.5 min for elaboration and 3.7 min for lint. On eight cores of an otherwise idle machine commit b5b220b took 145.3 min of CPU time, 55.2 min of it for the shared builds and 47.0 min for the tests (`doc/verification.rst`, CI run) |
+| CI time | `.ci/run` on a clean clone of commit 3c4039d, pinned to two cores (`taskset -c 0,1`), empty HOME, passed in 59 min 26 s with 118.3 min of CPU time (111.7 user, 6.6 system) on an otherwise idle machine, 8.3 min over the 110 min budget. The wall time is within its 60 min here, but a machine up to 1.8 times slower would not keep it. By kind the pool took 43.0 min for the shared builds, 40.4 min for the tests, 14.4 min for the mutants, 10.0 min for the proofs, 6.1 min for elaboration and 4.0 min for lint (`doc/verification.rst`, CI run) |
 | W channel latency | hk_dma presents the first W beat three cycles after its address handshake, where the specification allows four |
 | ECC injection in a double-binary job | it always reaches the third half when a DB couple writes it, so the even and odd halves are injected in binary jobs only |
 | Planted faults in the double-binary logic of hk_iter | no mutant row lies on it, because rows 39 to 44 were drawn before hk_iter took double-binary jobs |
