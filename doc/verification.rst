@@ -148,8 +148,8 @@ over its 110 min. By kind the pool took 43.0 min for the shared builds,
 proofs, 6.1 min for elaboration and 4.0 min for lint. Against 1be78da the
 shared builds took 7.0 min less and the tests 7.4 min less, with three tests
 more and 21 builds without coverage counters. That tree's per-build saving
-measured alone was 3.5 min, so most of the difference lies in how the runs
-shared the two cores, which was not measured further.
+measured alone was 3.5 min, and the rest of the difference has not been
+traced to a cause.
 
 ``.ci/run`` on a clean clone of commit b5b220b with an empty HOME, on all
 eight cores of an otherwise idle machine, passed in 21 min 59 s with 137.5 min
