@@ -5202,7 +5202,8 @@ nothing beyond its README line.
    * - Closing beat after a complete block
      - No more.
    * - CI time
-     - The two-core runs (commits ebaf927, f75d664, 10bd7c2 and 1be78da), the
+     - The two-core runs (commits ebaf927, f75d664, 10bd7c2, 1be78da and
+       3c4039d), the
        eight-core runs (commits bba5e7e, 56fc5e5, e022b63, 0f0dfcc and
        b5b220b), the savings between them and the saving of the builds
        without coverage counters (commit 8924962) are in CI run. On an
